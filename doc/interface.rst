@@ -1,0 +1,1966 @@
+Beira-RUDP interface
+====================
+
+Beira-RUDP takes detector events from four AXI4-Stream links, cuts every
+event into frames and sends each frame over one of four Ethernet ports to the
+server of its destination. A copy of every frame stays in a DRAM slot until
+the server acknowledges it. A frame whose timer runs out is read back from
+DRAM and sent again, so lost frames are repaired by selective repeat. The
+block runs on one clock ``clk`` with one synchronous active-high reset
+``rst``.
+
+This note specifies what is seen at the ports and registers of ``bru_top``.
+We write the reference model and the tests from it, and when the RTL and this
+note disagree, this note decides which one is fixed. We take three ideas from
+"40 Gbps Readout interface STARE for the AGATA Project", section V.A
+(Reliable UDP 10 Gbps transfer SRP): selective repeat over UDP, a DRAM copy
+of every frame for retransmission, and a timeout that starts when the frame
+leaves header insertion. The frame and acknowledgment formats are our own.
+
+The following features are specified here but not yet implemented:
+
+- the timer wheel and the RTT estimator;
+- the retransmission read path (retransmit pumps, DRAM reads and the
+  retransmit queues);
+- the loss monitor and failover;
+- ARP resolution and the ARP responder.
+
+Parameters and ports
+--------------------
+
+The block has four input links of 16 streams each, four Ethernet ports and
+one DRAM manager. These counts are fixed by the ports. Stream ``s`` is
+``{link, tdest}``, so stream 17 is TDEST 1 of link 1. Other sizes are
+parameters. Formal runs and layout use smaller values, and every parameter
+that counts entries is a power of two.
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NUM_DESTS``
+     - 32
+     - destinations
+   * - ``NUM_SLOTS``
+     - 16384
+     - DRAM slots, one frame each
+   * - ``FRAME_STATE_ENTRIES``
+     - 16384
+     - frame-state entries shared by the destination windows
+   * - ``STAGING_PAGES``
+     - 256
+     - staging pages of 256 bytes per link (64 KB at the default)
+   * - ``CLK_MHZ``
+     - 533
+     - clock frequency, sets the reset value of ``TICK_PRESCALE``
+
+Per-instance signals are flattened, instance ``i`` in bits ``[i*W +: W]``.
+Every valid/ready pair follows the AXI rules: a transfer takes place in a
+cycle where both are high, valid never waits for ready, and the payload is
+held while valid is high and ready is low. Byte lane 0 (bits 7:0) of every
+data bus carries the first byte.
+
+.. list-table:: Ports of ``bru_top``
+   :header-rows: 1
+   :widths: 34 8 14 44
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 533 MHz target
+   * - ``rst``
+     - in
+     - 1
+     - synchronous reset, active high
+   * - ``s_link_tvalid``
+     - in
+     - 4
+     - input link beat valid
+   * - ``s_link_tready``
+     - out
+     - 4
+     - high outside reset
+   * - ``s_link_tdata``
+     - in
+     - 4 x 64
+     - event bytes
+   * - ``s_link_tkeep``
+     - in
+     - 4 x 8
+     - byte enables, see the TKEEP rules
+   * - ``s_link_tlast``
+     - in
+     - 4
+     - last beat of an event
+   * - ``s_link_tdest``
+     - in
+     - 4 x 4
+     - stream within the link
+   * - ``s_link_tuser``
+     - in
+     - 4
+     - error flag of the event, sampled on the last beat
+   * - ``m_xoff``
+     - out
+     - 64
+     - XOFF per stream, bit ``{link, tdest}``
+   * - ``m_mac_tx_tvalid``, ``m_mac_tx_tready``
+     - out, in
+     - 4, 4
+     - MAC transmit per port
+   * - ``m_mac_tx_tdata``, ``m_mac_tx_tkeep``, ``m_mac_tx_tlast``
+     - out
+     - 4 x 64, 4 x 8, 4
+     - Ethernet frame from the destination MAC address to the end of the UDP
+       payload, with no preamble and no FCS
+   * - ``s_mac_rx_tvalid``, ``s_mac_rx_tready``
+     - in, out
+     - 4, 4
+     - MAC receive per port, ``tready`` high outside reset
+   * - ``s_mac_rx_tdata``, ``s_mac_rx_tkeep``, ``s_mac_rx_tlast``,
+       ``s_mac_rx_tuser``
+     - in
+     - 4 x 64, 4 x 8, 4, 4
+     - received frame, ``tuser`` on the last beat marks a bad frame (FCS or
+       PHY error)
+   * - ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``,
+       ``m_axi_awburst``, ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 4, 40, 8, 3, 2, 1, 1
+     - DRAM write address, ``awsize`` 5 (32 bytes), INCR
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_wvalid``,
+       ``m_axi_wready``
+     - out, in
+     - 256, 32, 1, 1, 1
+     - DRAM write data
+   * - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 4, 2, 1, 1
+     - DRAM write response
+   * - ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``,
+       ``m_axi_arburst``, ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 4, 40, 8, 3, 2, 1, 1
+     - DRAM read address, 16 IDs
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``,
+       ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 4, 256, 2, 1, 1, 1
+     - DRAM read data
+   * - ``s_axil_awaddr``, ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 16, 1, 1
+     - register write address (byte address)
+   * - ``s_axil_wdata``, ``s_axil_wstrb``, ``s_axil_wvalid``,
+       ``s_axil_wready``
+     - in, out
+     - 32, 4, 1, 1
+     - register write data
+   * - ``s_axil_bresp``, ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 2, 1, 1
+     - register write response
+   * - ``s_axil_araddr``, ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 16, 1, 1
+     - register read address (byte address)
+   * - ``s_axil_rdata``, ``s_axil_rresp``, ``s_axil_rvalid``,
+       ``s_axil_rready``
+     - out, in
+     - 32, 2, 1, 1
+     - register read data
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of the masked interrupt status bits
+
+The DRAM controller and the MACs sit outside the block and own any clock
+crossing. They must be reset together with the block.
+
+Input links
+-----------
+
+Beats and events
+~~~~~~~~~~~~~~~~
+
+One AXI4-Stream packet on a link is one event of the stream named by TDEST.
+Beats of different streams may interleave on a link beat by beat, and each
+stream has its own open event. The beats of one stream arrive in order. An
+event opens with the first beat of its stream after the previous event closed,
+and it closes with its TLAST beat.
+
+Every beat except the last of an event has TKEEP all ones. The last beat has
+TKEEP of the form ``2^k - 1`` (k from 0 to 8), so its bytes are packed from
+lane 0. A last beat with TKEEP all zero adds no byte. If it is the only beat
+of an event, the event has zero length. TUSER is sampled on the last beat
+only. An event closed with TUSER high is sent whole, and its last frame
+carries the ERROR flag. ``s_link_tready`` is high in every cycle outside
+reset. It is never held low for the sake of one stream.
+
+Each event is bound at its first beat to two settings of its stream: the
+destination (``STREAM.CTRL.DEST``) and the payload size
+(``GLOBAL.PAYLOAD_SIZE``). All fragments of the event use these two values,
+whatever is written later.
+
+Each stream numbers its events from 0 after reset, with a 32-bit counter that
+wraps. Every event that opens takes a number, truncated and zero-length
+events included. Beats that are dropped for a disabled stream open no event.
+
+Staging, quota and XOFF
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each link stages its events in ``STAGING_PAGES`` pages of 256 bytes. Every
+event starts on a fresh 64-bit word. A stream's occupancy is 8 bytes for
+every staged 64-bit word of the stream. A word is counted from the cycle its
+beat is accepted until the last of its bytes has been cut into a frame.
+
+XOFF of a stream rises when its occupancy reaches ``QUOTA - SKID`` and falls
+when its occupancy is at or below ``QUOTA - SKID - XOFF_HYSTERESIS``. The
+block changes ``m_xoff`` within 8 cycles of the occupancy change. A stream
+whose quota is not above ``SKID`` keeps XOFF high while it is enabled. XOFF of
+a disabled stream is high.
+
+The front end must stop sending beats of a stream within 16 cycles after its
+XOFF bit rises, also in the middle of an event. The skid allowance must cover
+the 8 cycles of the block and these 16 cycles at one beat per cycle, so
+``SKID`` must be at least 192 bytes. A front end that honours XOFF never
+overruns a quota.
+
+The sum over a link's enabled streams of ``QUOTA + 512`` must not exceed the
+link's staging size (``STAGING_PAGES x 256`` bytes). The 512 bytes cover the
+two part-filled pages that a stream can hold at its head and its tail. The
+control unit refuses a stream commit that breaks this rule, so with a valid
+configuration the staging RAM never fills.
+
+Framing errors
+~~~~~~~~~~~~~~
+
+A beat that breaks a rule is dropped, and its event is closed at once as
+truncated. The bytes staged before the beat are kept and sent, and the last
+frame of the event carries the TRUNC flag. The remaining beats of the event,
+up to and including its TLAST beat, are dropped without further counting. An
+event truncated before any of its bytes was staged gives one frame with an
+empty payload and the FIRST, LAST and TRUNC flags.
+
+.. list-table:: Framing errors
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - case
+     - counters (per link)
+     - status bits
+   * - TKEEP not all ones on a beat without TLAST
+     - ``FRAMING_ERRORS``, ``TRUNCATED``
+     - ``ERR_STATUS.FRAMING``, ``INT_STATUS.ERROR``, ``INT_STATUS.TRUNCATED``
+   * - TKEEP on a TLAST beat not of the form ``2^k - 1``
+     - ``FRAMING_ERRORS``, ``TRUNCATED``
+     - ``ERR_STATUS.FRAMING``, ``INT_STATUS.ERROR``, ``INT_STATUS.TRUNCATED``
+   * - the beat would take the stream's occupancy above its quota
+     - ``TRUNCATED``
+     - ``ERR_STATUS.QUOTA_OVERRUN``, ``INT_STATUS.ERROR``,
+       ``INT_STATUS.TRUNCATED``
+   * - no free staging page for the beat
+     - ``TRUNCATED``
+     - ``ERR_STATUS.STAGING_FULL``, ``INT_STATUS.ERROR``,
+       ``INT_STATUS.TRUNCATED``
+   * - the stream is disabled while its event is open
+     - ``TRUNCATED``
+     - ``INT_STATUS.TRUNCATED``
+
+Every closed event counts once in ``EVENTS``, truncated or not.
+
+Disabled streams
+~~~~~~~~~~~~~~~~
+
+Every beat for a disabled stream is dropped and counted in
+``DISABLED_BEATS``, and it sets ``INT_STATUS.DISABLED_BEAT``. A misconfigured
+stream therefore never blocks its link. When a stream is disabled, its open
+event is closed as truncated (last row of the table above). Events the stream
+has already closed stay in staging and are sent as usual. When a stream is
+enabled, its next beat opens a new event. Software enables a stream only
+between events of the front end, because the block cannot tell the middle of
+an event from its start.
+
+Frames
+------
+
+Cutting events into frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the event's payload size ``P``, fragment ``k`` of an event carries event
+bytes ``k x P`` up to ``k x P + P - 1``, or up to the end of the event. Each
+fragment is one frame. The first fragment carries the FIRST flag and the last
+one the LAST flag. A zero-length event gives one frame with an empty payload
+and both flags. An event whose length is an exact multiple of ``P`` ends with
+a full fragment that carries LAST, and no empty fragment follows it.
+
+A stream's open event is ready for a cut when it holds more than ``P`` uncut
+bytes. A closed event is ready while it has uncut bytes, or while it is a
+zero-length or empty truncated event whose frame has not been cut. This rule
+keeps at least one byte for the last fragment, so the LAST flag never needs a
+frame of its own.
+
+A destination takes frames from its ready streams in round-robin order, one
+frame at a time. Frames of one stream go out in event order and in fragment
+order, and the frames of different streams interleave freely. Each frame
+gets the next sequence number of its destination when it is cut.
+
+Ethernet, IPv4 and UDP
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every data frame is Ethernet II without VLAN, IPv4 without options and UDP.
+The UDP payload is the 32-byte transport header followed by the fragment's
+payload. A data frame has no padding, because its Ethernet frame is at least
+74 bytes long. The wire overhead of a frame (preamble, Ethernet, IPv4, UDP,
+transport header, FCS and gap) is 98 bytes, which the pacing counts on top of
+the payload.
+
+.. list-table:: Header fields of a data frame
+   :header-rows: 1
+   :widths: 35 65
+
+   * - field
+     - value
+   * - Ethernet destination
+     - the destination's current server MAC address
+   * - Ethernet source
+     - ``PORT.MAC`` of the port
+   * - EtherType
+     - 0x0800
+   * - IPv4 version, IHL, DSCP and ECN
+     - 4, 5, 0, 0
+   * - IPv4 total length
+     - 60 plus the payload length
+   * - IPv4 identification
+     - per-port 16-bit counter, 0 after reset, incremented after every
+       IPv4 frame the port sends
+   * - IPv4 flags and fragment offset
+     - DF set, MF clear, offset 0
+   * - IPv4 TTL and protocol
+     - 64, 17
+   * - IPv4 header checksum
+     - standard one's-complement header checksum
+   * - IPv4 source, destination
+     - ``PORT.IP`` of the port, the destination's current server IP address
+   * - UDP source port
+     - ``GLOBAL.LOCAL_UDP_PORT``
+   * - UDP destination port
+     - ``DEST.SERVER_MAC_HI.UDP_PORT``
+   * - UDP length
+     - 40 plus the payload length
+   * - UDP checksum
+     - always filled in, see below
+
+The destination's current server address is the SERVER address of its
+destination row, or the STANDBY address after a failover.
+
+Transport header
+~~~~~~~~~~~~~~~~
+
+Multi-byte fields are in network byte order. Offsets count from the start of
+the UDP payload and match the ``BRU_HDR_*`` constants of
+``rtl/include/bru_defs.vh``.
+
+.. list-table:: Transport header of a data frame
+   :header-rows: 1
+   :widths: 10 10 20 60
+
+   * - offset
+     - bytes
+     - field
+     - value
+   * - 0
+     - 1
+     - type
+     - version 1 in bits 7:4 and type 1 (data) in bits 3:0, so 0x11
+   * - 1
+     - 1
+     - flags
+     - bit 0 FIRST, bit 1 LAST, bit 2 TRUNC, bit 3 ERROR, bit 4 RETX, other
+       bits zero
+   * - 2
+     - 1
+     - destination
+     - destination index in bits 4:0
+   * - 3
+     - 1
+     - epoch
+     - session epoch the frame is sent under
+   * - 4
+     - 1
+     - stream
+     - ``{link, tdest}`` in bits 5:0
+   * - 5
+     - 1
+     - retries
+     - retry count of this transmission in bits 3:0, 0 for the first
+   * - 6
+     - 2
+     - length
+     - payload bytes of the frame
+   * - 8
+     - 4
+     - sequence
+     - sequence number of the frame
+   * - 12
+     - 4
+     - base
+     - the destination's ``base`` at header insertion
+   * - 16
+     - 4
+     - event
+     - event number within the stream
+   * - 20
+     - 4
+     - offset
+     - byte offset of the fragment within its event
+   * - 24
+     - 4
+     - time
+     - ``TIME_US`` at header insertion
+   * - 28
+     - 4
+     - reserved
+     - zero
+
+A retransmission carries the RETX flag, the retry count of the frame when it
+was popped, the epoch current at its header insertion, and fresh base and
+time fields. Its other fields are those of the first transmission.
+
+Checksums
+~~~~~~~~~
+
+The payload sum of a frame is the 16-bit one's-complement sum (end-around
+carry) of its payload taken as big-endian 16-bit words, with a zero byte
+appended to an odd length. An empty payload sums to zero. The sum is computed
+once when the frame is cut and stored, not complemented, in the ``CSUM``
+field of the metadata word.
+
+The UDP checksum is the complement of the one's-complement sum of the
+pseudo-header (source IP, destination IP, zero byte, protocol 17, UDP
+length), the UDP header with a zero checksum field, the transport header and
+the stored payload sum. A result of 0x0000 is sent as 0xFFFF. Because the
+header part is summed at header insertion, a frame resent to a standby server
+gets a correct checksum for its new addresses.
+
+Acknowledgment
+~~~~~~~~~~~~~~
+
+A server acknowledges with a UDP datagram to ``LOCAL_UDP_PORT`` of the port
+that carries the destination, from the server's IP address and UDP port. Its
+UDP payload is the 32-byte ack below, with offsets matching the ``BRU_ACK_*``
+constants.
+
+.. list-table:: Acknowledgment
+   :header-rows: 1
+   :widths: 10 10 20 60
+
+   * - offset
+     - bytes
+     - field
+     - value
+   * - 0
+     - 1
+     - type
+     - 0x12 (version 1, type 2)
+   * - 1
+     - 1
+     - flags
+     - sent as zero, ignored
+   * - 2
+     - 1
+     - destination
+     - destination index of the acknowledged frames
+   * - 3
+     - 1
+     - epoch
+     - epoch of the triggering frame
+   * - 4
+     - 4
+     - cumulative
+     - first sequence number not yet received
+   * - 8
+     - 4
+     - trigger
+     - sequence number of the frame that caused this ack
+   * - 12
+     - 8
+     - bitmap
+     - 64-bit big-endian number, bit ``i`` set when frame ``trigger - i`` was
+       received (bit 0 is the least significant bit of byte 19)
+   * - 20
+     - 4
+     - echo
+     - time field of the triggering frame
+   * - 24
+     - 8
+     - reserved
+     - sent as zero, ignored
+
+We expect a server to send one ack for every data frame it receives,
+duplicates included, and to discard duplicate frames. Anchoring the bitmap at
+the trigger means every frame that reaches the server is selectively
+acknowledged by its own ack, however far it lies beyond a hole. On the first
+frame of a new epoch the server takes the frame's base field as its
+cumulative point, so a new session or a standby server starts at the right
+sequence number.
+
+Receive path
+~~~~~~~~~~~~
+
+Each port's receive parser keeps ``s_mac_rx_tready`` high outside reset and
+never waits on the transmit or memory paths. It checks a received frame in the
+order of the table below and stops at the first check that fails. A frame
+that passes every check is an ack, and it goes to the port's ack FIFO. An ack
+that finds the FIFO full is dropped and counted in ``ACKS_DROPPED``. The FIFO
+holds at least 16 acks, and acks leave it in order.
+
+.. list-table:: Receive checks
+   :header-rows: 1
+   :widths: 60 40
+
+   * - check
+     - outcome when it fails
+   * - the port is enabled
+     - dropped, not counted
+   * - ``tuser`` low on the last beat
+     - ``JUNK``
+   * - EtherType other than 0x0806
+     - an ARP frame goes to the ARP unit, not counted
+   * - Ethernet destination ``PORT.MAC``, EtherType 0x0800, IPv4 version 4,
+       IHL 5, total length at least 28 and within the frame (extra bytes are
+       padding)
+     - ``JUNK``
+   * - IPv4 header checksum correct
+     - ``BAD_CHECKSUM``
+   * - MF clear, fragment offset 0, protocol 17, destination ``PORT.IP``,
+       UDP length equal to the IPv4 total length less 20
+     - ``JUNK``
+   * - UDP checksum zero (not computed) or correct
+     - ``BAD_CHECKSUM``
+   * - UDP destination port ``LOCAL_UDP_PORT``, UDP length 40 and type byte
+       0x12
+     - ``JUNK``
+   * - destination index below ``NUM_DESTS``, the destination's port is this
+       port, source IP and UDP port are its current server's
+     - ``FILTERED``
+   * - room in the ack FIFO
+     - ``ACKS_DROPPED``
+
+Counters ``ACKS``, ``ACKS_DROPPED``, ``JUNK``, ``BAD_CHECKSUM`` and
+``FILTERED`` are per port, and ``ACKS`` counts every ack that reaches the
+FIFO. Junk is counted at most ``RATE_LIMIT.JUNK`` times per port in each rate
+window, and later junk frames of that window are dropped uncounted. A rate
+window is 1,024 µs long and starts whenever bits 9:0 of ``TIME_US`` are
+zero.
+
+ARP
+~~~
+
+A destination whose server MAC address is zero is resolved by ARP. While it
+is enabled and unresolved, its port broadcasts an ARP request for the server
+IP address once per rate window. A reply from that address resolves it, and it
+stays resolved until its row is committed with a new server address. A
+destination with a nonzero server MAC address is resolved as soon as it is
+enabled. The standby address is resolved the same way at failover. An ARP
+request for ``PORT.IP`` is answered with ``PORT.MAC`` on the port, at most
+``RATE_LIMIT.ARP`` times per rate window. ARP frames are sent as 60 bytes on
+``m_mac_tx`` (zero padding), so the MAC does not need to pad.
+
+DRAM
+----
+
+Slot layout
+~~~~~~~~~~~
+
+Slot ``n`` starts at byte address ``DRAM_BASE + (n << SLOT_SIZE.LOG2)``. Its
+first 32 bytes hold the metadata word, and payload byte ``k`` is at slot
+address ``32 + k``. The metadata word is written as one 256-bit beat, so bit
+``b`` of the word is bit ``b mod 8`` of byte ``b / 8`` of the slot. The
+payload never exceeds the slot size less 32 bytes. The address range from
+``DRAM_BASE`` to the end of the last slot must lie within the 40-bit address
+space, which software checks.
+
+.. list-table:: Metadata word (``BRU_META_*``, bit positions LSB first)
+   :header-rows: 1
+   :widths: 15 10 20 55
+
+   * - bits
+     - width
+     - field
+     - value
+   * - 31:0
+     - 32
+     - ``SEQ``
+     - sequence number
+   * - 39:32
+     - 8
+     - ``EPOCH``
+     - epoch at the cut
+   * - 44:40
+     - 5
+     - ``DEST``
+     - destination (bits 47:45 zero)
+   * - 53:48
+     - 6
+     - ``STREAM``
+     - ``{link, tdest}`` (bits 55:54 zero)
+   * - 63:56
+     - 8
+     - ``FLAGS``
+     - header flags, RETX clear
+   * - 77:64
+     - 14
+     - ``LENGTH``
+     - payload bytes (bits 79:78 zero)
+   * - 95:80
+     - 16
+     - ``CSUM``
+     - payload sum
+   * - 127:96
+     - 32
+     - ``EVENT``
+     - event number
+   * - 159:128
+     - 32
+     - ``OFFSET``
+     - fragment offset in the event
+   * - 173:160
+     - 14
+     - ``SLOT``
+     - slot number (bits 175:174 zero)
+   * - 189:176
+     - 14
+     - ``POS``
+     - frame-state position (bits 191:190 zero)
+   * - 195:192
+     - 4
+     - ``RETRIES``
+     - zero in DRAM (bits 199:196 zero)
+   * - 255:200
+     - 56
+     -
+     - zero
+
+Writes
+~~~~~~
+
+Each new frame is written metadata word first, as
+``ceil((32 + length) / 32)`` beats of 32 bytes with every strobe set and the
+unused bytes of the last beat zero. The frame is split into INCR bursts at
+4 KB boundaries, so a burst never crosses one. Every write uses AWID 0, so
+writes complete in order. A frame stays in the block's write buffer until its
+write response is OKAY.
+
+Reads
+~~~~~
+
+A retransmission reads the frame's ``ceil((32 + length) / 32)`` beats back,
+split at 4 KB boundaries like the write. Each burst has its own ARID, and at
+most 16 bursts are outstanding, one per ID. An ID is reused only after the
+RLAST of its burst. Read data may return out of order between IDs, and
+``m_axi_rready`` is high outside reset. The block never reads a slot whose
+write has not yet completed with OKAY. A read waits for that write instead.
+
+The returned metadata word must match the request in ``SEQ``, ``DEST`` and
+``SLOT``. A frame that does not match is never sent and is handled as a read
+error.
+
+DRAM errors
+~~~~~~~~~~~
+
+Any response other than OKAY is an error. A write with an error response is
+written again from the write buffer, up to 3 times, each counted in
+``DRAM_WRITE_RETRY``. When the last attempt fails, the frame has no copy. It
+is counted in ``DRAM_WRITE_FAIL`` and sets ``ERR_STATUS.WRITE_FAIL``, and
+its frame-state entry is marked as having no copy. Its first transmission
+goes out as usual, because it was sent from the port queue.
+
+A read with an error response on any beat, or with a metadata mismatch, is
+counted in ``DRAM_READ_ERROR`` and issued again, up to 3 times. When the last
+attempt fails, the frame has no copy. It sets ``ERR_STATUS.READ_FAIL`` and
+the entry is marked as having no copy.
+
+A destination halts (state HALTED with ``STATUS.NOCOPY`` set) when it needs a
+frame that has no copy. It needs it when the frame's timer expires, when a
+read for it fails for the last time, or when a replay mark reaches it. A frame
+that is acknowledged is never needed again.
+
+A response the block did not ask for is dropped. This is a B response while
+no write burst is outstanding or with a BID other than 0, or an R beat for an
+ID that has no outstanding burst. It is counted in ``DRAM_UNEXPECTED`` and
+sets ``ERR_STATUS.UNEXPECTED``. A burst whose RLAST comes early or late is a
+read error, and beats after its RLAST are unexpected.
+
+Protocol
+--------
+
+Sequence numbers and windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sequence numbers are 32 bits and all arithmetic on them is modulo 2^32.
+Sequence number ``a`` precedes ``b`` when ``(b - a) mod 2^32`` lies in
+``1 .. 2^31 - 1``. A value ``x`` lies in ``[base, next]`` when
+``(x - base) mod 2^32 <= (next - base) mod 2^32``, and in ``[base, next)``
+when the comparison is strict.
+
+Each destination keeps ``base`` (the oldest unacknowledged sequence number),
+``next`` (the sequence number of its next frame), its epoch and a window
+region. The region is a block of ``2^REGION.LOG2`` frame-state entries at
+``REGION.BASE``, and the frame with sequence number ``s`` uses entry
+``REGION.BASE + (s mod 2^REGION.LOG2)``. A destination has room for a new
+frame while ``next - base < WINDOW.LIMIT``. The limit never exceeds the region
+size, and the region never exceeds 4,096 entries, so a window never exceeds
+half the sequence space.
+
+A frame-state entry is free, in flight, acknowledged or without a copy. A new
+frame's entry becomes in flight when the frame is recorded. Entries behind
+``base`` are free.
+
+Sessions and epochs
+~~~~~~~~~~~~~~~~~~~
+
+Each destination has an 8-bit epoch that is 0 after reset and wraps. A
+commit that sets ``ENABLE`` on a DISABLED destination starts a session: the
+epoch is incremented, ``base`` and ``next`` are set to ``START_SEQ``, the RTT
+estimate and loss rate are cleared, the intake bucket is filled and the state
+becomes ACTIVE. A failover increments the epoch again. Frames carry the epoch
+they are sent under, and acks, expiries and dead reports carry the epoch they
+belong to.
+
+A commit that clears ``ENABLE`` ends the session. The destination gets no
+more cuts or pops, its acks are ignored, and its state becomes DRAINING while
+the window tracker releases every entry in ``[base, next)``, four entries per
+cycle. Then ``base`` equals ``next`` and the state becomes DISABLED. Released
+slots are freed as their references drop. Events bound to a disabled
+destination wait in staging until it is enabled again.
+
+.. list-table:: Destination states (``DEST.STATUS.STATE``)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - state
+     - code
+     - meaning
+   * - DISABLED
+     - 0
+     - no session
+   * - ACTIVE
+     - 1
+     - session with the SERVER address
+   * - DEAD
+     - 2
+     - server declared dead, failover in progress
+   * - STANDBY
+     - 3
+     - session with the former STANDBY address after a failover
+   * - HALTED
+     - 4
+     - no standby left, or a needed frame has no copy
+   * - DRAINING
+     - 5
+     - session ended, entries being released
+
+Acknowledgments
+~~~~~~~~~~~~~~~
+
+An ack for destination ``d`` is accepted when all of the following hold at
+the time it enters the frame-state pipeline:
+
+- ``d`` is neither DISABLED nor DRAINING;
+- the ack's epoch equals the current epoch of ``d``;
+- ``cum`` lies in ``[base, next]``;
+- ``trigger`` lies in ``[base, next)``.
+
+Any other ack is counted in the destination's ``ACKS_IGNORED`` and has no
+other effect. An accepted ack is counted in ``ACKS`` of the destination and
+acts as follows:
+
+- every entry in ``[base, cum)`` is acknowledged and then freed, and ``base``
+  becomes ``cum``;
+- for each set bitmap bit ``i`` whose frame ``trigger - i`` lies in
+  ``[cum, next)``, the entry becomes acknowledged, and bits for frames before
+  ``cum`` or before the old ``base`` are ignored;
+- each entry that becomes acknowledged releases its slot and clears its due
+  bit, so a frame acknowledged while waiting for retransmission is not resent;
+- ``TIME_US - echo`` is an RTT sample.
+
+Selective acknowledgments are final. An acknowledged entry stays
+acknowledged until ``base`` passes it, even if a later ack leaves its bit
+clear. The tracker retires four entries per cycle, so a large cumulative step
+takes several cycles. Acks of one port are applied in FIFO order, and the
+order between ports is free.
+
+Timers, backoff and retry limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``TIME_US`` counts microseconds. It advances by one every
+``TICK_PRESCALE + 1`` cycles, counted from the first cycle after reset.
+
+Every frame has one timer, held by its slot. The builder arms it when the
+frame leaves header insertion, first transmissions and retransmissions alike,
+with deadline ``now + min(RTO << min(retries, BACKOFF_CAP), RTO.MAX)``. Here
+``now`` is ``TIME_US`` at header insertion and ``retries`` is the retry count
+the frame is sent with. A timer fires at the tick where ``TIME_US`` reaches
+its deadline. Arming a slot that is already armed replaces its deadline. The
+allocator cancels the timer when it frees the slot, and a slot returns to
+the free list only after its cancel has been accepted.
+
+An expiry carries slot, destination, position and epoch. It matches when the
+entry at that position holds the same slot, is in flight or without a copy,
+and the epoch equals the destination's current epoch. The tracker drops an
+expiry that does not match and counts it in ``EXPIRE_DROPPED``. A matching
+expiry is counted in the destination's ``EXPIRIES``. For an entry without a
+copy it halts the destination. For an in-flight entry whose retry count
+equals ``RETRY_LIMIT`` the tracker reports the server dead, and otherwise it
+increments the retry count and sets the entry's due bit. A frame is
+therefore sent at most ``RETRY_LIMIT + 1`` times to one server.
+
+RTT estimator
+~~~~~~~~~~~~~
+
+Each destination keeps SRTT and RTTVAR in microseconds, as integers. The RTT
+sample is saturated to 16 bits. The first sample of a session sets
+``SRTT = sample`` and ``RTTVAR = sample >> 1``. Every later sample updates
+both from the old SRTT, with arithmetic shifts of signed differences:
+
+- ``RTTVAR += (|sample - SRTT| - RTTVAR) >> 2``
+- ``SRTT += (sample - SRTT) >> 3``
+
+``RTO = SRTT + 4 x RTTVAR``, clamped to ``[RTO.MIN, RTO.MAX]``. Until the
+first sample of a session, ``RTO`` is ``RTO.MAX``. The header's time field
+is fresh in every transmission, so a sample taken from a retransmitted frame
+is exact.
+
+Retransmission
+~~~~~~~~~~~~~~
+
+Each port has a retransmit pump. Whenever the port's retransmit queue and the
+read reorder buffer have room for a maximum frame, the pump takes one due
+frame from the port's ACTIVE and STANDBY destinations in round-robin order.
+From a destination it takes the first due frame at or after ``base`` in
+sequence order. The pop clears the due bit, takes a read reference on the
+slot and issues the DRAM read at once, without waiting for a scheduler grant.
+Pops are held while ``CTRL.ENABLE`` is low, while the destination's port
+change is pending, and in the DEAD, HALTED, DRAINING and DISABLED states.
+
+The builder sends retransmissions ahead of new frames while the port's
+retransmit share has credit. When the retransmitted frame has left and its
+timer arm has been accepted, the builder drops the read reference. A
+retransmission whose epoch differs from the destination's current epoch at
+header insertion is discarded, and its read reference is dropped. The replay
+mark has already marked such a frame again. A new frame is always sent, under
+the epoch that is current at its header insertion.
+
+A slot is freed when it is released by an acknowledgment and no DRAM write or
+read reference holds it.
+
+Loss monitor
+~~~~~~~~~~~~
+
+Each destination keeps a loss rate ``L``, a 16-bit fraction of 2^16. Every
+transmission (first or retransmission) is a sample of 0 and every counted
+expiry a sample of 1, and each sample updates
+``L += ((sample << 16) - L) >> 6``. With loss ``p`` the rate settles near
+``p``.
+
+When ``L >> 8`` reaches ``LOSS_BACKOFF``, the destination's effective intake
+rate is halved, at most once per SRTT (or per ``RTO.MIN`` before the first
+sample) and never below ``INTAKE.RATE >> 6``. Every SRTT without a backoff
+adds ``INTAKE.RATE >> 4`` back, up to ``INTAKE.RATE``. Scattered single
+losses never reach the default threshold, so 1% random loss keeps full rate.
+When ``L >> 8`` reaches ``LOSS_DEAD``, the monitor reports the server dead. A
+threshold of zero disables its check.
+
+Failover
+~~~~~~~~
+
+A dead report comes from the retry limit or from the loss monitor, with the
+destination and the epoch. A report for a destination that is not ACTIVE or
+STANDBY, or of an old epoch, is dropped, so one dead server fails over once.
+An accepted report sets ``INT_STATUS.FAILOVER``. Then:
+
+#. Without a standby (``STANDBY_VALID`` clear), the destination becomes
+   HALTED and sets ``INT_STATUS.HALTED``. It keeps its frames and its timers
+   run, but it gets no cuts or pops.
+#. With a standby, the destination becomes DEAD. It gets no cuts or pops from
+   now on. The STANDBY address becomes the server address (the UDP port stays
+   the same), and ``STANDBY_VALID`` is cleared. The control unit writes the
+   same change into the shadow row, so the row reads back the address in use.
+#. The epoch is incremented, the RTT estimate and loss rate are cleared, the
+   effective intake rate returns to ``INTAKE.RATE`` and the intake bucket is
+   filled.
+#. The replay mark walks ``[base, next)`` four entries per cycle. Each
+   in-flight entry gets its due bit set and its retry count cleared.
+   Acknowledged entries are left as they are.
+#. When the mark is done, the destination becomes STANDBY, and the pump
+   resends the whole unacknowledged window in sequence order from ``base``.
+   If the mark found an entry without a copy, the destination becomes HALTED
+   with ``STATUS.NOCOPY`` instead.
+
+A HALTED destination restarts when software commits its row with ``ENABLE``
+set. The row's SERVER address becomes the server address, and steps 3 to 5
+run as for a failover. Clearing ``ENABLE`` drains it like any other session.
+
+Scheduling and pacing
+~~~~~~~~~~~~~~~~~~~~~
+
+Each port's scheduler grants new frames to the destinations on that port. A
+destination is eligible when every one of these holds:
+
+- ``CTRL.ENABLE`` is set, the destination is ACTIVE or STANDBY, and no port
+  change is pending;
+- its server address is resolved;
+- one of its streams has an event ready for a cut;
+- it has window room and it holds fewer than ``WINDOW.QUOTA`` slots, with a
+  free slot in the pool;
+- its intake bucket is not negative.
+
+Grants follow virtual finish times (WF2Q+). Each frame's wire bytes (payload
+plus the wire overhead) times ``INV_WEIGHT`` are added to the destination's
+finish tag, retransmissions included. A destination's weight is
+``2^16 / INV_WEIGHT``. Over any 64 consecutive new frames of a port with the
+same set of backlogged destinations, each destination's wire bytes stay
+within one maximum frame of its weighted share.
+
+The port bucket paces all frames to the port rate (3,125 bytes per µs at
+25 Gb/s, 1,250 at 10 Gb/s), counting wire bytes. A retransmission may take
+it one frame negative. The retransmit bucket fills at ``RETX_SHARE / 256`` of
+the port rate, and while it has credit retransmissions go ahead of new frames.
+The intake bucket of a destination fills at its effective intake rate up to
+``INTAKE.BURST``. It is charged with the wire bytes of every frame of the
+destination, but only new frames wait on it.
+
+A frame on ``m_mac_tx`` is sent without idle cycles once its first beat is
+valid, apart from cycles with ``tready`` low, and frames never interleave.
+
+Registers
+---------
+
+Access
+~~~~~~
+
+The control port is AXI4-Lite with 16-bit byte addresses and 32-bit data.
+Address bits 1:0 are ignored. The block raises ``s_axil_awready`` and
+``s_axil_wready`` together, in a cycle where both valids are high and no
+write response is waiting. It raises ``s_axil_arready`` in a cycle where
+``s_axil_arvalid`` is high and no read response is waiting. Each response
+follows its request within 16 cycles, and one read and one write may be in
+progress at once.
+
+A write with ``s_axil_wstrb`` other than all ones is ignored and answered
+with SLVERR. Every other access is answered with OKAY. Reads of unmapped
+addresses and of reserved bits return zero. Writes to unmapped addresses and
+to read-only fields are ignored. A read accepted in the same cycle as a write
+to the same register returns the value before the write.
+
+The names below are those of the generated constants. ``sw/bru_regs.h``,
+``dv/tb/bru_regs_pkg.sv`` and ``rtl/include/bru_regs.vh`` are generated by
+``scripts/gen_regs.py`` from ``regs/bru_regs.txt``. Register ``R`` of block
+``B`` is ``BRU_B_R`` (address in row 0), its field ``F`` has ``_LSB``,
+``_WIDTH``, ``_MASK`` and ``_RESET`` constants, and row ``i`` of a block is at
+``BRU_B_R + i x BRU_B_STRIDE``.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 18 12 10 12 48
+
+   * - block
+     - base
+     - rows
+     - stride
+     - content
+   * - ``GLOBAL``
+     - 0x0000
+     - 1
+     - 0x100
+     - global settings, interrupts and commit
+   * - ``PORT``
+     - 0x0100
+     - 4
+     - 0x40
+     - Ethernet port rows (shadowed)
+   * - ``STREAM``
+     - 0x0400
+     - 64
+     - 0x10
+     - stream rows (shadowed)
+   * - ``DEST``
+     - 0x0800
+     - 32
+     - 0x40
+     - destination rows (shadowed)
+   * - ``STAT_GLOBAL``
+     - 0x1000
+     - 1
+     - 0x40
+     - global counters
+   * - ``STAT_LINK``
+     - 0x1100
+     - 4
+     - 0x40
+     - input link counters
+   * - ``STAT_PORT``
+     - 0x1200
+     - 4
+     - 0x40
+     - Ethernet port counters
+   * - ``STAT_DEST``
+     - 0x1400
+     - 32
+     - 0x40
+     - destination counters
+
+Rows past a reduced ``NUM_DESTS`` read zero and ignore writes.
+
+Access codes in the tables are ``RW`` (read and write), ``RO`` (read only,
+live value), ``C`` (constant), ``W1C`` (write one to clear) and ``WO``
+(write only, reads zero).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+Global registers take effect when written. The registers marked as checked
+are validated on the write, and a refused write leaves the register unchanged
+(see below).
+
+.. list-table:: Global registers (block base 0x0000)
+   :header-rows: 1
+   :widths: 8 20 10 8 10 44
+
+   * - offset
+     - register
+     - bits, field
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - ``ID``
+     - 31:0 ``VALUE``
+     - C
+     - 0x42525544
+     - "BRUD"
+   * - 0x004
+     - ``VERSION``
+     - 7:0 ``MINOR``
+     - C
+     - 0
+     - register map minor version
+   * -
+     -
+     - 15:8 ``MAJOR``
+     - C
+     - 1
+     - register map major version
+   * -
+     -
+     - 19:16 ``PROTOCOL``
+     - C
+     - 1
+     - transport header version
+   * - 0x008
+     - ``CTRL``
+     - 0 ``ENABLE``
+     - RW
+     - 0
+     - traffic enable, cuts and retransmission pops are allowed
+   * - 0x00C
+     - ``STATUS``
+     - 0 ``FILL_DONE``
+     - RO
+     - 0
+     - the slot free list is filled after reset
+   * - 0x010
+     - ``PAYLOAD_SIZE`` (checked)
+     - 13:0 ``SIZE``
+     - RW
+     - 1400
+     - payload bytes per frame
+   * - 0x014
+     - ``SLOT_SIZE`` (checked)
+     - 3:0 ``LOG2``
+     - RW
+     - 11
+     - log2 of the slot size in bytes, 11 to 14 (2 to 16 KB)
+   * - 0x018
+     - ``DRAM_BASE_LO`` (checked)
+     - 31:14 ``ADDR``
+     - RW
+     - 0
+     - bits 31:14 of the address of slot 0 (bits 13:0 read zero)
+   * - 0x01C
+     - ``DRAM_BASE_HI`` (checked)
+     - 7:0 ``ADDR``
+     - RW
+     - 0
+     - bits 39:32 of the address of slot 0
+   * - 0x020
+     - ``TICK_PRESCALE``
+     - 15:0 ``CYCLES``
+     - RW
+     - ``CLK_MHZ - 1``
+     - clock cycles per microsecond less one, used from the next tick
+   * - 0x024
+     - ``TIME_US``
+     - 31:0 ``TIME``
+     - RO
+     - 0
+     - microsecond time
+   * - 0x028
+     - ``LOCAL_UDP_PORT``
+     - 15:0 ``PORT``
+     - RW
+     - 50000
+     - UDP port of the block on every Ethernet port
+   * - 0x02C
+     - ``SKID``
+     - 16:0 ``BYTES``
+     - RW
+     - 512
+     - XOFF skid allowance
+   * - 0x030
+     - ``XOFF_HYSTERESIS``
+     - 16:0 ``BYTES``
+     - RW
+     - 1024
+     - XOFF hysteresis
+   * - 0x034
+     - ``MEM_WEIGHT`` (checked)
+     - 15:0 ``WRITE``
+     - RW
+     - 4096
+     - DRAM write quantum in bytes
+   * -
+     -
+     - 31:16 ``READ``
+     - RW
+     - 4096
+     - DRAM read quantum in bytes
+   * - 0x038
+     - ``RATE_LIMIT``
+     - 15:0 ``JUNK``
+     - RW
+     - 1024
+     - junk frames counted per port and rate window
+   * -
+     -
+     - 31:16 ``ARP``
+     - RW
+     - 16
+     - ARP requests answered per port and rate window
+   * - 0x040
+     - ``INT_STATUS``
+     - 5:0
+     - W1C
+     - 0
+     - interrupt status, see Interrupts
+   * - 0x044
+     - ``INT_MASK``
+     - 5:0
+     - RW
+     - 0
+     - interrupt enable, one bit per status bit
+   * - 0x048
+     - ``ERR_STATUS``
+     - 5:0
+     - W1C
+     - 0
+     - sticky error status, see Interrupts
+   * - 0x050
+     - ``COMMIT``
+     - 5:0 ``INDEX``
+     - WO
+     - 0
+     - row index
+   * -
+     -
+     - 9:8 ``KIND``
+     - WO
+     - 0
+     - 0 none, 1 port, 2 stream, 3 destination
+   * - 0x054
+     - ``COMMIT_STATUS``
+     - 0 ``REFUSED``
+     - RO
+     - 0
+     - the last checked write or commit was refused
+   * -
+     -
+     - 1 ``DEFERRED``
+     - RO
+     - 0
+     - the last commit holds a deferred port change
+   * -
+     -
+     - 11:8 ``REASON``
+     - RO
+     - 0
+     - refusal reason code
+   * -
+     -
+     - 17:16 ``KIND``
+     - RO
+     - 0
+     - kind of the last checked write or commit (0 for a global register)
+   * -
+     -
+     - 29:24 ``INDEX``
+     - RO
+     - 0
+     - row index, or the word offset of a checked global register
+
+``MEM_WEIGHT`` sets a deficit round robin between AW and AR issue. When both
+directions have bursts waiting, each turn adds a direction's quantum to its
+deficit, and the direction issues bursts while its deficit covers their
+bytes. A direction with nothing waiting keeps a deficit of zero. The default
+quanta let a read wait behind at most one write burst.
+
+Port rows
+~~~~~~~~~
+
+Port, stream and destination rows are shadowed. A write changes the shadow
+row only, and reads return the shadow. A commit applies a whole row, see
+below. ``MAC`` registers hold the address as a 48-bit number whose first byte
+on the wire is bits 47:40, so 02:11:22:33:44:55 is ``MAC_HI`` 0x0211 and
+``MAC_LO`` 0x22334455. An IPv4 address has its first byte on the wire in bits
+31:24.
+
+.. list-table:: Port row (base 0x0100 + port x 0x40)
+   :header-rows: 1
+   :widths: 8 16 18 8 8 42
+
+   * - offset
+     - register
+     - bits, field
+     - access
+     - reset
+     - meaning
+   * - 0x00
+     - ``CTRL``
+     - 0 ``ENABLE``
+     - RW
+     - 0
+     - the port sends and receives
+   * -
+     -
+     - 1 ``RATE_25G``
+     - RW
+     - 1
+     - 1 for 25 Gb/s, 0 for 10 Gb/s
+   * -
+     -
+     - 15:8 ``RETX_SHARE``
+     - RW
+     - 26
+     - guaranteed retransmit share in 1/256 of the port rate
+   * - 0x04
+     - ``MAC_LO``
+     - 31:0 ``MAC``
+     - RW
+     - 0
+     - own MAC address, bits 31:0
+   * - 0x08
+     - ``MAC_HI``
+     - 15:0 ``MAC``
+     - RW
+     - 0
+     - own MAC address, bits 47:32
+   * - 0x0C
+     - ``IP``
+     - 31:0 ``ADDR``
+     - RW
+     - 0
+     - own IPv4 address
+
+A disabled port starts no frame (a frame in progress finishes) and drops
+every received frame. A destination can be enabled only on an enabled port.
+
+Stream rows
+~~~~~~~~~~~
+
+.. list-table:: Stream row (base 0x0400 + stream x 0x10)
+   :header-rows: 1
+   :widths: 8 14 18 8 8 44
+
+   * - offset
+     - register
+     - bits, field
+     - access
+     - reset
+     - meaning
+   * - 0x0
+     - ``CTRL``
+     - 0 ``ENABLE``
+     - RW
+     - 0
+     - the stream accepts events
+   * -
+     -
+     - 12:8 ``DEST``
+     - RW
+     - 0
+     - destination of the stream's next events
+   * - 0x4
+     - ``QUOTA``
+     - 16:0 ``BYTES``
+     - RW
+     - 3584
+     - staging bytes the stream may hold
+
+The reset quota lets all 16 streams of a link be enabled at once within the
+staging rule.
+
+Destination rows
+~~~~~~~~~~~~~~~~
+
+.. list-table:: Destination row (base 0x0800 + destination x 0x40)
+   :header-rows: 1
+   :widths: 8 16 20 8 8 40
+
+   * - offset
+     - register
+     - bits, field
+     - access
+     - reset
+     - meaning
+   * - 0x00
+     - ``CTRL``
+     - 0 ``ENABLE``
+     - RW
+     - 0
+     - destination is scheduled, a rising enable starts a session
+   * -
+     -
+     - 1 ``STANDBY_VALID``
+     - RW
+     - 0
+     - the standby address is usable
+   * -
+     -
+     - 5:4 ``PORT``
+     - RW
+     - 0
+     - Ethernet port
+   * -
+     -
+     - 11:8 ``RETRY_LIMIT``
+     - RW
+     - 8
+     - retries before the server is dead
+   * -
+     -
+     - 14:12 ``BACKOFF_CAP``
+     - RW
+     - 4
+     - largest backoff shift
+   * - 0x04
+     - ``SERVER_IP``
+     - 31:0 ``ADDR``
+     - RW
+     - 0
+     - server IPv4 address
+   * - 0x08
+     - ``SERVER_MAC_LO``
+     - 31:0 ``MAC``
+     - RW
+     - 0
+     - server MAC address bits 31:0, a zero MAC is resolved by ARP
+   * - 0x0C
+     - ``SERVER_MAC_HI``
+     - 15:0 ``MAC``
+     - RW
+     - 0
+     - server MAC address bits 47:32
+   * -
+     -
+     - 31:16 ``UDP_PORT``
+     - RW
+     - 0
+     - server UDP port, used for the standby too
+   * - 0x10
+     - ``STANDBY_IP``
+     - 31:0 ``ADDR``
+     - RW
+     - 0
+     - standby IPv4 address
+   * - 0x14
+     - ``STANDBY_MAC_LO``
+     - 31:0 ``MAC``
+     - RW
+     - 0
+     - standby MAC address bits 31:0
+   * - 0x18
+     - ``STANDBY_MAC_HI``
+     - 15:0 ``MAC``
+     - RW
+     - 0
+     - standby MAC address bits 47:32
+   * - 0x1C
+     - ``REGION`` (checked)
+     - 13:0 ``BASE``
+     - RW
+     - 0
+     - first frame-state entry
+   * -
+     -
+     - 19:16 ``LOG2``
+     - RW
+     - 9
+     - log2 of the region size, 6 to 12
+   * - 0x20
+     - ``WINDOW`` (checked)
+     - 12:0 ``LIMIT``
+     - RW
+     - 512
+     - frames in flight, 1 to the region size
+   * -
+     -
+     - 30:16 ``QUOTA``
+     - RW
+     - 512
+     - DRAM slots the destination may hold
+   * - 0x24
+     - ``START_SEQ``
+     - 31:0 ``SEQ``
+     - RW
+     - 0
+     - first sequence number of a session
+   * - 0x28
+     - ``RTO`` (checked)
+     - 15:0 ``MIN``
+     - RW
+     - 200
+     - smallest timeout in µs
+   * -
+     -
+     - 31:16 ``MAX``
+     - RW
+     - 10000
+     - largest timeout in µs
+   * - 0x2C
+     - ``WEIGHT`` (checked)
+     - 15:0 ``INV_WEIGHT``
+     - RW
+     - 256
+     - ``2^16 / weight``
+   * -
+     -
+     - 23:16 ``LOSS_BACKOFF``
+     - RW
+     - 32
+     - loss rate in 1/256 that backs the intake off
+   * -
+     -
+     - 31:24 ``LOSS_DEAD``
+     - RW
+     - 128
+     - loss rate in 1/256 that declares the server dead
+   * - 0x30
+     - ``INTAKE``
+     - 15:0 ``RATE``
+     - RW
+     - 3125
+     - intake rate in wire bytes per µs
+   * -
+     -
+     - 31:16 ``BURST``
+     - RW
+     - 16384
+     - intake bucket depth in bytes
+   * - 0x34
+     - ``STATUS``
+     - 2:0 ``STATE``
+     - RO
+     - 0
+     - destination state
+   * -
+     -
+     - 4 ``RESOLVED``
+     - RO
+     - 0
+     - the server MAC address is known
+   * -
+     -
+     - 5 ``PORT_PENDING``
+     - RO
+     - 0
+     - a port change waits for outstanding work
+   * -
+     -
+     - 6 ``NOCOPY``
+     - RO
+     - 0
+     - halted because a needed frame has no copy
+   * -
+     -
+     - 15:8 ``EPOCH``
+     - RO
+     - 0
+     - current epoch
+   * - 0x38
+     - ``SEQ_BASE``
+     - 31:0 ``VALUE``
+     - RO
+     - 0
+     - ``base``
+   * - 0x3C
+     - ``SEQ_NEXT``
+     - 31:0 ``VALUE``
+     - RO
+     - 0
+     - ``next``
+
+``STATUS``, ``SEQ_BASE`` and ``SEQ_NEXT`` read live values, not the shadow.
+The reset rows all share region 0, which is allowed because every
+destination is disabled after reset. Software gives enabled destinations
+regions that do not overlap. The block does not check overlap, and two
+enabled destinations that share entries corrupt each other's frame state.
+
+Statistics
+~~~~~~~~~~
+
+Every counter is 64 bits wide, is zero after reset, counts from the first
+cycle after reset and wraps. Counter ``C`` is read as ``C_LO`` (bits 31:0)
+at its offset and ``C_HI`` (bits 63:32) at its offset plus 4. A read of any
+``_LO`` register copies bits 63:32 of that counter into one latch shared by
+all counters, and a read of any ``_HI`` register returns the latch. Software
+reads the low half and then the high half of one counter, with no other
+counter read in between. Writes to counters are ignored. Events that meet in
+one cycle are all counted. A read in the same cycle as an increment returns
+the value before or after it, and the increment is never lost.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 18 10 24 48
+
+   * - block
+     - offset
+     - counter
+     - counts
+   * - ``STAT_GLOBAL``
+     - 0x00
+     - ``DRAM_WRITE_RETRY``
+     - write bursts issued again after an error response
+   * -
+     - 0x08
+     - ``DRAM_WRITE_FAIL``
+     - frames whose write was given up
+   * -
+     - 0x10
+     - ``DRAM_READ_ERROR``
+     - failed frame reads (error response or metadata mismatch)
+   * -
+     - 0x18
+     - ``DRAM_UNEXPECTED``
+     - B responses and R beats the block did not ask for
+   * -
+     - 0x20
+     - ``EXPIRE_DROPPED``
+     - expiries dropped by the window tracker
+   * - ``STAT_LINK``
+     - 0x00
+     - ``EVENTS``
+     - events closed, truncated ones included
+   * -
+     - 0x08
+     - ``TRUNCATED``
+     - events closed as truncated
+   * -
+     - 0x10
+     - ``DISABLED_BEATS``
+     - beats dropped for a disabled stream
+   * -
+     - 0x18
+     - ``FRAMING_ERRORS``
+     - beats that broke the TKEEP rules
+   * -
+     - 0x20
+     - ``TUSER_ERRORS``
+     - events closed with TUSER high
+   * - ``STAT_PORT``
+     - 0x00
+     - ``TX_FRAMES``
+     - frames sent, ARP included
+   * -
+     - 0x08
+     - ``TX_BYTES``
+     - bytes sent on ``m_mac_tx``
+   * -
+     - 0x10
+     - ``RETX_FRAMES``
+     - retransmitted data frames sent
+   * -
+     - 0x18
+     - ``ACKS``
+     - acks passed to the ack FIFO
+   * -
+     - 0x20
+     - ``ACKS_DROPPED``
+     - acks dropped on a full ack FIFO
+   * -
+     - 0x28
+     - ``JUNK``
+     - frames dropped as junk, rate limited
+   * -
+     - 0x30
+     - ``BAD_CHECKSUM``
+     - frames with a bad IPv4 or UDP checksum
+   * -
+     - 0x38
+     - ``FILTERED``
+     - acks dropped by the source filter
+   * - ``STAT_DEST``
+     - 0x00
+     - ``FRAMES``
+     - new frames cut
+   * -
+     - 0x08
+     - ``RETX_FRAMES``
+     - retransmitted frames sent
+   * -
+     - 0x10
+     - ``ACKS``
+     - acks accepted
+   * -
+     - 0x18
+     - ``ACKS_IGNORED``
+     - acks ignored (state, epoch or window)
+   * -
+     - 0x20
+     - ``EXPIRIES``
+     - expiries that counted a retry or reported a dead server
+
+Commit and refused settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ``COMMIT`` names a row by ``KIND`` and ``INDEX``. The control unit
+checks the shadow row and, if it passes, writes the whole row to the units at
+once as one row write. A commit with ``KIND`` 0 does nothing. The write
+response of a commit, or of a checked global register, is sent after the
+check, so ``COMMIT_STATUS`` already shows the outcome when software sees the
+response. Each unit applies the row at its own next frame boundary for that
+row, so a frame in progress finishes with the old values.
+
+A refused write or commit leaves the active setting unchanged. It sets
+``COMMIT_STATUS.REFUSED``, the reason code, kind and index, and sets
+``INT_STATUS.REFUSED``. An accepted one clears ``REFUSED`` and the reason.
+When several checks fail, the lowest reason code is reported. A refused
+global register keeps its old value, and a refused row keeps the written
+values in its shadow.
+
+.. list-table:: Checks and reason codes (``BRU_REFUSE_*``)
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - code
+     - name
+     - refused when
+   * - 0
+     - ``NONE``
+     - accepted
+   * - 1
+     - ``PAYLOAD_RANGE``
+     - ``PAYLOAD_SIZE`` is below 64 or above 8,940
+   * - 2
+     - ``PAYLOAD_SLOT``
+     - ``PAYLOAD_SIZE`` is above the slot size less 32, checked on writes of
+       ``PAYLOAD_SIZE`` and ``SLOT_SIZE``
+   * - 3
+     - ``SLOT_RANGE``
+     - ``SLOT_SIZE.LOG2`` is outside 11 to 14
+   * - 4
+     - ``TRAFFIC``
+     - ``SLOT_SIZE`` or ``DRAM_BASE_*`` is written while ``CTRL.ENABLE`` is
+       set or any destination is not DISABLED
+   * - 5
+     - ``INDEX_RANGE``
+     - the commit index is past the block's rows (4 ports, 64 streams,
+       ``NUM_DESTS`` destinations), or a stream's ``DEST`` is not below
+       ``NUM_DESTS``
+   * - 6
+     - ``QUOTA_SUM``
+     - a stream commit would take the sum of ``QUOTA + 512`` over its link's
+       enabled streams above the link's staging size
+   * - 7
+     - ``WINDOW_LIMIT``
+     - ``WINDOW.LIMIT`` is zero or above the region size (which also keeps
+       it far below 2^31)
+   * - 8
+     - ``REGION_RANGE``
+     - ``REGION.LOG2`` is outside 6 to 12, ``REGION.BASE`` is not a multiple
+       of the region size, or the region ends past ``FRAME_STATE_ENTRIES``
+   * - 9
+     - ``DEST_BUSY``
+     - the region changes while the destination is not DISABLED, or
+       ``ENABLE`` is set while it is DRAINING
+   * - 10
+     - ``TIMEOUT_RANGE``
+     - ``RTO.MIN`` is zero or above ``RTO.MAX``
+   * - 11
+     - ``ZERO_WEIGHT``
+     - ``INV_WEIGHT``, ``MEM_WEIGHT.WRITE`` or ``MEM_WEIGHT.READ`` is zero
+   * - 12
+     - ``PORT_DISABLED``
+     - a destination is enabled on, or moved to, a disabled port, or a port
+       commit clears ``ENABLE`` while an enabled destination uses the port
+
+Overlapping regions of enabled destinations are left to software, and so are
+quotas that oversubscribe the slot pool, which is allowed.
+
+A destination row commit that changes ``PORT`` while the destination has a
+cut, a retransmission read or a queued frame on its old port is deferred, not
+refused. The rest of the row applies at once, ``COMMIT_STATUS.DEFERRED`` and
+``STATUS.PORT_PENDING`` are set, and the destination gets no cuts or pops
+until the old port has nothing of it left. Then the port changes and
+``PORT_PENDING`` clears.
+
+Changes of the server address of an ACTIVE destination apply to frames that
+reach header insertion after the commit, keep the epoch, and move the source
+filter to the new address. ``START_SEQ`` is used only when a session starts.
+A lower window limit or slot quota stops new frames until the destination is
+back under it.
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while ``INT_STATUS & INT_MASK`` is not zero. Status bits are
+set whether or not they are masked, and stay set until software writes a one
+to them. A bit that is set by an event in the same cycle as its clear stays
+set. ``ERR_STATUS`` works the same way but drives no interrupt directly.
+Every event that sets an ``ERR_STATUS`` bit also sets ``INT_STATUS.ERROR``.
+
+.. list-table:: ``INT_STATUS`` and ``INT_MASK`` bits
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - ``REFUSED``
+     - a checked write or commit was refused
+   * - 1
+     - ``ERROR``
+     - an ``ERR_STATUS`` bit was set
+   * - 2
+     - ``TRUNCATED``
+     - an event was closed as truncated
+   * - 3
+     - ``DISABLED_BEAT``
+     - a beat for a disabled stream was dropped
+   * - 4
+     - ``FAILOVER``
+     - a dead report was accepted
+   * - 5
+     - ``HALTED``
+     - a destination became HALTED
+
+.. list-table:: ``ERR_STATUS`` bits
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - ``FRAMING``
+     - a link beat broke the TKEEP rules
+   * - 1
+     - ``QUOTA_OVERRUN``
+     - a stream overran its quota
+   * - 2
+     - ``STAGING_FULL``
+     - a link's staging RAM was full
+   * - 3
+     - ``WRITE_FAIL``
+     - a DRAM write was given up
+   * - 4
+     - ``READ_FAIL``
+     - a DRAM read was given up
+   * - 5
+     - ``UNEXPECTED``
+     - an AXI response the block did not ask for was dropped
+
+Requests that meet
+------------------
+
+Every operation on a destination's frame state goes through one
+read-modify-write pipeline, one operation at a time, with results forwarded
+to younger operations. Operations on one entry therefore take effect in the
+order in which they enter the pipeline. Where the table says the order is
+free, the tests accept every listed outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case
+     - outcome
+   * - an ack and a timer expiry for one frame in the same cycle
+     - The order is free. If the ack enters first, the frame is acknowledged
+       and the expiry is dropped (``EXPIRE_DROPPED``). If the expiry enters
+       first, the retry count grows and the due bit is set (or the server is
+       reported dead at the retry limit), and then the ack acknowledges the
+       frame and clears its due bit. A pop between the two sends one
+       retransmission, which the server discards as a duplicate.
+   * - an ack while the same frame's retransmission read is in flight
+     - The ack releases the slot, but the slot is freed only when the read
+       reference drops. The retransmitted frame is still sent and its timer
+       armed. The timer is cancelled when the slot is freed, and an expiry
+       that comes before the cancel finds the entry no longer in flight and is
+       dropped.
+   * - an ack while the frame's DRAM write is not yet complete
+     - The slot is released and freed when the write ends.
+   * - an ack during a replay mark
+     - An ack of the old epoch that entered the pipeline before the epoch
+       changed is applied, and the frames it acknowledges are not replayed.
+       Later old-epoch acks are ignored. A new-epoch ack can only come from a
+       new frame that was already queued at the dead report and left after
+       the epoch changed. It meets the mark entry by entry, in either order.
+       An entry it reaches first stays acknowledged and is not marked. An
+       entry the mark reaches first is marked due and then acknowledged,
+       which clears the due bit, and because pops wait for the mark to
+       finish, it is not resent.
+   * - a late expiry of a freed slot that was reused at the same position in
+       the same epoch
+     - It matches the new frame and counts as its expiry, so the new frame is
+       sent once more than needed.
+   * - a no-copy mark and an ack of one frame
+     - The order is free. If the ack comes first, the mark is dropped. If the
+       mark comes first, the ack still acknowledges the frame and nothing
+       halts.
+   * - two dead reports for one destination
+     - The second carries the old epoch, or finds the destination no longer
+       ACTIVE or STANDBY, and is dropped.
+   * - a commit during traffic
+     - The row reaches every unit at once and each applies it at its next
+       frame boundary for that row.
+   * - a commit and a failover of one destination
+     - The control unit serializes them. The order is free, and both take
+       effect in the order chosen.
+   * - a destination's port change
+     - Deferred until nothing of the destination is outstanding on the old
+       port (see Commit).
+   * - a stream remap in the middle of an event
+     - Takes effect at the stream's next event start. The rest of the open
+       event and every event already opened go to the old destination.
+   * - a payload size change under traffic
+     - Each stream latches the payload size at event start, so open events
+       keep their size.
+   * - a stream disabled in the middle of an event
+     - The event is closed as truncated at once.
+   * - acks of different ports
+     - Each port's acks are applied in order. The order between ports is
+       free.
+   * - an AXI-Lite read and write of one register in the same cycle
+     - The read returns the value before the write.
+   * - a status bit set and cleared in the same cycle
+     - The bit stays set.
+   * - a slot request during the free-list fill after reset
+     - Refused, not stalled, so the cut is refused and costs the scheduler
+       nothing.
+
+Errors
+------
+
+The table lists every error the block detects and what it does. Counters are
+those of the Statistics section, and status bits those of Interrupts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - error
+     - outcome
+   * - framing error, quota overrun, staging full
+     - Beat dropped, event truncated (see Framing errors).
+   * - beat for a disabled stream
+     - Dropped, ``DISABLED_BEATS``, ``INT_STATUS.DISABLED_BEAT``.
+   * - TUSER high on a last beat
+     - Event sent with ERROR in its last frame, ``TUSER_ERRORS``, no
+       interrupt.
+   * - DRAM write error response
+     - Retried up to 3 times, then the frame has no copy,
+       ``ERR_STATUS.WRITE_FAIL`` and ``INT_STATUS.ERROR``. The destination
+       halts only if the frame is needed.
+   * - DRAM read error response or metadata mismatch
+     - Retried up to 3 times, then the frame has no copy,
+       ``ERR_STATUS.READ_FAIL`` and ``INT_STATUS.ERROR``, and the destination
+       halts unless the frame was acknowledged meanwhile.
+   * - AXI response the block did not ask for
+     - Dropped, ``DRAM_UNEXPECTED``, ``ERR_STATUS.UNEXPECTED``,
+       ``INT_STATUS.ERROR``.
+   * - malformed or junk received frame
+     - Dropped, ``JUNK`` (rate limited) or ``BAD_CHECKSUM``.
+   * - ack from an address other than the destination's current server
+     - Dropped, ``FILTERED``.
+   * - ack FIFO full
+     - Ack dropped, ``ACKS_DROPPED``. Later acks carry the same cumulative
+       information.
+   * - ack of a disabled or draining destination, of an old epoch, or
+       outside the window
+     - Ignored, ``ACKS_IGNORED``.
+   * - expiry that does not match its entry
+     - Dropped, ``EXPIRE_DROPPED``.
+   * - server dead with a standby left
+     - Failover, ``INT_STATUS.FAILOVER``.
+   * - server dead with no standby left, or a needed frame without a copy
+     - HALTED, ``INT_STATUS.HALTED``.
+   * - refused setting
+     - Setting unchanged, ``COMMIT_STATUS``, ``INT_STATUS.REFUSED``.
+   * - AXI-Lite write with partial strobes
+     - Ignored, SLVERR.
+
+Reset
+-----
+
+The block has one clock domain and one reset. ``rst`` is synchronous and
+active high, and it resets every control register of the block: register
+fields to their reset values, shadow rows, counters, interrupt and error
+status, ``TIME_US``, epochs, ``base`` and ``next`` (zero), destination states
+(DISABLED), IPv4 identification counters, event numbers and every queue,
+FIFO and outstanding-transaction table. Frames held in staging, queues and
+DRAM are lost.
+
+While ``rst`` is high:
+
+- every ready output is low (``s_link_tready``, ``s_mac_rx_tready``,
+  ``m_axi_bready``, ``m_axi_rready``, ``s_axil_awready``,
+  ``s_axil_wready``, ``s_axil_arready``);
+- every valid output is low (``m_mac_tx_tvalid``, ``m_axi_awvalid``,
+  ``m_axi_wvalid``, ``m_axi_arvalid``, ``s_axil_bvalid``,
+  ``s_axil_rvalid``);
+- ``m_xoff`` is all ones and ``irq`` is low;
+- data outputs have no defined value.
+
+After ``rst`` falls, the slot free list is filled at four slots per cycle,
+which takes ``NUM_SLOTS / 4`` cycles (4,096 at the default).
+``STATUS.FILL_DONE`` rises when it is done. Until then every slot request is
+refused, not stalled, so cuts are refused.
+
+In the first cycle after ``rst`` falls the block accepts:
+
+- AXI4-Lite writes and reads, answered as usual;
+- link beats (``s_link_tready`` is high); every stream is disabled, so
+  every beat is dropped and counted in ``DISABLED_BEATS``, and ``m_xoff``
+  stays all ones until streams are enabled;
+- MAC receive frames (``s_mac_rx_tready`` is high); every port is disabled,
+  so they are dropped uncounted;
+- DRAM responses (``m_axi_bready`` and ``m_axi_rready`` are high); any
+  response is unexpected, because the block has issued nothing since reset.
+
+Every destination is disabled, so no frame is cut or sent until software
+enables a port, a destination and its streams, and sets ``CTRL.ENABLE``.
+
+Decisions from the protocol models
+----------------------------------
+
+This section will record what the Murphi models found and what their writer
+had to decide.

@@ -1,0 +1,672 @@
+Unit interfaces
+===============
+
+This note fixes the ports between the units of ``bru_top``. Every unit runs on
+``clk`` with the synchronous active-high ``rst``. Widths, header and metadata
+field positions and state codes come from ``rtl/include/bru_defs.vh``. Every
+valid/ready pair follows the AXI rule: a transfer happens on a cycle with both
+high, valid never waits for ready, and the payload holds while valid is high
+and ready is low. A pulse output (``*_valid`` with no ready) is seen exactly
+once.
+
+Flattened vectors carry one field per instance, instance 0 in the low bits
+(for example ``s_cut_dest[port*5 +: 5]``).
+
+Frames inside the block
+-----------------------
+
+A frame moves as a descriptor and a payload. The descriptor is the 256-bit
+metadata word (``BRU_META_*`` fields). The payload is a run of 256-bit words,
+byte 0 of the payload in bits 7:0 of the first word, with ``last`` on the final
+word and the unused bytes of the final word zero. A frame with an empty payload
+has no payload words. The descriptor of a frame is written after its last
+payload word, so a descriptor in a queue means that the whole frame is there.
+
+The same metadata word heads the frame's DRAM slot, at the slot's first 32
+bytes, with the retry field zero. On a retransmission read the memory
+interface rewrites ``EPOCH`` with the epoch of the pop, ``RETRIES`` with the
+retry count and sets the ``RETX`` flag.
+
+Run-time configuration
+----------------------
+
+``bru_ctrl`` drives the configuration. Global and port settings are levels.
+Stream and destination rows are written to the units as one-cycle row writes
+when software commits a row, with every field of the row on the bus at once.
+A unit keeps the fields it uses and applies them at its own next frame
+boundary for that row.
+
+.. list-table:: Configuration levels
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``cfg_payload_size``
+     - 14
+     - payload bytes per frame, 64 to 8,940
+   * - ``cfg_slot_size_log2``
+     - 4
+     - 11 to 14 (2, 4, 8 or 16 KB)
+   * - ``cfg_dram_base``
+     - 40
+     - byte address of slot 0, aligned to 16 KB
+   * - ``cfg_skid_bytes``
+     - 17
+     - XOFF rises when a stream's occupancy reaches quota less this
+   * - ``cfg_xoff_hysteresis``
+     - 17
+     - XOFF falls when occupancy is this far below the rising point
+   * - ``cfg_tick_prescale``
+     - 16
+     - clock cycles per microsecond, less one
+   * - ``cfg_local_udp_port``
+     - 16
+     - UDP port of the block on every Ethernet port
+   * - ``cfg_port_rate_25g``
+     - 4
+     - one bit per port, 1 for 25 Gb/s and 0 for 10 Gb/s
+   * - ``cfg_port_mac``
+     - 4 x 48
+     - own MAC address of each port
+   * - ``cfg_port_ip``
+     - 4 x 32
+     - own IPv4 address of each port
+   * - ``cfg_port_retx_share``
+     - 4 x 8
+     - guaranteed retransmit share in 1/256 of the port rate
+   * - ``cfg_port_enable``
+     - 4
+     - one bit per port; a disabled port sends nothing and drops what it receives
+   * - ``cfg_global_enable``
+     - 1
+     - traffic enable; slot size, DRAM base and regions change only while low
+   * - ``cfg_mem_write_weight``, ``cfg_mem_read_weight``
+     - 8, 8
+     - AW and AR arbitration weights
+   * - ``cfg_junk_rate``
+     - 16
+     - junk frames counted per microsecond tick budget (rate limit of the junk counter and ARP replies)
+
+.. list-table:: Stream row write
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``cfg_stream_we``
+     - 1
+     - one-cycle row write
+   * - ``cfg_stream_index``
+     - 6
+     - ``{link, tdest}``
+   * - ``cfg_stream_enable``
+     - 1
+     - stream accepts events
+   * - ``cfg_stream_dest``
+     - 5
+     - destination of the stream's next events
+   * - ``cfg_stream_quota``
+     - 17
+     - staging bytes the stream may hold
+
+.. list-table:: Destination row write
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``cfg_dest_we``
+     - 1
+     - one-cycle row write
+   * - ``cfg_dest_index``
+     - 5
+     - destination
+   * - ``cfg_dest_enable``
+     - 1
+     - destination is scheduled; a rising enable starts a new session
+   * - ``cfg_dest_port``
+     - 2
+     - Ethernet port of the destination
+   * - ``cfg_dest_server_ip``, ``cfg_dest_server_mac``, ``cfg_dest_server_udp``
+     - 32, 48, 16
+     - active server address
+   * - ``cfg_dest_standby_ip``, ``cfg_dest_standby_mac``, ``cfg_dest_standby_valid``
+     - 32, 48, 1
+     - standby server address
+   * - ``cfg_dest_inv_weight``
+     - 16
+     - inverse weight for virtual finish time, 2^16 / weight
+   * - ``cfg_dest_quota``
+     - 15
+     - DRAM slots the destination may hold
+   * - ``cfg_dest_region_base``, ``cfg_dest_region_log2``
+     - 14, 4
+     - frame-state region (size 2^6 to 2^12, aligned to its size)
+   * - ``cfg_dest_window_limit``
+     - 13
+     - frames in flight, at most the region size
+   * - ``cfg_dest_start_seq``
+     - 32
+     - first sequence number of a new session
+   * - ``cfg_dest_rto_min``, ``cfg_dest_rto_max``
+     - 16, 16
+     - timeout bounds in microseconds
+   * - ``cfg_dest_retry_limit``, ``cfg_dest_backoff_cap``
+     - 4, 3
+     - retries before the server is dead, and the largest backoff shift
+   * - ``cfg_dest_intake_rate``, ``cfg_dest_intake_burst``
+     - 16, 16
+     - intake token bucket, wire bytes per microsecond and bucket depth in bytes
+   * - ``cfg_dest_loss_backoff``, ``cfg_dest_loss_dead``
+     - 8, 8
+     - loss-rate thresholds in 1/256
+
+Statistics and interrupt sources leave each unit as one-cycle event pulses
+(``m_stat_<name>``, ``m_err_<name>``), which ``bru_ctrl`` counts.
+
+Shared library (rtl/lib)
+------------------------
+
+``bru_fifo #(WIDTH, DEPTH)``
+  Synchronous FIFO, first-word fall-through. Ports ``s_valid``, ``s_ready``,
+  ``s_data``, ``m_valid``, ``m_ready``, ``m_data``, ``count``
+  (``$clog2(DEPTH+1)`` bits). Depths above 16 keep the storage in
+  ``bru_ram_1r1w``.
+
+``bru_ram_1r1w #(WIDTH, DEPTH)``
+  One write port and one read port, read data registered one cycle after the
+  read enable. Ports ``write_enable``, ``write_address``, ``write_data``,
+  ``read_enable``, ``read_address``, ``read_data``. Read and write of one
+  address in one cycle returns the old data. The simulation model is the
+  behavioural body; synthesis maps arrays over 4,096 bits to macros.
+
+``bru_rr_arbiter #(COUNT)``
+  Round-robin arbiter. ``request``, ``advance`` (accept the grant and move the
+  pointer past it), ``grant`` (one-hot), ``grant_index``, ``grant_valid``.
+  Combinational from ``request`` to ``grant``.
+
+``bru_csum_add #(WORDS)``
+  Pipelined one's-complement sum of ``WORDS`` 16-bit big-endian words of a
+  ``8*2*WORDS``-bit input, two register stages. ``s_valid``, ``s_data``,
+  ``m_valid``, ``m_sum``.
+
+``bru_rotator #(BYTES)``
+  Byte rotator, two register stages: ``m_data`` byte ``i`` is ``s_data`` byte
+  ``(i + s_shift) mod BYTES``. ``s_valid``, ``s_data``, ``s_shift``,
+  ``m_valid``, ``m_data``.
+
+``bru_axis_slice #(WIDTH)``
+  Full-throughput register slice with registered ready. ``s_valid``,
+  ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``.
+
+bru_ingress (one per link)
+--------------------------
+
+Parameter ``LINK`` (0 to 3), ``STAGING_PAGES`` (256 pages of 256 bytes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_link_tvalid``, ``s_link_tready``, ``s_link_tdata``, ``s_link_tkeep``, ``s_link_tlast``, ``s_link_tdest``, ``s_link_tuser``
+     - in/out
+     - 1, 1, 64, 8, 1, 4, 1
+     - input link; ``s_link_tready`` is high outside reset
+   * - ``m_xoff``
+     - out
+     - 16
+     - XOFF per stream of the link
+   * - ``cfg_payload_size``, ``cfg_skid_bytes``, ``cfg_xoff_hysteresis``
+     - in
+     -
+     - levels
+   * - ``cfg_stream_we``, ``cfg_stream_index``, ``cfg_stream_enable``, ``cfg_stream_dest``, ``cfg_stream_quota``
+     - in
+     -
+     - stream rows; the unit takes rows whose ``index[5:4]`` equals ``LINK``
+   * - ``m_stream_ready``
+     - out
+     - 16
+     - the stream's head event is frame-ready
+   * - ``m_stream_dest``
+     - out
+     - 16 x 5
+     - destination of the stream's head event
+   * - ``m_dest_ready``
+     - out
+     - 32
+     - OR of ``m_stream_ready`` per destination
+   * - ``s_cut_valid``, ``s_cut_ready``, ``s_cut_stream``
+     - in/out
+     - 1, 1, 4
+     - cut one frame from the stream's head event
+   * - ``m_frag_valid``, ``m_frag_length``, ``m_frag_first``, ``m_frag_last``, ``m_frag_trunc``, ``m_frag_error``, ``m_frag_shift``
+     - out
+     - 1, 14, 1, 1, 1, 1, 3
+     - fragment descriptor, one per accepted cut, before its first data word;
+       ``m_frag_shift`` is the fragment's first byte within its first 64-bit
+       word
+   * - ``m_data_valid``, ``m_data_ready``, ``m_data``, ``m_data_last``
+     - out/in
+     - 1, 1, 256, 1
+     - fragment data, 32 bytes from the 64-bit word that holds the fragment's
+       first byte; ``ceil((shift + length) / 32)`` words, none for an empty
+       fragment
+   * - ``m_stat_event``, ``m_stat_truncated``, ``m_stat_disabled_beat``, ``m_stat_framing_error``, ``m_stat_tuser_error``
+     - out
+     - 1
+     - event pulses
+
+The payload size is latched at event start. A stream is frame-ready when its
+head event is closed and has uncut bytes (or is a zero-length or empty
+truncated event whose frame has not been cut), or is open and holds MORE than
+its latched payload size of uncut bytes, so the LAST flag never needs an
+empty frame of its own. After a cut is accepted ``m_stream_ready`` of that stream is low until
+it has been recomputed for what remains. A cut is accepted only for a
+frame-ready stream; the fragment length is the latched payload size or the
+rest of a complete event, whichever is smaller.
+
+bru_splicer
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_cut_valid``, ``s_cut_ready``, ``s_cut_dest``
+     - in/out
+     - 4, 4, 4 x 5
+     - cut requests, one per port scheduler
+   * - ``m_cut_done_valid``, ``m_cut_done_ok``, ``m_cut_done_dest``, ``m_cut_done_length``
+     - out
+     - 4, 1, 5, 14
+     - one pulse per accepted request on that port's bit; ``ok`` low is a
+       refusal, ``length`` the payload bytes of the cut frame
+   * - ``s_link_dest_ready``, ``s_link_stream_ready``, ``s_link_stream_dest``
+     - in
+     - 4 x 32, 4 x 16, 4 x 80
+     - from the four ingress units
+   * - ``m_link_cut_valid``, ``m_link_cut_ready``, ``m_link_cut_stream``
+     - out/in
+     - 4, 4, 4
+     - one ingress cut port per link (valid and ready per link, stream shared)
+   * - ``s_link_frag_*``, ``s_link_data_*``
+     - in
+     - per link
+     - fragment descriptors and data of the four ingress units
+   * - ``m_alloc_valid``, ``m_alloc_ready``, ``m_alloc_dest``
+     - out/in
+     - 1, 1, 5
+     - slot request
+   * - ``s_alloc_rsp_valid``, ``s_alloc_rsp_ok``, ``s_alloc_rsp_slot``
+     - in
+     - 1, 1, 14
+     - slot response, in request order
+   * - ``m_alloc_cancel_valid``, ``m_alloc_cancel_slot``
+     - out
+     - 1, 14
+     - return of a slot whose cut was refused after allocation
+   * - ``m_reserve_valid``, ``m_reserve_ready``, ``m_reserve_dest``
+     - out/in
+     - 1, 1, 5
+     - sequence number request
+   * - ``s_reserve_rsp_valid``, ``s_reserve_rsp_ok``, ``s_reserve_rsp_seq``, ``s_reserve_rsp_epoch``, ``s_reserve_rsp_pos``
+     - in
+     - 1, 1, 32, 8, 14
+     - sequence number response, in request order
+   * - ``m_record_valid``, ``m_record_ready``, ``m_record_dest``, ``m_record_seq``, ``m_record_slot``, ``m_record_length``
+     - out/in
+     - 1, 1, 5, 32, 14, 14
+     - frame recorded in flight, issued with the descriptor
+   * - ``s_wbuf_room``
+     - in
+     - 1
+     - the DRAM write buffer has room for a maximum frame
+   * - ``m_frame_data_valid``, ``m_frame_data_ready``, ``m_frame_data``, ``m_frame_data_last``
+     - out/in
+     - 1, 1, 256, 1
+     - payload words, to the write buffer and the port queue together
+   * - ``m_frame_desc_valid``, ``m_frame_desc_ready``, ``m_frame_desc``
+     - out/in
+     - 1, 1, 256
+     - metadata word after the last payload word
+   * - ``m_frame_port``
+     - out
+     - 2
+     - port queue of the frame, held from its first word to its descriptor
+
+The data and descriptor outputs go to the write buffer and to the queue of
+``m_frame_port``; at the top level ``ready`` is the AND of the write buffer's
+and that queue's ready. The scheduler's reservation and ``s_wbuf_room`` make
+both high in practice.
+
+bru_slot_alloc
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_quota``
+     - in
+     -
+     - per-destination quota rows
+   * - ``s_alloc_valid``, ``s_alloc_ready``, ``s_alloc_dest``
+     - in/out
+     - 1, 1, 5
+     - slot request
+   * - ``m_alloc_rsp_valid``, ``m_alloc_rsp_ok``, ``m_alloc_rsp_slot``
+     - out
+     - 1, 1, 14
+     - response in request order; refused when the pool is empty, the
+       destination is at quota, or the free list is still being filled after
+       reset; the slot holds a write reference
+   * - ``s_cancel_valid``, ``s_cancel_slot``
+     - in
+     - 1, 14
+     - unused slot back to the pool
+   * - ``s_write_done_valid``, ``s_write_done_slot``
+     - in
+     - 1, 14
+     - drop the write reference
+   * - ``s_release_valid``, ``s_release_slot``
+     - in
+     - 4, 4 x 14
+     - acknowledged, up to four per cycle
+   * - ``s_read_ref_valid``, ``s_read_ref_slot``
+     - in
+     - 1, 14
+     - take a read reference (retransmission pop)
+   * - ``s_read_drop_valid``, ``s_read_drop_slot``
+     - in
+     - 4, 4 x 14
+     - drop a read reference (one per builder)
+   * - ``m_cancel_valid``, ``m_cancel_ready``, ``m_cancel_slot``
+     - out/in
+     - 1, 1, 14
+     - timer cancel when a slot is freed
+   * - ``m_dest_room``
+     - out
+     - 32
+     - destination is under quota and the pool is not empty
+   * - ``m_dest_occupancy``
+     - out
+     - 32 x 15
+     - slots held per destination
+
+bru_mem_if
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_dram_base``, ``cfg_slot_size_log2``
+     - in
+     -
+     - levels
+   * - ``s_frame_data_*``, ``s_frame_desc_*``
+     - in
+     -
+     - frames from the splicer
+   * - ``m_wbuf_room``
+     - out
+     - 1
+     - room for a maximum frame
+   * - ``m_write_done_valid``, ``m_write_done_slot``, ``m_write_done_nocopy``
+     - out
+     - 1, 14, 1
+     - the slot's write ended, OKAY or given up
+   * - ``m_nocopy_valid``, ``m_nocopy_ready``, ``m_nocopy_dest``, ``m_nocopy_pos``, ``m_nocopy_slot``
+     - out/in
+     - 1, 1, 5, 14, 14
+     - a write was given up; the tracker marks the entry as having no copy
+   * - ``s_read_valid``, ``s_read_ready``, ``s_read_port``, ``s_read_slot``, ``s_read_dest``, ``s_read_seq``, ``s_read_length``, ``s_read_epoch``, ``s_read_pos``, ``s_read_retries``
+     - in/out
+     -
+     - retransmission read (built with retransmission)
+   * - ``m_retx_room``
+     - out
+     - 4
+     - the port's retransmit queue and the reorder buffer hold a maximum frame
+   * - ``m_retx_desc_*``, ``m_retx_data_*``
+     - out
+     - per port
+     - retransmit queues (built with retransmission)
+   * - ``m_axi_*``
+     - 
+     -
+     - the AXI4 manager of the top level
+   * - ``m_err_write``, ``m_err_read``, ``m_err_unexpected``, ``m_stat_write_retry``
+     - out
+     - 1
+     - event pulses
+
+bru_window
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_dest_*``
+     - in
+     -
+     - enable, region, window limit, start sequence number, retry limit
+   * - ``s_reserve_*`` and ``m_reserve_rsp_*``
+     - 
+     -
+     - sequence number reservation (splicer side above)
+   * - ``s_record_*``
+     - in
+     -
+     - frame recorded in flight
+   * - ``s_ack_valid``, ``s_ack_ready``, ``s_ack_dest``, ``s_ack_epoch``, ``s_ack_cum``, ``s_ack_trigger``, ``s_ack_bitmap``, ``s_ack_echo``
+     - in/out
+     - 4, 4, 4 x (5, 8, 32, 32, 64, 32)
+     - decoded acks from the four parsers
+   * - ``s_expire_valid``, ``s_expire_ready``, ``s_expire_slot``, ``s_expire_dest``, ``s_expire_pos``, ``s_expire_epoch``
+     - in/out
+     - 1, 1, 14, 5, 14, 8
+     - timer expiry
+   * - ``s_nocopy_valid``, ``s_nocopy_ready``, ``s_nocopy_dest``, ``s_nocopy_pos``, ``s_nocopy_slot``
+     - in/out
+     - 1, 1, 5, 14, 14
+     - entry has no DRAM copy (from the memory interface)
+   * - ``s_replay_valid``, ``s_replay_ready``, ``s_replay_dest``
+     - in/out
+     - 1, 1, 5
+     - replay mark after failover; the epoch is bumped by the tracker
+   * - ``s_pump_room``
+     - in
+     - 4
+     - per-port room for a popped frame (``m_retx_room``)
+   * - ``m_read_*``
+     - out
+     -
+     - pops as retransmission reads (``s_read_*`` of the memory interface)
+   * - ``m_read_ref_valid``, ``m_read_ref_slot``
+     - out
+     - 1, 14
+     - read reference taken with each pop
+   * - ``m_release_valid``, ``m_release_slot``, ``m_release_dest``
+     - out
+     - 4, 4 x 14, 4 x 5
+     - acknowledged frames
+   * - ``m_dead_valid``, ``m_dead_dest``, ``m_dead_epoch``
+     - out
+     - 1, 5, 8
+     - retry limit reached
+   * - ``m_rtt_valid``, ``m_rtt_dest``, ``m_rtt_echo``
+     - out
+     - 1, 5, 32
+     - accepted ack's echoed timestamp
+   * - ``m_dest_room``
+     - out
+     - 32
+     - window has room for another frame
+   * - ``m_dest_base``, ``m_dest_next``, ``m_dest_epoch``
+     - out
+     - 32 x 32, 32 x 32, 32 x 8
+     - current ``base``, ``next`` and epoch per destination
+   * - ``m_stat_ack``, ``m_stat_ack_ignored``, ``m_stat_expire_dropped``, ``m_stat_dest``
+     - out
+     - 1, 1, 1, 5
+     - event pulses and the destination they count for
+
+bru_egress_sched (one per port)
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_port_rate_25g``
+     - in
+     - 1
+     - this port's rate
+   * - ``cfg_dest_*``
+     - in
+     -
+     - enable, port, inverse weight, intake rate and burst
+   * - ``s_dest_ready``, ``s_dest_window_room``, ``s_dest_quota_room``, ``s_dest_resolved``, ``s_dest_halted``
+     - in
+     - 32 each
+     - eligibility inputs
+   * - ``m_cut_valid``, ``m_cut_ready``, ``m_cut_dest``
+     - out/in
+     - 1, 1, 5
+     - cut request to the splicer
+   * - ``s_cut_done_valid``, ``s_cut_done_ok``, ``s_cut_done_dest``, ``s_cut_done_length``
+     - in
+     -
+     - cut result
+   * - ``s_queue_credit_valid``, ``s_queue_credit_words``
+     - in
+     - 1, 9
+     - the builder freed a frame of the new-frame queue: payload words plus one
+   * - ``s_retx_sent_valid``, ``s_retx_sent_dest``, ``s_retx_sent_length``
+     - in
+     - 1, 5, 14
+     - a retransmission left the port
+   * - ``s_tick``
+     - in
+     - 1
+     - microsecond tick
+
+bru_pkt_builder (one per port)
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_port_mac``, ``cfg_port_ip``, ``cfg_local_udp_port``, ``cfg_port_retx_share``, ``cfg_port_rate_25g``
+     - in
+     -
+     - levels of this port
+   * - ``cfg_dest_*``
+     - in
+     -
+     - server IP, MAC and UDP port rows
+   * - ``s_dest_base``, ``s_dest_epoch``
+     - in
+     -
+     - from the window tracker
+   * - ``s_time_us``
+     - in
+     - 32
+     - microsecond time
+   * - ``s_new_data_*``, ``s_new_desc_*``
+     - in
+     -
+     - splicer output for this port; the new-frame queue is inside the builder
+   * - ``s_retx_data_*``, ``s_retx_desc_*``
+     - in
+     -
+     - retransmit queue of the memory interface
+   * - ``s_ctl_*``
+     - in
+     -
+     - control frames (ARP), a 64-bit stream
+   * - ``m_mac_tx_tvalid``, ``m_mac_tx_tready``, ``m_mac_tx_tdata``, ``m_mac_tx_tkeep``, ``m_mac_tx_tlast``
+     - out/in
+     - 1, 1, 64, 8, 1
+     - MAC transmit stream
+   * - ``m_queue_credit_valid``, ``m_queue_credit_words``
+     - out
+     - 1, 9
+     - to the scheduler
+   * - ``m_arm_valid``, ``m_arm_ready``, ``m_arm_slot``, ``m_arm_dest``, ``m_arm_pos``, ``m_arm_epoch``, ``m_arm_retries``
+     - out/in
+     - 1, 1, 14, 5, 14, 8, 4
+     - timer arm at header insertion
+   * - ``m_read_drop_valid``, ``m_read_drop_slot``
+     - out
+     - 1, 14
+     - a retransmitted frame has left (or was discarded) and its arm was accepted
+   * - ``m_retx_sent_*``
+     - out
+     -
+     - to the scheduler
+   * - ``m_stat_frame``, ``m_stat_retx``, ``m_stat_bytes``, ``m_stat_dest``
+     - out
+     - 1, 1, 14, 5
+     - one pulse per frame sent, with its payload bytes and destination
+
+bru_rx_parser (one per port)
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_mac_rx_tvalid``, ``s_mac_rx_tready``, ``s_mac_rx_tdata``, ``s_mac_rx_tkeep``, ``s_mac_rx_tlast``, ``s_mac_rx_tuser``
+     - in/out
+     - 1, 1, 64, 8, 1, 1
+     - MAC receive stream; ``tready`` is high outside reset
+   * - ``cfg_port_mac``, ``cfg_port_ip``, ``cfg_local_udp_port``
+     - in
+     -
+     - this port's addresses
+   * - ``cfg_dest_*``
+     - in
+     -
+     - active server IP and UDP port, port of the destination
+   * - ``m_ack_valid``, ``m_ack_ready``, ``m_ack_dest``, ``m_ack_epoch``, ``m_ack_cum``, ``m_ack_trigger``, ``m_ack_bitmap``, ``m_ack_echo``
+     - out/in
+     -
+     - decoded acks from the port's ack FIFO
+   * - ``m_arp_*``
+     - out
+     -
+     - ARP frames, a 64-bit stream
+   * - ``m_stat_ack``, ``m_stat_ack_dropped``, ``m_stat_junk``, ``m_stat_bad_checksum``, ``m_stat_filtered``
+     - out
+     - 1
+     - event pulses

@@ -1,0 +1,2 @@
+rtl/lib/bru_rr_arbiter.v
+dv/unit/lib_arbiter/tb_lib_arbiter.sv

@@ -1,0 +1,2 @@
+rtl/lib/bru_csum_add.v
+dv/unit/lib_csum/tb_lib_csum.sv

@@ -1,0 +1,35 @@
+// One-write one-read RAM with registered read data that returns old data on a same-address write.
+module bru_ram_1r1w #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 64
+) (
+    input  wire                     clk,
+    // Reset is kept for a uniform library port list; the array has no control state.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                     rst,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                     write_enable,
+    input  wire [$clog2(DEPTH)-1:0] write_address,
+    input  wire [        WIDTH-1:0] write_data,
+    input  wire                     read_enable,
+    input  wire [$clog2(DEPTH)-1:0] read_address,
+    output wire [        WIDTH-1:0] read_data
+);
+
+  // STORAGE
+  reg [WIDTH-1:0] memory[0:DEPTH-1];
+  reg [WIDTH-1:0] read_data_reg;
+
+  // Both ports use nonblocking updates, so a read of the address being written sees the old word.
+  always @(posedge clk) begin
+    if (write_enable) begin
+      memory[write_address] <= write_data;
+    end
+    if (read_enable) begin
+      read_data_reg <= memory[read_address];
+    end
+  end
+
+  assign read_data = read_data_reg;
+
+endmodule
