@@ -1,0 +1,193 @@
+// AXI4 write channel, burst and write buffer assertions for bru_mem_if.
+module bru_mem_if_chk #(
+    parameter int WBUF_WORDS = 1024,
+    parameter int WBUF_FRAMES = 32,
+    parameter int AXI_ID_W = 4
+) (
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         s_frame_data_ready,
+    input logic                         s_frame_desc_ready,
+    input logic [         AXI_ID_W-1:0] m_axi_awid,
+    input logic [                 39:0] m_axi_awaddr,
+    input logic [                  7:0] m_axi_awlen,
+    input logic [                  2:0] m_axi_awsize,
+    input logic [                  1:0] m_axi_awburst,
+    input logic                         m_axi_awvalid,
+    input logic                         m_axi_awready,
+    input logic [                255:0] m_axi_wdata,
+    input logic [                 31:0] m_axi_wstrb,
+    input logic                         m_axi_wlast,
+    input logic                         m_axi_wvalid,
+    input logic                         m_axi_wready,
+    input logic                         m_axi_bready,
+    input logic                         m_axi_arvalid,
+    input logic                         m_axi_rready,
+    input logic                         s_read_ready,
+    input logic [                  3:0] m_retx_room,
+    input logic [                  3:0] m_retx_desc_valid,
+    input logic [                  3:0] m_retx_data_valid,
+    input logic                         m_nocopy_valid,
+    input logic                         m_nocopy_ready,
+    input logic [          5+14+14-1:0] m_nocopy_fields,
+    input logic                         m_write_done_valid,
+    // write buffer
+    input logic [ $clog2(WBUF_WORDS):0] write_pointer,
+    input logic [ $clog2(WBUF_WORDS):0] free_pointer,
+    input logic [$clog2(WBUF_FRAMES):0] frame_head,
+    input logic [$clog2(WBUF_FRAMES):0] frame_tail,
+    // internal queues
+    input logic                         retry_push,
+    input logic                         retry_space,
+    input logic                         nocopy_push,
+    input logic                         nocopy_space,
+    input logic                         record_push,
+    input logic                         record_space
+);
+
+  localparam int PAGE_BYTES = 4096;
+  localparam int BEAT_BYTES = 32;
+  localparam int MAX_BURST_BEATS = 256;
+
+  logic clocked = 1'b0;
+  always_ff @(posedge clk) clocked <= 1'b1;
+
+  // RESET
+  reset_quiet :
+  assert property (@(posedge clk) rst |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready &&
+      !m_axi_rready && !m_axi_arvalid && !s_frame_data_ready && !s_frame_desc_ready &&
+      !m_nocopy_valid && !m_write_done_valid && !s_read_ready)
+  else $error("valid or ready output high during reset");
+
+  // READ PATH NOT BUILT
+  read_path_idle :
+  assert property (@(posedge clk) disable iff (rst) !m_axi_arvalid && m_axi_rready &&
+      !s_read_ready && m_retx_room == '0 && m_retx_desc_valid == '0 && m_retx_data_valid == '0)
+  else $error("read path port not idle");
+
+  write_response_ready :
+  assert property (@(posedge clk) disable iff (rst) m_axi_bready)
+  else $error("BREADY low outside reset");
+
+  // HANDSHAKES
+  aw_hold :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && !m_axi_awready |=>
+      m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ))
+  else $error("AW dropped or changed before AWREADY");
+
+  w_hold :
+  assert property (@(posedge clk) disable iff (rst) m_axi_wvalid && !m_axi_wready |=>
+      m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ))
+  else $error("W dropped or changed before WREADY");
+
+  nocopy_hold :
+  assert property (@(posedge clk) disable iff (rst) m_nocopy_valid && !m_nocopy_ready |=>
+      m_nocopy_valid && $stable(
+      m_nocopy_fields
+  ))
+  else $error("no-copy report dropped or changed before its ready");
+
+  // BURST FORM
+  aw_form :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |-> m_axi_awid == '0 &&
+      m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01 && m_axi_awaddr[4:0] == '0)
+  else
+    $error(
+        "AW with ID %0d, size %0d, burst %0d, address %h",
+        m_axi_awid,
+        m_axi_awsize,
+        m_axi_awburst,
+        m_axi_awaddr
+    );
+
+  aw_page :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |->
+      int'(m_axi_awaddr[11:0]) + (int'(m_axi_awlen) + 1) * BEAT_BYTES <= PAGE_BYTES)
+  else $error("burst at %h of %0d beats crosses 4 KB", m_axi_awaddr, m_axi_awlen + 1);
+
+  aw_length :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |->
+      int'(m_axi_awlen) + 1 <= MAX_BURST_BEATS)
+  else $error("burst longer than AXI4 allows");
+
+  w_strobes :
+  assert property (@(posedge clk) disable iff (rst) m_axi_wvalid |-> m_axi_wstrb == '1)
+  else $error("partial write strobes");
+
+  // BEATS AGAINST AWLEN
+  // W may run ahead of AW; bursts are matched in order.
+  int aw_beats[$];
+  int w_bursts[$];
+  int beat_count;
+  int w_burst_index;
+  int aw_index;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_beats.delete();
+      w_bursts.delete();
+      beat_count <= 0;
+      w_burst_index <= 0;
+      aw_index <= 0;
+    end else begin
+      automatic int beats_now = beat_count;
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_beats.push_back(int'(m_axi_awlen) + 1);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        beats_now++;
+        if (aw_beats.size() > 0) begin
+          a_wlast_place :
+          assert (m_axi_wlast == (beats_now == aw_beats[0]) && beats_now <= aw_beats[0])
+          else
+            $error(
+                "beat %0d of a %0d-beat burst with WLAST %0b", beats_now, aw_beats[0], m_axi_wlast
+            );
+        end
+        if (m_axi_wlast) begin
+          w_bursts.push_back(beats_now);
+          beats_now = 0;
+        end
+      end
+      while (aw_beats.size() > 0 && w_bursts.size() > 0) begin
+        a_awlen_match :
+        assert (aw_beats[0] == w_bursts[0])
+        else $error("AWLEN gives %0d beats, %0d were sent", aw_beats[0], w_bursts[0]);
+        void'(aw_beats.pop_front());
+        void'(w_bursts.pop_front());
+      end
+      beat_count <= beats_now;
+    end
+  end
+
+  // WRITE BUFFER
+  logic [ $clog2(WBUF_WORDS):0] words_used;
+  logic [$clog2(WBUF_FRAMES):0] frames_used;
+  assign words_used  = write_pointer - free_pointer;
+  assign frames_used = frame_head - frame_tail;
+
+  buffer_words :
+  assert property (@(posedge clk) disable iff (rst) words_used <= WBUF_WORDS)
+  else $error("write buffer holds %0d words", words_used);
+
+  buffer_frames :
+  assert property (@(posedge clk) disable iff (rst) frames_used <= WBUF_FRAMES)
+  else $error("write buffer holds %0d frames", frames_used);
+
+  retry_queue_space :
+  assert property (@(posedge clk) disable iff (rst) retry_push |-> retry_space)
+  else $error("retry queue overflow");
+
+  nocopy_queue_space :
+  assert property (@(posedge clk) disable iff (rst) nocopy_push |-> nocopy_space)
+  else $error("no-copy queue overflow");
+
+  record_queue_space :
+  assert property (@(posedge clk) disable iff (rst) record_push |-> record_space)
+  else $error("burst record queue overflow");
+
+endmodule

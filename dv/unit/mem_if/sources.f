@@ -1,0 +1,11 @@
+rtl/lib/bru_ram_1r1w.v
+rtl/lib/bru_fifo.v
+rtl/memif/bru_mem_if_write_buffer.v
+rtl/memif/bru_mem_if_write_issue.v
+rtl/memif/bru_mem_if_write_response.v
+rtl/memif/bru_mem_if.v
+dv/checkers/bru_fifo_chk.sv
+dv/checkers/bru_fifo_bind.sv
+dv/checkers/bru_mem_if_chk.sv
+dv/checkers/bru_mem_if_bind.sv
+dv/unit/mem_if/tb_mem_if.sv

@@ -1,0 +1,827 @@
+// Test of the bru_mem_if write path against an AXI4 write slave model and a shadow memory.
+module tb_mem_if;
+
+  localparam int WBUF_WORDS = 1024;
+  localparam int WBUF_FRAMES = 32;
+  localparam int MAX_PAYLOAD_WORDS = 280;
+  localparam int SLOTS_USED = 48;  // slots cycled through by the frame source
+  localparam int ATTEMPTS = 4;  // first write and three retries
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [1:0] DECERR = 2'b11;
+
+  logic          clk = 1'b0;
+  logic          rst = 1'b1;
+
+  logic [  39:0] cfg_dram_base;
+  logic [   3:0] cfg_slot_size_log2;
+  logic          s_frame_data_valid;
+  logic          s_frame_data_ready;
+  logic [ 255:0] s_frame_data;
+  logic          s_frame_data_last;
+  logic          s_frame_desc_valid;
+  logic          s_frame_desc_ready;
+  logic [ 255:0] s_frame_desc;
+  logic          m_wbuf_room;
+  logic          m_write_done_valid;
+  logic [  13:0] m_write_done_slot;
+  logic          m_write_done_nocopy;
+  logic          m_nocopy_valid;
+  logic          m_nocopy_ready;
+  logic [   4:0] m_nocopy_dest;
+  logic [  13:0] m_nocopy_pos;
+  logic [  13:0] m_nocopy_slot;
+  logic          s_read_ready;
+  logic [   3:0] m_retx_room;
+  logic [   3:0] m_retx_desc_valid;
+  logic [1023:0] m_retx_desc;
+  logic [   3:0] m_retx_data_valid;
+  logic [1023:0] m_retx_data;
+  logic [   3:0] m_retx_data_last;
+  logic [   3:0] m_axi_awid;
+  logic [  39:0] m_axi_awaddr;
+  logic [   7:0] m_axi_awlen;
+  logic [   2:0] m_axi_awsize;
+  logic [   1:0] m_axi_awburst;
+  logic          m_axi_awvalid;
+  logic          m_axi_awready;
+  logic [ 255:0] m_axi_wdata;
+  logic [  31:0] m_axi_wstrb;
+  logic          m_axi_wlast;
+  logic          m_axi_wvalid;
+  logic          m_axi_wready;
+  logic [   3:0] m_axi_bid;
+  logic [   1:0] m_axi_bresp;
+  logic          m_axi_bvalid;
+  logic          m_axi_bready;
+  logic [   3:0] m_axi_arid;
+  logic [  39:0] m_axi_araddr;
+  logic [   7:0] m_axi_arlen;
+  logic [   2:0] m_axi_arsize;
+  logic [   1:0] m_axi_arburst;
+  logic          m_axi_arvalid;
+  logic [   3:0] m_axi_rid;
+  logic [ 255:0] m_axi_rdata;
+  logic [   1:0] m_axi_rresp;
+  logic          m_axi_rlast;
+  logic          m_axi_rvalid;
+  logic          m_axi_rready;
+  logic          m_err_write;
+  logic          m_err_read;
+  logic          m_err_unexpected;
+  logic          m_stat_write_retry;
+
+  bru_mem_if #(
+      .WBUF_WORDS (WBUF_WORDS),
+      .WBUF_FRAMES(WBUF_FRAMES),
+      .AXI_ID_W   (4)
+  ) dut (
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_dram_base      (cfg_dram_base),
+      .cfg_slot_size_log2 (cfg_slot_size_log2),
+      .s_frame_data_valid (s_frame_data_valid),
+      .s_frame_data_ready (s_frame_data_ready),
+      .s_frame_data       (s_frame_data),
+      .s_frame_data_last  (s_frame_data_last),
+      .s_frame_desc_valid (s_frame_desc_valid),
+      .s_frame_desc_ready (s_frame_desc_ready),
+      .s_frame_desc       (s_frame_desc),
+      .m_wbuf_room        (m_wbuf_room),
+      .m_write_done_valid (m_write_done_valid),
+      .m_write_done_slot  (m_write_done_slot),
+      .m_write_done_nocopy(m_write_done_nocopy),
+      .m_nocopy_valid     (m_nocopy_valid),
+      .m_nocopy_ready     (m_nocopy_ready),
+      .m_nocopy_dest      (m_nocopy_dest),
+      .m_nocopy_pos       (m_nocopy_pos),
+      .m_nocopy_slot      (m_nocopy_slot),
+      .s_read_valid       (1'b0),
+      .s_read_ready       (s_read_ready),
+      .s_read_port        (2'd0),
+      .s_read_slot        (14'd0),
+      .s_read_dest        (5'd0),
+      .s_read_seq         (32'd0),
+      .s_read_length      (14'd0),
+      .s_read_epoch       (8'd0),
+      .s_read_pos         (14'd0),
+      .s_read_retries     (4'd0),
+      .m_retx_room        (m_retx_room),
+      .m_retx_desc_valid  (m_retx_desc_valid),
+      .m_retx_desc_ready  (4'hf),
+      .m_retx_desc        (m_retx_desc),
+      .m_retx_data_valid  (m_retx_data_valid),
+      .m_retx_data_ready  (4'hf),
+      .m_retx_data        (m_retx_data),
+      .m_retx_data_last   (m_retx_data_last),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (1'b1),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_err_write        (m_err_write),
+      .m_err_read         (m_err_read),
+      .m_err_unexpected   (m_err_unexpected),
+      .m_stat_write_retry (m_stat_write_retry)
+  );
+
+  always #5 clk = !clk;
+
+  // FRAME MODEL
+  // Per slot: the frame in flight, metadata word first, and the slave's view of its attempts.
+  logic [255:0] frame_words[int][$];
+  int frame_dest[int];
+  int frame_pos[int];
+  bit in_flight[int];
+  int failed_attempts[int];
+  bit attempt_error[int];
+  bit attempt_ok[int];
+  int fail_plan[int];  // attempts still to fail, -1 for every attempt
+  int slot_pool[$];
+  int all_slots[$];
+  logic [255:0] shadow[logic [34:0]];
+  int nocopy_expected[$];  // slots given up, in order
+
+  // KNOBS (percent per cycle)
+  int unsigned p_start = 0;
+  int unsigned p_gap = 0;
+  int unsigned p_awready = 100;
+  int unsigned p_wready = 100;
+  int unsigned p_err = 0;
+  int unsigned p_bad_id = 0;
+  int unsigned p_read_beat = 0;
+  int unsigned p_nocopy_ready = 100;
+  int unsigned latency_low = 2;
+  int unsigned latency_high = 20;
+  int payload_low = 0;
+  int payload_high = 8;
+  int spurious_request = 0;
+  int unsigned reset_request = 0;
+  bit start_after_reset = 1'b0;
+  int directed_slot = -1;  // next frame uses this slot when it is free
+
+  // STATISTICS
+  int unsigned cycle = 0;
+  int unsigned frames_sent = 0;
+  int unsigned frames_done = 0;
+  int unsigned frames_given_up = 0;
+  int unsigned frames_lost_to_reset = 0;
+  int unsigned retries_expected = 0;
+  int unsigned retries_seen = 0;
+  int unsigned err_write_seen = 0;
+  int unsigned unexpected_expected = 0;
+  int unsigned unexpected_seen = 0;
+  int unsigned mid_frame_stalls = 0;
+  int unsigned bursts = 0;
+  int unsigned split_frames = 0;
+  int unsigned w_before_aw = 0;
+  int unsigned w_beats = 0;
+  int unsigned first_cycle_frames = 0;
+  string failure = "";
+  string phase_name = "";
+
+  function automatic void fail(string message);
+    if (failure == "") begin
+      failure = {phase_name, ": ", message};
+      $display("%0t cycle %0d: %s: %s", $time, cycle, phase_name, message);
+    end
+  endfunction
+
+  function automatic logic [39:0] slot_base(int slot);
+    return cfg_dram_base + (40'(slot) << cfg_slot_size_log2);
+  endfunction
+
+  function automatic int max_payload();
+    int by_slot = (1 << cfg_slot_size_log2) / 32 - 1;
+    return (by_slot < MAX_PAYLOAD_WORDS) ? by_slot : MAX_PAYLOAD_WORDS;
+  endfunction
+
+  // AXI SLAVE MODEL
+  typedef struct {
+    logic [39:0] address;
+    int          beats;
+  } aw_t;
+  typedef struct {
+    logic [255:0] data;
+    bit           last;
+  } w_t;
+  typedef struct {
+    logic [1:0]  resp;
+    int unsigned due;
+  } b_t;
+  aw_t         aw_queue                                              [$];
+  w_t          w_queue                                               [$];
+  b_t          b_queue                                               [$];
+  int unsigned last_due = 0;
+  bit          b_injected;  // the B on the bus now was not asked for
+
+  task automatic complete_burst();
+    aw_t aw = aw_queue.pop_front();
+    int  slot = int'((aw.address - cfg_dram_base) >> cfg_slot_size_log2);
+    int  offset = int'((aw.address - slot_base(slot)) >> 5);
+    bit  final_burst;
+    bit  error;
+    b_t  b;
+    if (!frame_words.exists(slot) || !in_flight[slot]) begin
+      fail($sformatf("burst at %h for slot %0d with no frame in flight", aw.address, slot));
+      repeat (aw.beats) void'(w_queue.pop_front());
+      return;
+    end
+    final_burst = offset + aw.beats == frame_words[slot].size();
+    if (offset + aw.beats > frame_words[slot].size()) begin
+      fail($sformatf(
+           "burst of %0d beats at word %0d runs past the %0d-word frame of slot %0d",
+           aw.beats,
+           offset,
+           frame_words[slot].size(),
+           slot
+           ));
+    end
+    error = (fail_plan.exists(slot) && fail_plan[slot] != 0) || $urandom_range(99) < p_err;
+    for (int beat = 0; beat < aw.beats; beat++) begin
+      w_t w = w_queue.pop_front();
+      if (w.last != (beat == aw.beats - 1)) begin
+        fail($sformatf("WLAST %0b on beat %0d of %0d", w.last, beat, aw.beats));
+      end
+      // an errored write leaves junk in memory, which the retry must replace
+      shadow[35'((aw.address>>5)+beat)] = error ? {8{$urandom}} : w.data;
+    end
+    bursts++;
+    if (offset == 0 && !final_burst) split_frames++;
+    attempt_error[slot] = attempt_error[slot] || error;
+    if (final_burst) begin
+      if (attempt_error[slot]) begin
+        failed_attempts[slot]++;
+        attempt_ok[slot] = 1'b0;
+        if (fail_plan.exists(slot) && fail_plan[slot] > 0) fail_plan[slot]--;
+      end else begin
+        attempt_ok[slot] = 1'b1;
+      end
+      attempt_error[slot] = 1'b0;
+    end
+    b.resp = error ? ($urandom_range(1) ? SLVERR : DECERR) : OKAY;
+    b.due  = cycle + $urandom_range(latency_high, latency_low);
+    if (b.due < last_due) b.due = last_due;
+    last_due = b.due;
+    b_queue.push_back(b);
+  endtask
+
+  task automatic slave_cycle();
+    // handshakes of the cycle that ends now
+    if (m_axi_awvalid && m_axi_awready) begin
+      aw_t aw;
+      int  slot;
+      aw.address = m_axi_awaddr;
+      aw.beats = int'(m_axi_awlen) + 1;
+      slot = int'((m_axi_awaddr - cfg_dram_base) >> cfg_slot_size_log2);
+      if (!in_flight.exists(slot) || !in_flight[slot]) begin
+        fail($sformatf("write to slot %0d after its frame ended", slot));
+      end
+      if (w_queue.size() > 0) w_before_aw++;
+      aw_queue.push_back(aw);
+    end
+    if (m_axi_wvalid && m_axi_wready) begin
+      w_t w;
+      w.data = m_axi_wdata;
+      w.last = m_axi_wlast;
+      w_queue.push_back(w);
+      w_beats++;
+    end
+    if (m_axi_bvalid && m_axi_bready && b_injected) unexpected_expected++;
+    else if (m_axi_rvalid && m_axi_rready) unexpected_expected++;
+    while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) complete_burst();
+
+    // next cycle
+    if (!m_axi_bvalid || m_axi_bready) begin
+      m_axi_bvalid <= 1'b0;
+      b_injected   <= 1'b0;
+      if (b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+        b_t b = b_queue.pop_front();
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid    <= 4'd0;
+        m_axi_bresp  <= b.resp;
+      end else if (spurious_request > 0 && aw_queue.size() == 0 && b_queue.size() == 0) begin
+        // a response while nothing is outstanding
+        spurious_request <= spurious_request - 1;
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid    <= 4'd0;
+        m_axi_bresp  <= OKAY;
+        b_injected   <= 1'b1;
+      end else if ($urandom_range(99) < p_bad_id) begin
+        // a response with an ID that is never issued
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid    <= 4'($urandom_range(15, 1));
+        m_axi_bresp  <= OKAY;
+        b_injected   <= 1'b1;
+      end
+    end
+    m_axi_rvalid  <= $urandom_range(99) < p_read_beat;
+    m_axi_rid     <= 4'($urandom);
+    m_axi_rdata   <= {8{$urandom}};
+    m_axi_rresp   <= 2'($urandom);
+    m_axi_rlast   <= 1'($urandom);
+    m_axi_awready <= $urandom_range(99) < p_awready;
+    m_axi_wready  <= $urandom_range(99) < p_wready;
+  endtask
+
+  // FRAME SOURCE
+  int source_state = 0;  // 0 idle, 1 payload, 2 descriptor
+  int source_slot;
+  int source_index;
+
+  task automatic start_frame();
+    int slot;
+    int payload;
+    int index;
+    logic [255:0] meta;
+    if (slot_pool.size() == 0) return;
+    index = $urandom_range(slot_pool.size() - 1);
+    if (directed_slot >= 0) begin
+      index = -1;
+      foreach (slot_pool[position]) if (slot_pool[position] == directed_slot) index = position;
+      if (index < 0) return;
+      directed_slot = -1;
+    end
+    slot = slot_pool[index];
+    slot_pool.delete(index);
+    payload = $urandom_range(payload_high, payload_low);
+    if (payload > max_payload()) payload = max_payload();
+    meta = {8{$urandom}};
+    meta[255:200] = '0;
+    meta[199:192] = '0;  // retry count is zero in DRAM
+    meta[173:160] = 14'(slot);
+    meta[189:176] = 14'($urandom);
+    meta[44:40] = 5'($urandom);
+    frame_words[slot] = {};
+    frame_words[slot].push_back(meta);
+    for (int word = 0; word < payload; word++) frame_words[slot].push_back({8{$urandom}});
+    frame_dest[slot] = int'(meta[44:40]);
+    frame_pos[slot] = int'(meta[189:176]);
+    in_flight[slot] = 1'b1;
+    failed_attempts[slot] = 0;
+    attempt_error[slot] = 1'b0;
+    attempt_ok[slot] = 1'b0;
+    source_slot = slot;
+    source_index = 1;
+    frames_sent++;
+    if (payload == 0) begin
+      source_state = 2;
+      s_frame_desc_valid <= 1'b1;
+      s_frame_desc       <= meta;
+    end else begin
+      source_state = 1;
+      s_frame_data_valid <= 1'b1;
+      s_frame_data       <= frame_words[slot][1];
+      s_frame_data_last  <= payload == 1;
+    end
+  endtask
+
+  task automatic source_cycle();
+    if (source_state == 1 && s_frame_data_valid && !s_frame_data_ready) mid_frame_stalls++;
+    if (s_frame_data_valid && s_frame_data_ready) begin
+      source_index++;
+      s_frame_data_valid <= 1'b0;
+      if (source_index == frame_words[source_slot].size()) begin
+        source_state = 2;
+      end
+    end
+    if (s_frame_desc_valid && s_frame_desc_ready) begin
+      s_frame_desc_valid <= 1'b0;
+      source_state = 0;
+    end
+    case (source_state)
+      0: begin
+        // the buffer is empty in the first cycle after reset, where room is not yet sampled
+        if (start_after_reset || (m_wbuf_room && $urandom_range(99) < p_start)) begin
+          if (start_after_reset) first_cycle_frames++;
+          start_after_reset = 1'b0;
+          start_frame();
+        end
+      end
+      1: begin
+        if (!s_frame_data_valid || s_frame_data_ready) begin
+          if (source_index < frame_words[source_slot].size() && $urandom_range(99) >= p_gap) begin
+            s_frame_data_valid <= 1'b1;
+            s_frame_data       <= frame_words[source_slot][source_index];
+            s_frame_data_last  <= source_index == frame_words[source_slot].size() - 1;
+          end
+        end
+      end
+      default: begin
+        if (!s_frame_desc_valid || s_frame_desc_ready) begin
+          if ($urandom_range(99) >= p_gap) begin
+            s_frame_desc_valid <= 1'b1;
+            s_frame_desc       <= frame_words[source_slot][0];
+          end
+        end
+      end
+    endcase
+  endtask
+
+  // RESULTS
+  task automatic result_cycle();
+    if (m_write_done_valid) begin
+      int slot = int'(m_write_done_slot);
+      if (!in_flight.exists(slot) || !in_flight[slot]) begin
+        fail($sformatf("write done for slot %0d with no frame in flight", slot));
+      end else if (!m_write_done_nocopy) begin
+        if (!attempt_ok[slot]) begin
+          fail($sformatf("write done for slot %0d before an attempt succeeded", slot));
+        end
+        foreach (frame_words[slot][word]) begin
+          logic [34:0] address = 35'((slot_base(slot) >> 5) + word);
+          if (!shadow.exists(address) || shadow[address] !== frame_words[slot][word]) begin
+            fail($sformatf("slot %0d word %0d wrong in memory after its final OKAY", slot, word));
+            break;
+          end
+        end
+        frames_done++;
+      end else begin
+        if (failed_attempts[slot] < ATTEMPTS) begin
+          fail($sformatf("slot %0d given up after %0d failed attempts", slot, failed_attempts[slot]
+               ));
+        end
+        if (!m_err_write) fail("give-up without the write error event");
+        nocopy_expected.push_back(slot);
+        frames_given_up++;
+      end
+      if (in_flight.exists(slot) && in_flight[slot]) begin
+        retries_expected += failed_attempts[slot] - (m_write_done_nocopy ? 1 : 0);
+        in_flight[slot] = 1'b0;
+        slot_pool.push_back(slot);
+      end
+    end else if (m_err_write) begin
+      fail("write error event without a give-up");
+    end
+    if (m_err_write) err_write_seen++;
+    if (m_stat_write_retry) retries_seen++;
+    if (m_err_unexpected) unexpected_seen++;
+    if (m_nocopy_valid && m_nocopy_ready) begin
+      if (nocopy_expected.size() == 0) begin
+        fail("no-copy report without a give-up");
+      end else begin
+        int slot = nocopy_expected.pop_front();
+        if (int'(m_nocopy_slot) != slot || int'(m_nocopy_dest) != frame_dest[slot] ||
+            int'(m_nocopy_pos) != frame_pos[slot]) begin
+          fail($sformatf(
+               "no-copy report slot %0d dest %0d pos %0d, expected %0d %0d %0d",
+               m_nocopy_slot,
+               m_nocopy_dest,
+               m_nocopy_pos,
+               slot,
+               frame_dest[slot],
+               frame_pos[slot]
+               ));
+        end
+      end
+    end
+    m_nocopy_ready <= $urandom_range(99) < p_nocopy_ready;
+  endtask
+
+  // RESET
+  task automatic model_reset();
+    foreach (in_flight[slot]) begin
+      if (in_flight[slot]) begin
+        frames_lost_to_reset++;
+        retries_expected += failed_attempts[slot];
+        in_flight[slot] = 1'b0;
+      end
+    end
+    slot_pool = all_slots;
+    // events of frames cut off by the reset may be lost with them
+    retries_expected = retries_seen;
+    unexpected_expected = unexpected_seen;
+    aw_queue.delete();
+    w_queue.delete();
+    b_queue.delete();
+    nocopy_expected.delete();
+    last_due = 0;
+    source_state = 0;
+    directed_slot = -1;
+  endtask
+
+  int unsigned seed;
+  bit          stimulus_seeded = 1'b0;
+  int unsigned retry_lag = 0;
+
+  // Outputs are sampled before the edge and inputs change after it. This process seeds its
+  // own random generator.
+  always @(posedge clk) begin
+    if (!stimulus_seeded) begin
+      process::self().srandom(seed);
+      stimulus_seeded <= 1'b1;
+    end
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST mem_if FAIL watchdog after %0d cycles in %s", cycle, phase_name);
+      $finish;
+    end
+    if (reset_request > 0) begin
+      reset_request <= reset_request - 1;
+      rst <= reset_request > 1;
+      model_reset();
+      s_frame_data_valid <= 1'b0;
+      s_frame_desc_valid <= 1'b0;
+      m_axi_awready      <= 1'b0;
+      m_axi_wready       <= 1'b0;
+      m_axi_bvalid       <= 1'b0;
+      m_axi_rvalid       <= 1'b0;
+      b_injected         <= 1'b0;
+      m_nocopy_ready     <= 1'b0;
+      if (reset_request == 1) begin
+        start_after_reset = 1'b1;
+        source_cycle();
+      end
+    end else if (!rst) begin
+      result_cycle();
+      slave_cycle();
+      source_cycle();
+    end
+  end
+
+  // PHASES
+  task automatic configure(int slot_log2);
+    cfg_slot_size_log2 = 4'(slot_log2);
+    cfg_dram_base = {12'($urandom_range(4095)), 28'd0} | {12'd0, 14'($urandom), 14'd0};
+  endtask
+
+  // the configuration changes only while the block is in reset
+  task automatic do_reset(int cycles, int slot_log2 = 0);
+    reset_request = cycles + 1;
+    @(posedge clk);
+    while (!rst) @(posedge clk);
+    if (slot_log2 != 0) configure(slot_log2);
+    while (reset_request != 0) @(posedge clk);
+  endtask
+
+  task automatic settle(int limit);
+    int waited = 0;
+    p_start = 0;
+    while ((slot_pool.size() != SLOTS_USED || source_state != 0 || b_queue.size() != 0 ||
+            nocopy_expected.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    if (slot_pool.size() != SLOTS_USED) begin
+      fail($sformatf("%0d frames never ended", SLOTS_USED - slot_pool.size()));
+    end
+    if (nocopy_expected.size() != 0) begin
+      fail($sformatf("%0d no-copy reports never sent", nocopy_expected.size()));
+    end
+  endtask
+
+  task automatic check_counts();
+    if (retries_seen != retries_expected) begin
+      fail($sformatf(
+           "%0d retry events, %0d failed attempts were retried", retries_seen, retries_expected));
+    end
+    if (err_write_seen != frames_given_up) begin
+      fail($sformatf("%0d write error events for %0d give-ups", err_write_seen, frames_given_up));
+    end
+    if (unexpected_seen != unexpected_expected) begin
+      fail($sformatf(
+           "%0d unexpected-response events for %0d unexpected responses",
+           unexpected_seen,
+           unexpected_expected
+           ));
+    end
+    if (mid_frame_stalls != 0) fail($sformatf("%0d stalls inside a frame", mid_frame_stalls));
+  endtask
+
+  task automatic random_traffic(int cycles);
+    p_start = 60;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic case_write_error_retry();
+    int retries_before;
+    int given_up_before;
+    int slot_retried = all_slots[1];
+    int slot_failing = all_slots[2];
+    phase_name = "write_error_retry";
+    p_err = 0;
+    p_bad_id = 0;
+    p_read_beat = 0;
+    payload_low = 150;
+    payload_high = 280;
+    retries_before = retries_seen;
+    given_up_before = frames_given_up;
+    // first two attempts fail, the third lands
+    fail_plan[slot_retried] = 2;
+    directed_slot = slot_retried;
+    p_start = 100;
+    while (directed_slot >= 0) @(posedge clk);
+    p_start = 0;
+    settle(20000);
+    if (retries_seen - retries_before != 2) begin
+      fail($sformatf(
+           "slot %0d: %0d retries, expected 2", slot_retried, retries_seen - retries_before));
+    end
+    // every attempt fails: three retries, then no copy
+    fail_plan[slot_failing] = -1;
+    directed_slot = slot_failing;
+    p_start = 100;
+    while (directed_slot >= 0) @(posedge clk);
+    p_start = 0;
+    settle(20000);
+    if (frames_given_up - given_up_before != 1) fail("the failing frame was not given up");
+    if (retries_seen - retries_before != 5) begin
+      fail($sformatf("%0d retries in the case, expected 5", retries_seen - retries_before));
+    end
+    fail_plan.delete(slot_failing);
+    fail_plan.delete(slot_retried);
+    check_counts();
+    $display("CASE write_error_retry %s", (failure == "") ? "PASS" : "FAIL");
+  endtask
+
+  initial begin
+    int unsigned stream_start;
+    int unsigned beats_start;
+    int unsigned stream_cycles;
+    int unsigned stream_beats;
+    string only_case;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("case=%s", only_case)) only_case = "";
+    process::self().srandom(seed);
+    // slots 0 and 16383 and random others
+    all_slots.push_back(0);
+    all_slots.push_back(16383);
+    while (all_slots.size() < SLOTS_USED) begin
+      int slot;
+      bit seen;
+      slot = $urandom_range(16382, 1);
+      seen = 1'b0;
+      foreach (all_slots[index]) if (all_slots[index] == slot) seen = 1'b1;
+      if (!seen) all_slots.push_back(slot);
+    end
+    slot_pool = all_slots;
+    s_frame_data_valid = 1'b0;
+    s_frame_desc_valid = 1'b0;
+    m_axi_awready = 1'b0;
+    m_axi_wready = 1'b0;
+    m_axi_bvalid = 1'b0;
+    m_axi_rvalid = 1'b0;
+    m_nocopy_ready = 1'b0;
+    b_injected = 1'b0;
+    configure(13);
+
+    // RESET WITH A FRAME IN THE FIRST CYCLE AFTER IT
+    phase_name = "first frame";
+    do_reset(3);
+    settle(5000);
+
+    if (only_case == "write_error_retry") begin
+      do_reset(2, 14);
+      case_write_error_retry();
+    end else begin
+      // PLAIN WRITES WITH BURST SPLITS
+      phase_name   = "plain writes";
+      payload_low  = 0;
+      payload_high = 255;
+      random_traffic(40000);
+      settle(20000);
+      check_counts();
+
+      // BACKPRESSURE AND RANDOM ERRORS
+      phase_name = "backpressure and errors";
+      do_reset(2, 14);
+      payload_low = 0;
+      payload_high = 280;
+      p_gap = 20;
+      p_awready = 40;
+      p_wready = 60;
+      p_err = 8;
+      p_nocopy_ready = 30;
+      latency_low = 1;
+      latency_high = 200;
+      random_traffic(80000);
+      settle(100000);
+      check_counts();
+
+      // SMALL FRAMES IN SMALL SLOTS
+      phase_name = "small slots";
+      do_reset(2, 11);
+      payload_low = 0;
+      payload_high = 63;
+      p_err = 5;
+      random_traffic(40000);
+      settle(100000);
+      check_counts();
+
+      // NAMED CASE
+      p_gap = 0;
+      p_awready = 100;
+      p_wready = 100;
+      p_nocopy_ready = 100;
+      latency_low = 2;
+      latency_high = 20;
+      do_reset(2, 14);
+      case_write_error_retry();
+
+      // UNEXPECTED RESPONSES
+      phase_name = "unexpected responses";
+      spurious_request = 3;
+      while (spurious_request != 0) @(posedge clk);
+      repeat (10) @(posedge clk);
+      if (unexpected_seen != unexpected_expected || unexpected_expected < 3) begin
+        fail($sformatf("%0d of %0d spurious responses flagged", unexpected_seen, unexpected_expected
+             ));
+      end
+      if (frames_done + frames_given_up + frames_lost_to_reset != frames_sent) begin
+        fail("a spurious response ended a frame");
+      end
+      p_bad_id = 3;
+      p_read_beat = 3;
+      p_err = 5;
+      payload_low = 0;
+      payload_high = 280;
+      random_traffic(40000);
+      p_bad_id = 0;
+      p_read_beat = 0;
+      settle(100000);
+      check_counts();
+
+      // WRITE THROUGHPUT
+      // The buffer fills while WREADY is low; once it is high every cycle carries a beat.
+      phase_name = "throughput";
+      p_err = 0;
+      p_wready = 0;
+      payload_low = 280;
+      payload_high = 280;
+      random_traffic(3000);
+      p_start  = 100;
+      p_wready = 100;
+      @(posedge clk);
+      while (!m_axi_wvalid) @(posedge clk);
+      stream_start = cycle;
+      beats_start  = w_beats;
+      repeat (2000) @(posedge clk);
+      stream_cycles = cycle - stream_start;
+      stream_beats  = w_beats - beats_start;
+      $display("throughput: %0d beats in %0d cycles", stream_beats, stream_cycles);
+      if (stream_beats * 100 < stream_cycles * 97) begin
+        fail($sformatf("%0d beats in %0d cycles with WREADY high", stream_beats, stream_cycles));
+      end
+      settle(100000);
+      check_counts();
+
+      // RESET IN MID-TRAFFIC
+      for (int round = 0; round < 4; round++) begin
+        phase_name = $sformatf("reset round %0d", round);
+        p_err = 6;
+        p_gap = 10;
+        p_awready = 70;
+        p_wready = 70;
+        payload_low = 0;
+        payload_high = 280;
+        latency_high = 100;
+        random_traffic($urandom_range(6000, 200));
+        do_reset($urandom_range(4, 1), $urandom_range(14, 11));
+        random_traffic(6000);
+        settle(100000);
+        check_counts();
+      end
+    end
+
+    if (first_cycle_frames == 0) fail("no frame started in the first cycle after reset");
+    if (only_case == "" && split_frames == 0) fail("no frame was split at a 4 KB boundary");
+    if (only_case == "" && w_before_aw == 0) fail("W never ran ahead of AW");
+    $display("frames %0d done %0d given up %0d lost to reset %0d bursts %0d split %0d", frames_sent,
+             frames_done, frames_given_up, frames_lost_to_reset, bursts, split_frames);
+    $display("retries %0d unexpected %0d first-cycle frames %0d W ahead of AW %0d", retries_seen,
+             unexpected_seen, first_cycle_frames, w_before_aw);
+    if (failure == "") begin
+      $display("TEST mem_if PASS");
+    end else begin
+      $display("TEST mem_if FAIL %s", failure);
+    end
+    $finish;
+  end
+
+endmodule

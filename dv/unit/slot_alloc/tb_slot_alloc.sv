@@ -1,0 +1,811 @@
+// Random and directed test of bru_slot_alloc against a slot ownership and reference model.
+`include "slot_set.svh"
+
+module tb_slot_alloc;
+
+  localparam int NUM_SLOTS = 16384;
+  localparam int NUM_DESTS = 32;
+  localparam int WRITE_REFS = 64;
+  localparam int READ_REFS = 32;
+  localparam int LANES = 4;
+  localparam int FILL_CYCLES = NUM_SLOTS / 8;
+  localparam int QUOTA_MAX = 32767;
+  localparam int READS_MAX = 2;
+  localparam int ENTRY_GRACE = 8;  // cycles a pending table entry may wait for its drain
+  localparam int QUIET_CYCLES = 80;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+
+  // slot states of the model
+  localparam int FREE = 0;  // in the pool, timer cancel seen
+  localparam int HELD = 1;  // allocated
+  localparam int WAIT = 2;  // freed by the references, timer cancel not seen yet
+
+  logic                    clk = 1'b0;
+  logic                    rst = 1'b1;
+
+  logic                    cfg_dest_we;
+  logic [             4:0] cfg_dest_index;
+  logic [            14:0] cfg_dest_quota;
+  logic                    s_alloc_valid;
+  logic                    s_alloc_ready;
+  logic [             4:0] s_alloc_dest;
+  logic                    m_alloc_rsp_valid;
+  logic                    m_alloc_rsp_ok;
+  logic [            13:0] m_alloc_rsp_slot;
+  logic                    s_cancel_valid;
+  logic [            13:0] s_cancel_slot;
+  logic                    s_write_done_valid;
+  logic [            13:0] s_write_done_slot;
+  logic [       LANES-1:0] s_release_valid;
+  logic [    LANES*14-1:0] s_release_slot;
+  logic [     LANES*5-1:0] s_release_dest;
+  logic                    s_read_ref_valid;
+  logic [            13:0] s_read_ref_slot;
+  logic [       LANES-1:0] s_read_drop_valid;
+  logic [    LANES*14-1:0] s_read_drop_slot;
+  logic                    m_cancel_valid;
+  logic                    m_cancel_ready;
+  logic [            13:0] m_cancel_slot;
+  logic [   NUM_DESTS-1:0] m_dest_room;
+  logic [NUM_DESTS*15-1:0] m_dest_occupancy;
+
+  bru_slot_alloc #(
+      .NUM_SLOTS (NUM_SLOTS),
+      .NUM_DESTS (NUM_DESTS),
+      .WRITE_REFS(WRITE_REFS),
+      .READ_REFS (READ_REFS)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .cfg_dest_we       (cfg_dest_we),
+      .cfg_dest_index    (cfg_dest_index),
+      .cfg_dest_quota    (cfg_dest_quota),
+      .s_alloc_valid     (s_alloc_valid),
+      .s_alloc_ready     (s_alloc_ready),
+      .s_alloc_dest      (s_alloc_dest),
+      .m_alloc_rsp_valid (m_alloc_rsp_valid),
+      .m_alloc_rsp_ok    (m_alloc_rsp_ok),
+      .m_alloc_rsp_slot  (m_alloc_rsp_slot),
+      .s_cancel_valid    (s_cancel_valid),
+      .s_cancel_slot     (s_cancel_slot),
+      .s_write_done_valid(s_write_done_valid),
+      .s_write_done_slot (s_write_done_slot),
+      .s_release_valid   (s_release_valid),
+      .s_release_slot    (s_release_slot),
+      .s_release_dest    (s_release_dest),
+      .s_read_ref_valid  (s_read_ref_valid),
+      .s_read_ref_slot   (s_read_ref_slot),
+      .s_read_drop_valid (s_read_drop_valid),
+      .s_read_drop_slot  (s_read_drop_slot),
+      .m_cancel_valid    (m_cancel_valid),
+      .m_cancel_ready    (m_cancel_ready),
+      .m_cancel_slot     (m_cancel_slot),
+      .m_dest_room       (m_dest_room),
+      .m_dest_occupancy  (m_dest_occupancy)
+  );
+
+  always #5 clk = !clk;
+
+  // MODEL
+  int state[NUM_SLOTS];
+  int slot_dest[NUM_SLOTS];
+  bit write_ref[NUM_SLOTS];
+  int reads[NUM_SLOTS];
+  bit released[NUM_SLOTS];
+  bit table_entry[NUM_SLOTS];  // the slot holds an entry of the reference table
+  bit read_entry[NUM_SLOTS];  // that entry sits in the read half
+  int held_count[NUM_DESTS];
+  int waiting_count[NUM_DESTS];
+  int quota[NUM_DESTS];
+  int quota_written[NUM_DESTS];  // cycle of the last quota write
+  int free_slots;
+  int write_entries;
+  int read_entries;
+  int entry_grace[$];  // cycle at which a freed entry's grace ends, write entries
+  int read_grace[$];
+  slot_set write_pending = new();
+  slot_set cancel_pending = new();
+  slot_set unreleased = new();
+  slot_set reading = new();
+
+  typedef struct {
+    int dest;
+    int accept_cycle;
+    int quota;
+    int held;
+    int waiting;
+    int free_slots;
+    int write_entries;
+    bit quiet_grants;
+    bit quota_stable;
+    bit exact;
+  } request_t;
+  request_t requests[$];
+
+  typedef struct {
+    int dest;
+    int value;
+  } quota_write_t;
+  quota_write_t quota_queue                                                   [$];
+
+  // KNOBS (percent per cycle)
+  int unsigned  p_alloc = 0;
+  int unsigned  p_write_done = 0;
+  int unsigned  p_cancel = 0;
+  int unsigned  p_cancel_mark = 0;
+  int unsigned  p_read_ref = 0;
+  int unsigned  p_drop = 0;
+  int unsigned  p_release = 0;
+  int unsigned  p_combo = 0;
+  int unsigned  p_cancel_ready = 100;
+  int unsigned  p_quota_write = 0;  // per mille
+  int unsigned  dest_span = 4;
+  int unsigned  quota_low = 1;
+  int unsigned  quota_high = 64;
+  int unsigned  reset_request = 0;
+  int           probe_dest = -1;  // one request with an exact expected answer
+
+  // STATISTICS
+  int unsigned  cycle = 0;
+  int unsigned  since_reset = 0;
+  int unsigned  last_grant_cycle = 0;
+  int unsigned  grants = 0;
+  int unsigned  refusals = 0;
+  int unsigned  fill_refusals = 0;
+  int unsigned  frees = 0;
+  int unsigned  cancels = 0;
+  int unsigned  resets = 0;
+  int unsigned  first_cycle_requests = 0;
+  int unsigned  probes = 0;
+  int unsigned  combo_release_drop = 0;
+  int unsigned  combo_release_last_drop = 0;
+  int unsigned  combo_release_write_done = 0;
+  int unsigned  combo_release_take = 0;
+  int unsigned  combo_take_drop = 0;
+  int unsigned  combo_double_drop = 0;
+  int unsigned  combo_write_done_take = 0;
+  string        failure = "";
+
+  function automatic void fail(string message);
+    if (failure == "") begin
+      failure = message;
+      $display("%0t cycle %0d: %s", $time, cycle, message);
+    end
+  endfunction
+
+  function automatic int occupancy_of(int dest);
+    return int'(m_dest_occupancy[dest*15+:15]);
+  endfunction
+
+  function automatic void model_reset();
+    // frees still waiting for their cancel are cut off by the reset
+    foreach (waiting_count[dest]) frees -= waiting_count[dest];
+    foreach (state[slot]) begin
+      state[slot] = FREE;
+      write_ref[slot] = 1'b0;
+      reads[slot] = 0;
+      released[slot] = 1'b0;
+      table_entry[slot] = 1'b0;
+      read_entry[slot] = 1'b0;
+    end
+    foreach (held_count[dest]) begin
+      held_count[dest] = 0;
+      waiting_count[dest] = 0;
+      quota[dest] = 0;
+      quota_written[dest] = 0;
+    end
+    free_slots = NUM_SLOTS;
+    write_entries = 0;
+    read_entries = 0;
+    entry_grace.delete();
+    read_grace.delete();
+    write_pending.clear();
+    cancel_pending.clear();
+    unreleased.clear();
+    reading.clear();
+    requests.delete();
+    quota_queue.delete();
+  endfunction
+
+  function automatic int entries_in_use(bit read_half);
+    int grace = 0;
+    if (read_half) begin
+      foreach (read_grace[index]) if (read_grace[index] > cycle) grace++;
+      return read_entries + grace;
+    end
+    foreach (entry_grace[index]) if (entry_grace[index] > cycle) grace++;
+    return write_entries + grace;
+  endfunction
+
+  function automatic void prune_grace();
+    while (entry_grace.size() > 0 && entry_grace[0] <= cycle) void'(entry_grace.pop_front());
+    while (read_grace.size() > 0 && read_grace[0] <= cycle) void'(read_grace.pop_front());
+  endfunction
+
+  // a slot's references after all events of a cycle
+  function automatic void settle(int slot);
+    if (state[slot] != HELD) return;
+    if (table_entry[slot] && !write_ref[slot] && reads[slot] == 0) begin
+      table_entry[slot] = 1'b0;
+      if (read_entry[slot]) begin
+        read_entries--;
+        read_grace.push_back(cycle + ENTRY_GRACE);
+      end else begin
+        write_entries--;
+        entry_grace.push_back(cycle + ENTRY_GRACE);
+      end
+      read_entry[slot] = 1'b0;
+    end
+    if (released[slot] && !write_ref[slot] && reads[slot] == 0) begin
+      state[slot] = WAIT;
+      held_count[slot_dest[slot]]--;
+      waiting_count[slot_dest[slot]]++;
+      frees++;
+      unreleased.remove(slot);
+      reading.remove(slot);
+      write_pending.remove(slot);
+      cancel_pending.remove(slot);
+    end
+  endfunction
+
+  // RESPONSES AND CANCELS
+  task automatic take_response();
+    request_t request;
+    int slot;
+    if (requests.size() == 0) begin
+      fail("slot response without a request");
+      return;
+    end
+    request = requests.pop_front();
+    slot = int'(m_alloc_rsp_slot);
+    // With one write entry left the allocator offers it every other cycle, so that case may
+    // go either way.
+    if (request.exact && request.write_entries != WRITE_REFS - 1) begin
+      probes++;
+      if (m_alloc_rsp_ok != (request.held < request.quota && request.free_slots > 0 &&
+                             request.write_entries < WRITE_REFS)) begin
+        fail($sformatf(
+             "quiet request for destination %0d answered %0b with %0d held, quota %0d",
+             request.dest,
+             m_alloc_rsp_ok,
+             request.held,
+             request.quota
+             ));
+      end
+    end
+    if (m_alloc_rsp_ok) begin
+      if (request.accept_cycle + 1 < FILL_CYCLES) begin
+        fail($sformatf(
+             "slot %0d granted %0d cycles after reset, during the fill", slot, request.accept_cycle
+             ));
+      end
+      if (state[slot] != FREE) begin
+        fail($sformatf(
+             "slot %0d handed out while %s",
+             slot,
+             (state[slot] == HELD) ? "held" : "awaiting its timer cancel"
+             ));
+        return;
+      end
+      if (held_count[request.dest] >= request.quota) begin
+        fail($sformatf(
+             "destination %0d granted with %0d held against quota %0d",
+             request.dest,
+             held_count[request.dest],
+             request.quota
+             ));
+      end
+      if (write_entries >= WRITE_REFS) begin
+        fail("grant with every write reference entry in use");
+      end
+      grants++;
+      last_grant_cycle = cycle;
+      state[slot] = HELD;
+      slot_dest[slot] = request.dest;
+      write_ref[slot] = 1'b1;
+      reads[slot] = 0;
+      released[slot] = 1'b0;
+      table_entry[slot] = 1'b1;
+      read_entry[slot] = 1'b0;
+      write_entries++;
+      held_count[request.dest]++;
+      free_slots--;
+      if ($urandom_range(99) < p_cancel_mark) begin
+        cancel_pending.add(slot);
+      end else begin
+        write_pending.add(slot);
+        unreleased.add(slot);
+      end
+    end else begin
+      refusals++;
+      if (request.accept_cycle + 1 < FILL_CYCLES) begin
+        fill_refusals++;
+      end else if (request.accept_cycle > FILL_CYCLES + 16 && request.quiet_grants &&
+                   request.quota_stable &&
+                   request.held + request.waiting + 2 < request.quota &&
+                   request.free_slots >= 16 && request.write_entries + 4 < WRITE_REFS) begin
+        fail($sformatf(
+             "destination %0d refused with %0d held, %0d awaiting cancel, quota %0d, %0d free",
+             request.dest,
+             request.held,
+             request.waiting,
+             request.quota,
+             request.free_slots
+             ));
+      end
+    end
+  endtask
+
+  task automatic take_cancel();
+    int slot = int'(m_cancel_slot);
+    if (state[slot] != WAIT) begin
+      fail($sformatf(
+           "timer cancel for slot %0d, which is %s",
+           slot,
+           (state[slot] == HELD) ? "still referenced or unreleased" : "already free"
+           ));
+      return;
+    end
+    state[slot] = FREE;
+    waiting_count[slot_dest[slot]]--;
+    free_slots++;
+    cancels++;
+  endtask
+
+  // STIMULUS
+  logic [LANES-1:0] release_valid_next;
+  logic [LANES*14-1:0] release_slot_next;
+  logic [LANES*5-1:0] release_dest_next;
+  logic [LANES-1:0] drop_valid_next;
+  logic [LANES*14-1:0] drop_slot_next;
+
+  task automatic drive_events();
+    int touched[$];
+    int taken_now[int];
+    int dropped_now[int];
+    bit released_now[int];
+    bit write_done_now[int];
+    int slot;
+    int dest;
+
+    release_valid_next = '0;
+    release_slot_next  = '0;
+    release_dest_next  = '0;
+    drop_valid_next    = '0;
+    drop_slot_next     = '0;
+    s_read_ref_valid   <= 1'b0;
+    s_write_done_valid <= 1'b0;
+    s_cancel_valid     <= 1'b0;
+
+    // read take first, so it sees the state before the cycle
+    if (unreleased.size() > 0 && $urandom_range(99) < p_read_ref) begin
+      slot = unreleased.pick();
+      if (reads[slot] < READS_MAX && (table_entry[slot] || entries_in_use(
+              1'b1
+          ) + 2 < READ_REFS)) begin
+        if (!table_entry[slot]) begin
+          table_entry[slot] = 1'b1;
+          read_entry[slot]  = 1'b1;
+          read_entries++;
+        end
+        reads[slot]++;
+        reading.add(slot);
+        taken_now[slot] = 1;
+        touched.push_back(slot);
+        s_read_ref_valid <= 1'b1;
+        s_read_ref_slot  <= 14'(slot);
+      end
+    end
+
+    // write done
+    if (write_pending.size() > 0 && $urandom_range(99) < p_write_done) begin
+      slot = write_pending.pick();
+      if (taken_now.exists(slot)) combo_write_done_take++;
+      write_ref[slot] = 1'b0;
+      write_pending.remove(slot);
+      write_done_now[slot] = 1'b1;
+      touched.push_back(slot);
+      s_write_done_valid <= 1'b1;
+      s_write_done_slot  <= 14'(slot);
+    end
+
+    // cancel of an unused allocation
+    if (cancel_pending.size() > 0 && $urandom_range(99) < p_cancel) begin
+      slot = cancel_pending.pick();
+      write_ref[slot] = 1'b0;
+      released[slot] = 1'b1;
+      cancel_pending.remove(slot);
+      touched.push_back(slot);
+      s_cancel_valid <= 1'b1;
+      s_cancel_slot  <= 14'(slot);
+    end
+
+    // read drops, at most the reads held before this cycle
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (reading.size() > 0 && $urandom_range(99) < p_drop) begin
+        slot = reading.pick();
+        if (reads[slot] - (taken_now.exists(slot) ? 1 : 0) > 0) begin
+          if (taken_now.exists(slot)) combo_take_drop++;
+          if (dropped_now.exists(slot)) begin
+            combo_double_drop++;
+            dropped_now[slot]++;
+          end else begin
+            dropped_now[slot] = 1;
+          end
+          reads[slot]--;
+          if (reads[slot] == 0) reading.remove(slot);
+          touched.push_back(slot);
+          drop_valid_next[lane] = 1'b1;
+          drop_slot_next[lane*14+:14] = 14'(slot);
+        end
+      end
+    end
+
+    // releases, biased towards slots touched in this cycle
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (unreleased.size() > 0 && $urandom_range(99) < p_release) begin
+        slot = unreleased.pick();
+        if (touched.size() > 0 && $urandom_range(99) < p_combo) begin
+          slot = touched[$urandom_range(touched.size()-1)];
+        end
+        if (unreleased.has(slot) && !released_now.exists(slot)) begin
+          if (dropped_now.exists(slot)) begin
+            combo_release_drop++;
+            if (reads[slot] == 0 && !write_ref[slot]) combo_release_last_drop++;
+          end
+          if (write_done_now.exists(slot)) combo_release_write_done++;
+          if (taken_now.exists(slot)) combo_release_take++;
+          released[slot] = 1'b1;
+          released_now[slot] = 1'b1;
+          unreleased.remove(slot);
+          write_pending.remove(slot);
+          touched.push_back(slot);
+          // a release with the write still pending keeps the write reference
+          if (write_ref[slot]) write_pending.add(slot);
+          release_valid_next[lane] = 1'b1;
+          release_slot_next[lane*14+:14] = 14'(slot);
+          release_dest_next[lane*5+:5] = 5'(slot_dest[slot]);
+        end
+      end
+    end
+
+    foreach (touched[index]) settle(touched[index]);
+
+    s_release_valid   <= release_valid_next;
+    s_release_slot    <= release_slot_next;
+    s_release_dest    <= release_dest_next;
+    s_read_drop_valid <= drop_valid_next;
+    s_read_drop_slot  <= drop_slot_next;
+  endtask
+
+  task automatic drive_request();
+    request_t request;
+    int dest = $urandom_range(dest_span - 1);
+    s_alloc_valid <= 1'b0;
+    request.exact = probe_dest >= 0;
+    if (request.exact) begin
+      dest = probe_dest;
+      probe_dest = -1;
+    end
+    if (request.exact || $urandom_range(99) < p_alloc) begin
+      request.dest = dest;
+      request.accept_cycle = since_reset + 1;
+      request.quota = quota[dest];
+      request.held = held_count[dest];
+      request.waiting = waiting_count[dest];
+      request.free_slots = free_slots;
+      request.write_entries = entries_in_use(1'b0);
+      request.quiet_grants = cycle > last_grant_cycle + 8;
+      request.quota_stable = cycle > quota_written[dest] + 4;
+      requests.push_back(request);
+      s_alloc_valid <= 1'b1;
+      s_alloc_dest  <= 5'(dest);
+    end
+  endtask
+
+  task automatic drive_quota();
+    int dest;
+    int value;
+    cfg_dest_we <= 1'b0;
+    if (quota_queue.size() > 0) begin
+      dest  = quota_queue[0].dest;
+      value = quota_queue[0].value;
+      void'(quota_queue.pop_front());
+    end else if ($urandom_range(999) < p_quota_write) begin
+      dest  = $urandom_range(dest_span - 1);
+      value = $urandom_range(quota_high, quota_low);
+    end else begin
+      return;
+    end
+    quota[dest] = value;
+    quota_written[dest] = cycle;
+    cfg_dest_we    <= 1'b1;
+    cfg_dest_index <= 5'(dest);
+    cfg_dest_quota <= 15'(value);
+  endtask
+
+  // Outputs are sampled before the edge and inputs change after it. Each process has its own
+  // random generator, so this one is seeded here as well.
+  int unsigned seed;
+  bit          stimulus_seeded = 1'b0;
+
+  always @(posedge clk) begin
+    if (!stimulus_seeded) begin
+      process::self().srandom(seed);
+      stimulus_seeded <= 1'b1;
+    end
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST slot_alloc FAIL watchdog after %0d cycles", cycle);
+      $finish;
+    end
+    if (reset_request > 0) begin
+      reset_request <= reset_request - 1;
+      rst <= reset_request > 1;
+      model_reset();
+      s_alloc_valid      <= 1'b0;
+      cfg_dest_we        <= 1'b0;
+      s_cancel_valid     <= 1'b0;
+      s_write_done_valid <= 1'b0;
+      s_read_ref_valid   <= 1'b0;
+      s_release_valid    <= '0;
+      s_read_drop_valid  <= '0;
+      m_cancel_ready     <= 1'b0;
+      since_reset        <= 0;
+      if (reset_request == 1) begin
+        // request in the first cycle after reset; it must be refused
+        requests.push_back('{dest: 0, accept_cycle: 0, quota: 0, held: 0, waiting: 0,
+                           free_slots: 0, write_entries: 0, quiet_grants: 0, quota_stable: 0,
+                           exact: 0});
+        s_alloc_valid <= 1'b1;
+        s_alloc_dest  <= 5'd0;
+        first_cycle_requests++;
+      end
+    end else if (!rst) begin
+      since_reset <= since_reset + 1;
+      prune_grace();
+      if (m_alloc_rsp_valid) take_response();
+      if (m_cancel_valid && m_cancel_ready) take_cancel();
+      drive_request();
+      drive_quota();
+      drive_events();
+      m_cancel_ready <= $urandom_range(99) < p_cancel_ready;
+      if (free_slots + grants < 0) fail("model underflow");
+    end
+  end
+
+  // CHECKS AT QUIET POINTS
+  function automatic int waiting_total();
+    int total = 0;
+    foreach (waiting_count[dest]) total += waiting_count[dest];
+    return total;
+  endfunction
+
+  task automatic quiet(string phase, bit probe = 1'b1);
+    p_alloc = 0;
+    p_write_done = 0;
+    p_cancel = 0;
+    p_read_ref = 0;
+    p_drop = 0;
+    p_release = 0;
+    p_quota_write = 0;
+    p_cancel_ready = 100;
+    repeat (QUIET_CYCLES) @(posedge clk);
+    // a cancel backlog drains at one slot per cycle
+    for (int waited = 0; waited < NUM_SLOTS && waiting_total() != 0; waited++) @(posedge clk);
+    repeat (QUIET_CYCLES) @(posedge clk);
+    if (waiting_total() != 0) begin
+      fail($sformatf("%s: %0d freed slots never got their timer cancel", phase, waiting_total()));
+    end
+    foreach (held_count[dest]) begin
+      if (occupancy_of(dest) != held_count[dest]) begin
+        fail($sformatf(
+             "%s: destination %0d occupancy %0d, model %0d",
+             phase,
+             dest,
+             occupancy_of(
+                 dest
+             ),
+             held_count[dest]
+             ));
+      end
+      if (entries_in_use(
+              1'b0
+          ) != WRITE_REFS - 1 && m_dest_room[dest] !==
+              (held_count[dest] < quota[dest] && free_slots > 0 && entries_in_use(
+              1'b0
+          ) < WRITE_REFS)) begin
+        fail($sformatf(
+             "%s: destination %0d room %0b with %0d held, quota %0d, %0d free",
+             phase,
+             dest,
+             m_dest_room[dest],
+             held_count[dest],
+             quota[dest],
+             free_slots
+             ));
+      end
+    end
+    // one request per destination in quiet conditions, answered exactly
+    for (int dest = 0; probe && dest < dest_span; dest++) begin
+      probe_dest = dest;
+      repeat (12) @(posedge clk);
+    end
+  endtask
+
+  // finish every reference and release every slot, then check that all come back
+  task automatic drain(string phase);
+    p_alloc = 0;
+    p_quota_write = 0;
+    p_read_ref = 0;
+    p_write_done = 60;
+    p_cancel = 60;
+    p_drop = 60;
+    p_release = 80;
+    p_combo = 30;
+    while (write_pending.size() + cancel_pending.size() + reading.size() + unreleased.size() > 0)
+      @(posedge clk);
+    quiet(phase, 1'b0);
+    if (free_slots != NUM_SLOTS) begin
+      fail($sformatf("%s: %0d of %0d slots back in the pool", phase, free_slots, NUM_SLOTS));
+    end
+  endtask
+
+  task automatic write_quota(int dest, int value);
+    quota_queue.push_back('{dest: dest, value: value});
+    while (quota_queue.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic set_quotas(int low, int high);
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      quota_queue.push_back('{dest: dest, value: $urandom_range(high, low)});
+    end
+    while (quota_queue.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic wait_fill();
+    while (rst || since_reset < FILL_CYCLES + 16) @(posedge clk);
+  endtask
+
+  task automatic do_reset(int cycles);
+    reset_request = cycles + 1;
+    @(posedge clk);
+    while (reset_request != 0) @(posedge clk);
+    resets++;
+  endtask
+
+  task automatic traffic(int cycles, int alloc, int release_rate, int read_ref, int combo);
+    p_alloc = alloc;
+    p_write_done = 30;
+    p_cancel = 20;
+    p_cancel_mark = 8;
+    p_read_ref = read_ref;
+    p_drop = 15;
+    p_release = release_rate;
+    p_combo = combo;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // PHASES
+  initial begin
+    int held_before;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    cfg_dest_we = 1'b0;
+    s_alloc_valid = 1'b0;
+    s_cancel_valid = 1'b0;
+    s_write_done_valid = 1'b0;
+    s_release_valid = '0;
+    s_read_ref_valid = 1'b0;
+    s_read_drop_valid = '0;
+    m_cancel_ready = 1'b0;
+
+    // RESET, FIRST-CYCLE REQUEST AND FILL
+    do_reset(4);
+    p_alloc   = 20;
+    dest_span = 4;
+    wait_fill();
+    p_alloc = 0;
+    repeat (4) @(posedge clk);
+
+    // RANDOM TRAFFIC WITH ROOMY QUOTAS
+    set_quotas(200, 2000);
+    dest_span = 8;
+    traffic(20000, 40, 15, 10, 40);
+    quiet("roomy quotas");
+
+    // QUOTA PRESSURE WITH QUOTA CHANGES UNDER TRAFFIC
+    set_quotas(1, 8);
+    dest_span = 3;
+    quota_low = 0;
+    quota_high = 12;
+    p_quota_write = 20;
+    traffic(20000, 70, 10, 10, 40);
+    quiet("quota pressure");
+    set_quotas(200, 2000);
+
+    // CANCEL BACKPRESSURE WITH RELEASE BURSTS
+    dest_span = 8;
+    traffic(6000, 60, 0, 5, 0);
+    p_alloc = 0;
+    p_cancel_ready = 5;
+    traffic(3000, 0, 100, 0, 10);
+    p_cancel_ready = 5;
+    repeat (1000) @(posedge clk);
+    quiet("cancel backpressure");
+
+    drain("drain before exhaustion");
+
+    // POOL EXHAUSTION
+    for (int dest = 0; dest < 4; dest++) write_quota(dest, QUOTA_MAX);
+    dest_span = 4;
+    p_alloc = 100;
+    p_write_done = 100;
+    p_cancel_mark = 0;
+    p_release = 0;
+    p_read_ref = 0;
+    p_drop = 0;
+    p_cancel_ready = 100;
+    while (free_slots > 0 && cycle < WATCHDOG_CYCLES) @(posedge clk);
+    repeat (200) @(posedge clk);
+    held_before = 0;
+    foreach (held_count[dest]) held_before += held_count[dest];
+    if (held_before != NUM_SLOTS) begin
+      fail($sformatf("pool exhaustion: %0d slots held, expected all %0d", held_before, NUM_SLOTS));
+    end
+    quiet("pool exhausted");
+    if (m_dest_room != '0) fail("pool exhausted but a destination shows room");
+    drain("drain after exhaustion");
+
+    // RESET IN MID-TRAFFIC
+    for (int round = 0; round < 3; round++) begin
+      set_quotas(50, 600);
+      dest_span = 6;
+      traffic($urandom_range(8000, 2000), 50, 20, 10, 40);
+      p_cancel_ready = 60;
+      traffic($urandom_range(300, 10), 50, 60, 10, 40);
+      do_reset($urandom_range(5, 1));
+      p_alloc = 30;
+      wait_fill();
+      set_quotas(50, 600);
+      traffic(4000, 50, 20, 10, 40);
+      quiet("after reset");
+    end
+
+    // FINAL RANDOM MIX AND DRAIN
+    set_quotas(20, 300);
+    dest_span = 12;
+    p_quota_write = 10;
+    quota_low = 10;
+    quota_high = 300;
+    traffic(20000, 60, 20, 15, 50);
+    drain("final drain");
+
+    // COVERAGE OF THE SAME-CYCLE CASES
+    if (combo_release_drop == 0) fail("no release with a read drop in one cycle");
+    if (combo_release_last_drop == 0) fail("no release with the last read drop in one cycle");
+    if (combo_release_write_done == 0) fail("no release with a write done in one cycle");
+    if (combo_release_take == 0) fail("no release with a read take in one cycle");
+    if (combo_take_drop == 0) fail("no read take with a read drop in one cycle");
+    if (combo_double_drop == 0) fail("no two drops of one slot in one cycle");
+    if (combo_write_done_take == 0) fail("no write done with a read take in one cycle");
+    if (fill_refusals == 0) fail("no request refused during the fill");
+    if (cancels != frees) fail($sformatf("%0d frees but %0d timer cancels", frees, cancels));
+
+    if (probes == 0) fail("no quiet request was checked");
+    $display("grants %0d refusals %0d (fill %0d) frees %0d cancels %0d resets %0d probes %0d",
+             grants, refusals, fill_refusals, frees, cancels, resets, probes);
+    $display("same cycle: release+drop %0d (last %0d) release+write %0d release+take %0d",
+             combo_release_drop, combo_release_last_drop, combo_release_write_done,
+             combo_release_take);
+    $display("same cycle: take+drop %0d double drop %0d write+take %0d", combo_take_drop,
+             combo_double_drop, combo_write_done_take);
+    if (failure == "") begin
+      $display("TEST slot_alloc PASS");
+    end else begin
+      $display("TEST slot_alloc FAIL %s", failure);
+    end
+    $finish;
+  end
+
+endmodule
