@@ -23,7 +23,7 @@ run_one() { # <test name> <binary> <seed> [plusargs]
   shift 3
   local log
   log=$(dirname "$bin")/$name.seed$seed.log
-  timeout 1200 "$bin" +seed="$seed" +verilator+rand+reset+2 "$@" >"$log" 2>&1
+  timeout 1200 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" >"$log" 2>&1
   if grep -q "^TEST .* PASS" "$log" && ! grep -qE "^TEST .* FAIL|%Error|Assertion failed" "$log"; then
     echo "PASS $name seed $seed"
     passed=$((passed + 1))
