@@ -1,0 +1,236 @@
+// Handshake, wire continuity, arm and credit rules of the packet builder.
+module bru_pkt_builder_chk (
+    input logic         clk,
+    input logic         rst,
+    // queue inputs
+    input logic         s_new_data_valid,
+    input logic         s_new_data_ready,
+    input logic         s_new_data_last,
+    input logic         s_new_desc_valid,
+    input logic         s_new_desc_ready,
+    input logic [255:0] s_new_desc,
+    input logic         s_retx_desc_ready,
+    input logic         s_retx_data_valid,
+    input logic         s_retx_data_ready,
+    input logic         s_retx_data_last,
+    input logic         s_ctl_tready,
+    // MAC output
+    input logic         m_mac_tx_tvalid,
+    input logic         m_mac_tx_tready,
+    input logic [ 63:0] m_mac_tx_tdata,
+    input logic [  7:0] m_mac_tx_tkeep,
+    input logic         m_mac_tx_tlast,
+    // pulses and arms
+    input logic         m_queue_credit_valid,
+    input logic [  8:0] m_queue_credit_words,
+    input logic         m_arm_valid,
+    input logic         m_arm_ready,
+    input logic [ 13:0] m_arm_slot,
+    input logic [  4:0] m_arm_dest,
+    input logic [ 13:0] m_arm_pos,
+    input logic [  7:0] m_arm_epoch,
+    input logic [  3:0] m_arm_retries,
+    input logic         m_read_drop_valid,
+    input logic         m_retx_sent_valid,
+    input logic         m_stat_frame,
+    input logic         m_stat_retx,
+    // internal
+    input logic         new_desc_pop,
+    input logic         new_word_pop,
+    input logic         retx_words_last,
+    input logic         job_start,
+    input logic         job_discard,
+    input logic         job_active,
+    input logic         job_data,
+    input logic         job_retx,
+    input logic         beat_push,
+    input logic         data_ready,
+    input logic         slice_ready,
+    input logic         slice_out_data
+);
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |->
+    !m_mac_tx_tvalid && !m_arm_valid && !m_queue_credit_valid && !m_read_drop_valid &&
+    !m_retx_sent_valid && !m_stat_frame && !m_stat_retx)
+  else $error("bru_pkt_builder_chk: valid output high in reset");
+
+  a_not_ready_in_reset :
+  assert property (@(posedge clk) rst |->
+    !s_new_data_ready && !s_new_desc_ready && !s_retx_desc_ready && !s_retx_data_ready &&
+    !s_ctl_tready)
+  else $error("bru_pkt_builder_chk: ready output high in reset");
+
+  // MAC STREAM
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    m_mac_tx_tvalid && !m_mac_tx_tready |=> m_mac_tx_tvalid && $stable(
+      m_mac_tx_tdata
+  ) && $stable(
+      m_mac_tx_tkeep
+  ) && $stable(
+      m_mac_tx_tlast
+  ))
+  else $error("bru_pkt_builder_chk: MAC beat changed or dropped before tready");
+
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (rst)
+    m_mac_tx_tvalid && !m_mac_tx_tlast |-> m_mac_tx_tkeep == 8'hFF)
+  else $error("bru_pkt_builder_chk: partial tkeep %h before tlast", m_mac_tx_tkeep);
+
+  a_keep_packed :
+  assert property (@(posedge clk) disable iff (rst)
+    m_mac_tx_tvalid && m_mac_tx_tlast |-> m_mac_tx_tkeep != 8'h00 &&
+      ((m_mac_tx_tkeep + 8'd1) & m_mac_tx_tkeep) == 8'h00)
+  else $error("bru_pkt_builder_chk: tkeep %h on tlast not packed from lane 0", m_mac_tx_tkeep);
+
+  // WIRE CONTINUITY
+  // Inside a frame the output may idle only after the engine waited for a beat, and the
+  // engine may wait on a data frame only when the retransmit queue had no word to give. The
+  // new-frame queue holds every frame whole, so it never makes the engine wait.
+  logic in_frame;
+  always_ff @(posedge clk) begin
+    if (rst) in_frame <= 1'b0;
+    else if (m_mac_tx_tvalid && m_mac_tx_tready) in_frame <= !m_mac_tx_tlast;
+  end
+
+  logic engine_stall;
+  assign engine_stall = job_active && !beat_push;
+
+  a_no_idle_in_frame :
+  assert property (@(posedge clk) disable iff (rst) in_frame && !m_mac_tx_tvalid |-> $past(
+      engine_stall
+  ))
+  else $error("bru_pkt_builder_chk: idle beat inside a frame without a source stall");
+
+  a_data_stall_source :
+  assert property (@(posedge clk) disable iff (rst)
+    job_active && job_data && !data_ready && slice_ready |-> job_retx && !$past(
+      s_retx_data_valid
+  ))
+  else $error("bru_pkt_builder_chk: data frame waited for a word the queue held");
+
+  // ARMS
+  // Every data frame is armed before it starts, and at most one arm runs ahead.
+  int unsigned arms;
+  int unsigned data_starts;
+  int unsigned data_sent;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      arms <= 0;
+      data_starts <= 0;
+      data_sent <= 0;
+    end else begin
+      arms <= arms + ((m_arm_valid && m_arm_ready) ? 1 : 0);
+      data_starts <= data_starts + ((job_start && !job_discard) ? 1 : 0);
+      data_sent <= data_sent + ((m_mac_tx_tvalid && m_mac_tx_tready && m_mac_tx_tlast &&
+          slice_out_data) ? 1 : 0);
+    end
+  end
+
+  a_arm_before_start :
+  assert property (@(posedge clk) disable iff (rst)
+    job_start && !job_discard |-> arms == data_starts + 1)
+  else
+    $error(
+        "bru_pkt_builder_chk: data frame started with %0d arms for %0d starts", arms, data_starts
+    );
+
+  a_arm_ahead :
+  assert property (@(posedge clk) disable iff (rst) arms >= data_starts && arms <= data_starts + 1)
+  else $error("bru_pkt_builder_chk: %0d arms for %0d data starts", arms, data_starts);
+
+  a_sent_after_start :
+  assert property (@(posedge clk) disable iff (rst)
+    data_sent <= data_starts && data_starts <= data_sent + 2)
+  else $error("bru_pkt_builder_chk: %0d data frames sent for %0d starts", data_sent, data_starts);
+
+  a_stat_per_frame :
+  assert property (@(posedge clk) disable iff (rst)
+    m_mac_tx_tvalid && m_mac_tx_tready && m_mac_tx_tlast && slice_out_data |=> m_stat_frame)
+  else $error("bru_pkt_builder_chk: data frame left without a frame pulse");
+
+  a_arm_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    m_arm_valid && !m_arm_ready |=> m_arm_valid && $stable(
+      {m_arm_slot, m_arm_dest, m_arm_pos, m_arm_epoch, m_arm_retries}
+  ))
+  else $error("bru_pkt_builder_chk: arm changed or dropped before ready");
+
+  // QUEUE CREDITS
+  // Whenever every new frame taken has been credited, the credited words equal the payload
+  // words taken plus one word per descriptor.
+  longint unsigned descs_taken;
+  longint unsigned words_taken;
+  longint unsigned credits;
+  longint unsigned credit_words;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      descs_taken <= 0;
+      words_taken <= 0;
+      credits <= 0;
+      credit_words <= 0;
+    end else begin
+      descs_taken <= descs_taken + (new_desc_pop ? 1 : 0);
+      words_taken <= words_taken + (new_word_pop ? 1 : 0);
+      credits <= credits + (m_queue_credit_valid ? 1 : 0);
+      credit_words <= credit_words + (m_queue_credit_valid ? m_queue_credit_words : 0);
+    end
+  end
+
+  a_credit_after_take :
+  assert property (@(posedge clk) disable iff (rst) credits <= descs_taken)
+  else $error("bru_pkt_builder_chk: %0d credits for %0d frames taken", credits, descs_taken);
+
+  a_credit_words :
+  assert property (@(posedge clk) disable iff (rst)
+    credits == descs_taken |-> credit_words == words_taken + descs_taken)
+  else
+    $error(
+        "bru_pkt_builder_chk: %0d words credited for %0d taken in %0d frames",
+        credit_words,
+        words_taken + descs_taken,
+        descs_taken
+    );
+
+  // QUEUE INPUT RULES
+  // The new-frame queue takes a frame's words, then its descriptor, with last on the final
+  // word. The retransmit queue marks the final word of each frame in the same way.
+  int unsigned words_in;
+  logic last_in;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      words_in <= 0;
+      last_in  <= 1'b0;
+    end else if (s_new_desc_valid && s_new_desc_ready) begin
+      words_in <= 0;
+      last_in  <= 1'b0;
+    end else if (s_new_data_valid && s_new_data_ready) begin
+      words_in <= words_in + 1;
+      last_in  <= s_new_data_last;
+    end
+  end
+
+  a_new_words_before_desc :
+  assert property (@(posedge clk) disable iff (rst)
+    s_new_desc_valid && s_new_desc_ready |->
+      words_in == (int'(s_new_desc[77:64]) + 31) / 32 && (words_in == 0 || last_in))
+  else
+    $error(
+        "bru_pkt_builder_chk: descriptor after %0d words for %0d bytes", words_in, s_new_desc[77:64]
+    );
+
+  a_new_no_word_after_last :
+  assert property (@(posedge clk) disable iff (rst)
+    s_new_data_valid && s_new_data_ready |-> !last_in)
+  else $error("bru_pkt_builder_chk: word after last before the descriptor");
+
+  a_retx_last :
+  assert property (@(posedge clk) disable iff (rst)
+    s_retx_data_valid && s_retx_data_ready |-> s_retx_data_last == retx_words_last)
+  else $error("bru_pkt_builder_chk: retransmit last flag off the descriptor length");
+
+endmodule

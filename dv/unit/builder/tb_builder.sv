@@ -1,0 +1,1121 @@
+// Unit test of the packet builder against a byte-level model of the frames it must send.
+`timescale 1ns / 1ps
+
+module tb_builder;
+  import builder_model_pkg::*;
+
+  localparam int PORT = 1;
+  localparam int NUM_DESTS = 32;
+  localparam int QUEUE_WORDS = 576;
+  localparam int QUEUE_FRAMES = 32;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int DRAIN_CYCLES = 400_000;
+  localparam int CYCLES_PER_US = 533;
+  localparam int RATE_25G = 3125;  // bytes per microsecond
+  localparam int RATE_10G = 1250;
+  localparam int SHARE_CAP = MAX_PAYLOAD + WIRE_OVERHEAD;  // bucket depth in bytes
+  localparam int CONTROL_BYTES = 60;
+  localparam int CONTROL_OVERTAKE = 2;  // data frames that may start after a control frame is in
+  localparam int WAIT_BOUND = 16;  // cycles from a whole frame in the builder to its first beat
+
+  typedef struct {
+    longint cycle;
+    logic [31:0] value;
+  } change_t;
+
+  typedef struct {
+    longint cycle;
+    int slot;
+    int dest;
+    int pos;
+    int epoch;
+    int retries;
+  } arm_t;
+
+  typedef struct {
+    logic [255:0] data;
+    bit last;
+  } word_t;
+
+  // CLOCK AND RESET
+  bit clk = 0;
+  bit rst = 1;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic [47:0] cfg_port_mac = 48'h02_00_5E_10_00_01;
+  logic [31:0] cfg_port_ip = 32'hC0A8_0A01;
+  logic [15:0] cfg_local_udp_port = 16'hBE1A;
+  logic [7:0] cfg_port_retx_share = 8'd64;
+  logic cfg_port_rate_25g = 1'b1;
+  logic cfg_dest_we = 0;
+  logic [4:0] cfg_dest_index = 0;
+  logic [31:0] cfg_dest_server_ip = 0;
+  logic [47:0] cfg_dest_server_mac = 0;
+  logic [15:0] cfg_dest_server_udp = 0;
+  logic [NUM_DESTS*32-1:0] s_dest_base = '0;
+  logic [NUM_DESTS*8-1:0] s_dest_epoch = '0;
+  logic [31:0] s_time_us = 0;
+  logic s_new_data_valid = 0;
+  logic s_new_data_ready;
+  logic [255:0] s_new_data = '0;
+  logic s_new_data_last = 0;
+  logic s_new_desc_valid = 0;
+  logic s_new_desc_ready;
+  logic [255:0] s_new_desc = '0;
+  logic s_retx_desc_valid = 0;
+  logic s_retx_desc_ready;
+  logic [255:0] s_retx_desc = '0;
+  logic s_retx_data_valid = 0;
+  logic s_retx_data_ready;
+  logic [255:0] s_retx_data = '0;
+  logic s_retx_data_last = 0;
+  logic s_ctl_tvalid = 0;
+  logic s_ctl_tready;
+  logic [63:0] s_ctl_tdata = '0;
+  logic [7:0] s_ctl_tkeep = '0;
+  logic s_ctl_tlast = 0;
+  logic m_mac_tx_tvalid;
+  logic m_mac_tx_tready = 0;
+  logic [63:0] m_mac_tx_tdata;
+  logic [7:0] m_mac_tx_tkeep;
+  logic m_mac_tx_tlast;
+  logic m_queue_credit_valid;
+  logic [8:0] m_queue_credit_words;
+  logic m_arm_valid;
+  logic m_arm_ready = 1;
+  logic [13:0] m_arm_slot;
+  logic [4:0] m_arm_dest;
+  logic [13:0] m_arm_pos;
+  logic [7:0] m_arm_epoch;
+  logic [3:0] m_arm_retries;
+  logic m_read_drop_valid;
+  logic [13:0] m_read_drop_slot;
+  logic m_retx_sent_valid;
+  logic [4:0] m_retx_sent_dest;
+  logic [13:0] m_retx_sent_length;
+  logic m_stat_frame;
+  logic m_stat_retx;
+  logic [13:0] m_stat_bytes;
+  logic [4:0] m_stat_dest;
+
+  bru_pkt_builder #(
+      .PORT        (PORT),
+      .NUM_DESTS   (NUM_DESTS),
+      .QUEUE_WORDS (QUEUE_WORDS),
+      .QUEUE_FRAMES(QUEUE_FRAMES)
+  ) dut (
+      .clk                 (clk),
+      .rst                 (rst),
+      .cfg_port_mac        (cfg_port_mac),
+      .cfg_port_ip         (cfg_port_ip),
+      .cfg_local_udp_port  (cfg_local_udp_port),
+      .cfg_port_retx_share (cfg_port_retx_share),
+      .cfg_port_rate_25g   (cfg_port_rate_25g),
+      .cfg_dest_we         (cfg_dest_we),
+      .cfg_dest_index      (cfg_dest_index),
+      .cfg_dest_server_ip  (cfg_dest_server_ip),
+      .cfg_dest_server_mac (cfg_dest_server_mac),
+      .cfg_dest_server_udp (cfg_dest_server_udp),
+      .s_dest_base         (s_dest_base),
+      .s_dest_epoch        (s_dest_epoch),
+      .s_time_us           (s_time_us),
+      .s_new_data_valid    (s_new_data_valid),
+      .s_new_data_ready    (s_new_data_ready),
+      .s_new_data          (s_new_data),
+      .s_new_data_last     (s_new_data_last),
+      .s_new_desc_valid    (s_new_desc_valid),
+      .s_new_desc_ready    (s_new_desc_ready),
+      .s_new_desc          (s_new_desc),
+      .s_retx_desc_valid   (s_retx_desc_valid),
+      .s_retx_desc_ready   (s_retx_desc_ready),
+      .s_retx_desc         (s_retx_desc),
+      .s_retx_data_valid   (s_retx_data_valid),
+      .s_retx_data_ready   (s_retx_data_ready),
+      .s_retx_data         (s_retx_data),
+      .s_retx_data_last    (s_retx_data_last),
+      .s_ctl_tvalid        (s_ctl_tvalid),
+      .s_ctl_tready        (s_ctl_tready),
+      .s_ctl_tdata         (s_ctl_tdata),
+      .s_ctl_tkeep         (s_ctl_tkeep),
+      .s_ctl_tlast         (s_ctl_tlast),
+      .m_mac_tx_tvalid     (m_mac_tx_tvalid),
+      .m_mac_tx_tready     (m_mac_tx_tready),
+      .m_mac_tx_tdata      (m_mac_tx_tdata),
+      .m_mac_tx_tkeep      (m_mac_tx_tkeep),
+      .m_mac_tx_tlast      (m_mac_tx_tlast),
+      .m_queue_credit_valid(m_queue_credit_valid),
+      .m_queue_credit_words(m_queue_credit_words),
+      .m_arm_valid         (m_arm_valid),
+      .m_arm_ready         (m_arm_ready),
+      .m_arm_slot          (m_arm_slot),
+      .m_arm_dest          (m_arm_dest),
+      .m_arm_pos           (m_arm_pos),
+      .m_arm_epoch         (m_arm_epoch),
+      .m_arm_retries       (m_arm_retries),
+      .m_read_drop_valid   (m_read_drop_valid),
+      .m_read_drop_slot    (m_read_drop_slot),
+      .m_retx_sent_valid   (m_retx_sent_valid),
+      .m_retx_sent_dest    (m_retx_sent_dest),
+      .m_retx_sent_length  (m_retx_sent_length),
+      .m_stat_frame        (m_stat_frame),
+      .m_stat_retx         (m_stat_retx),
+      .m_stat_bytes        (m_stat_bytes),
+      .m_stat_dest         (m_stat_dest)
+  );
+
+  // TEST STATE
+  int seed = 1;
+  int errors = 0;
+  string failure = "";
+  longint cycle = 0;
+  string phase = "setup";
+
+  task automatic fail(string message);
+    if (errors == 0) failure = $sformatf("%s: %s", phase, message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d %s: %s", cycle, phase, message);
+  endtask
+
+  // Destination rows and window state as the model sees them
+  logic [47:0] row_mac[NUM_DESTS];
+  logic [31:0] row_ip[NUM_DESTS];
+  logic [15:0] row_udp[NUM_DESTS];
+  logic [31:0] base_now[NUM_DESTS];
+  logic [7:0] epoch_now[NUM_DESTS];
+  change_t time_history[$];
+  change_t base_history[NUM_DESTS][$];
+  change_t epoch_history[NUM_DESTS][$];
+  int row_writes[$];
+
+  // Test knobs, written by the phase sequence and read by the cycle process
+  int mac_ready_percent = 100;
+  int arm_ready_percent = 100;
+  int new_gap_percent = 0;
+  int retx_gap_percent = 0;
+  int ctl_gap_percent = 0;
+  bit credit_mode = 1;
+  int time_period = 7;
+  int base_change_per_mille = 0;
+  int epoch_change_per_10k = 0;
+  int stale_percent = 0;
+  int retx_queue_limit = 4;
+  int reset_cycles_left = 0;
+  bit first_cycle_check = 0;
+
+  // Generated frames waiting for their writers
+  builder_frame gen_new[$];
+  builder_frame gen_retx[$];
+  bytes_t gen_ctl[$];
+
+  // Writer state
+  builder_frame new_current;
+  int new_word_index;
+  int free_words = QUEUE_WORDS;
+  int free_frames = QUEUE_FRAMES;
+  builder_frame retx_desc_queue[$];
+  word_t retx_word_queue[$];
+  bytes_t ctl_current;
+  bit ctl_busy = 0;
+  int ctl_beat_index;
+  int next_id = 0;
+
+  // Expected outcomes
+  builder_frame new_expected[$];
+  builder_frame credit_expected[$];
+  builder_frame retx_entries[$];
+  builder_frame sent_stats[$];
+  bytes_t ctl_expected[$];
+  longint ctl_done_cycles[$];
+  longint data_start_cycles[$];
+  arm_t arms[$];
+  logic [15:0] ident_model = 0;
+
+  // Sink state and measurements
+  bytes_t rx_bytes;
+  longint rx_start;
+  pcap_writer pcap;
+  int frames_new = 0;
+  int frames_retx = 0;
+  int frames_ctl = 0;
+  int discards = 0;
+  longint latency_min = -1;
+  longint arm_lead_min = -1;
+  longint arm_lead_max = 0;
+  bit measure_rate = 0;
+  longint rate_first = -1;
+  longint rate_last = 0;
+  longint rate_beats = 0;
+  int builder_idle = 0;
+  bit measure_share = 0;
+  longint share_retx_bytes = 0;
+  longint share_new_bytes = 0;
+  int max_overtake = 0;
+  int pcap_status;
+  int first_cycle_checks = 0;
+
+  // TIME AND WINDOW HISTORY
+  // A value driven at edge n is first sampled by the design at edge n + 1.
+  function automatic logic [31:0] value_at(const ref change_t history[$], input longint at);
+    for (int i = history.size() - 1; i >= 0; i--)
+    if (history[i].cycle <= at) return history[i].value;
+    return 0;
+  endfunction
+
+  // True when time, base and epoch had the given values together at one edge in [from, to].
+  function automatic bit sampled_together(int dest, longint from, longint to, logic [31:0] time_us,
+                                          logic [31:0] base, logic [7:0] epoch);
+    longint points[$];
+    points.push_back(from);
+    for (int i = time_history.size() - 1; i >= 0 && time_history[i].cycle > from; i--)
+    if (time_history[i].cycle <= to) points.push_back(time_history[i].cycle);
+    for (int i = base_history[dest].size() - 1; i >= 0 && base_history[dest][i].cycle > from; i--)
+    if (base_history[dest][i].cycle <= to) points.push_back(base_history[dest][i].cycle);
+    for (int i = epoch_history[dest].size() - 1; i >= 0 && epoch_history[dest][i].cycle > from; i--)
+    if (epoch_history[dest][i].cycle <= to) points.push_back(epoch_history[dest][i].cycle);
+    foreach (points[p]) begin
+      if (value_at(
+              time_history, points[p]
+          ) == time_us && value_at(
+              base_history[dest], points[p]
+          ) == base && value_at(
+              epoch_history[dest], points[p]
+          ) [7:0] == epoch)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // True when the destination's epoch differed from `epoch` at some edge in [from, to].
+  function automatic bit epoch_differed(int dest, longint from, longint to, logic [7:0] epoch);
+    if (value_at(epoch_history[dest], from) [7:0] != epoch) return 1;
+    for (int i = epoch_history[dest].size() - 1; i >= 0 && epoch_history[dest][i].cycle > from; i--)
+    if (epoch_history[dest][i].cycle <= to && epoch_history[dest][i].value[7:0] != epoch) return 1;
+    return 0;
+  endfunction
+
+  // Offer cycle of the oldest frame in the builder that has not started on the wire.
+  function automatic longint oldest_waiting();
+    longint oldest = cycle;
+    if (rx_bytes.size() != 0) return cycle;
+    if (new_expected.size() > 0 && new_expected[0].offer_cycle < oldest)
+      oldest = new_expected[0].offer_cycle;
+    foreach (retx_entries[i])
+    if (!retx_entries[i].sent && retx_entries[i].offer_cycle < oldest)
+      oldest = retx_entries[i].offer_cycle;
+    if (ctl_done_cycles.size() > 0 && ctl_done_cycles[0] < oldest) oldest = ctl_done_cycles[0];
+    return oldest;
+  endfunction
+
+  // FRAME GENERATION
+  // Modes: 0 short boundary lengths, 1 up to 1,500 bytes, 2 always 1,400, 3 anything.
+  function automatic int pick_length(int mode);
+    int short_lengths[] = '{
+        0,
+        1,
+        2,
+        5,
+        6,
+        7,
+        8,
+        9,
+        14,
+        15,
+        16,
+        22,
+        23,
+        24,
+        25,
+        30,
+        31,
+        32,
+        33,
+        34,
+        38,
+        39,
+        40,
+        41,
+        62,
+        63,
+        64,
+        65,
+        66
+    };
+    int long_lengths[] = '{1400, 1401, 8906, 8907, 8908, 8909, 8938, 8939, 8940};
+    int kind = rand_range(0, 99);
+    case (mode)
+      0: return short_lengths[rand_range(0, short_lengths.size()-1)];
+      1:
+      return (kind < 40) ? rand_range(
+          0, 40
+      ) : (kind < 80) ? rand_range(
+          41, 200
+      ) : rand_range(
+          201, 1500
+      );
+      2: return 1400;
+      default: begin
+        if (kind < 15) return rand_range(0, 40);
+        if (kind < 22) return short_lengths[rand_range(0, short_lengths.size()-1)];
+        if (kind < 27) return long_lengths[rand_range(0, long_lengths.size()-1)];
+        if (kind < 70) return rand_range(41, 1500);
+        if (kind < 92) return rand_range(1501, MAX_PAYLOAD);
+        return MAX_PAYLOAD;
+      end
+    endcase
+  endfunction
+
+  function automatic builder_frame make_frame(bit retx, int length);
+    builder_frame f = new();
+    f.id = next_id++;
+    f.retx = retx;
+    f.seq = rand32();
+    f.epoch = 8'(rand32());
+    f.dest = rand_range(0, NUM_DESTS - 1);
+    f.stream = rand_range(0, 63);
+    f.flags = 4'(rand32());
+    f.event_number = rand32();
+    f.offset = rand32();
+    f.slot = f.id % 16384;
+    f.pos = rand_range(0, 16383);
+    f.retries = retx ? rand_range(1, 15) : 0;
+    f.fill_payload(length);
+    return f;
+  endfunction
+
+  function automatic bytes_t make_control();
+    bytes_t frame;
+    for (int i = 0; i < CONTROL_BYTES; i++) frame.push_back(0);
+    for (int i = 0; i < 6; i++) frame[i] = 8'hFF;
+    for (int i = 0; i < 6; i++) frame[6+i] = cfg_port_mac[47-8*i-:8];
+    put16(frame, 12, 16'h0806);
+    put16(frame, 14, 16'h0001);
+    put16(frame, 16, 16'h0800);
+    frame[18] = 6;
+    frame[19] = 4;
+    put16(frame, 20, 16'h0001);
+    for (int i = 0; i < 6; i++) frame[22+i] = cfg_port_mac[47-8*i-:8];
+    put32(frame, 28, cfg_port_ip);
+    put32(frame, 38, row_ip[rand_range(0, NUM_DESTS-1)]);
+    return frame;
+  endfunction
+
+  task automatic queue_new(int count, int mode);
+    repeat (count) gen_new.push_back(make_frame(0, pick_length(mode)));
+  endtask
+
+  task automatic queue_retx(int count, int mode);
+    repeat (count) gen_retx.push_back(make_frame(1, pick_length(mode)));
+  endtask
+
+  // RESET FLUSH
+  // Frames inside the block are lost in reset, and so are the queue contents on both sides.
+  task automatic flush();
+    new_current = null;
+    free_words  = QUEUE_WORDS;
+    free_frames = QUEUE_FRAMES;
+    retx_desc_queue.delete();
+    retx_word_queue.delete();
+    ctl_busy = 0;
+    new_expected.delete();
+    credit_expected.delete();
+    retx_entries.delete();
+    sent_stats.delete();
+    ctl_expected.delete();
+    ctl_done_cycles.delete();
+    arms.delete();
+    rx_bytes.delete();
+    ident_model = 0;
+  endtask
+
+  // RECEIVED FRAMES
+  task automatic check_control(bytes_t frame, longint start);
+    int overtaken = 0;
+    if (ctl_expected.size() == 0) begin
+      fail("control frame with none expected");
+      return;
+    end
+    if (frame != ctl_expected[0]) fail("control frame bytes differ");
+    foreach (data_start_cycles[i]) if (data_start_cycles[i] > ctl_done_cycles[0]) overtaken++;
+    if (overtaken > max_overtake) max_overtake = overtaken;
+    if (overtaken > CONTROL_OVERTAKE)
+      fail($sformatf("%0d data frames started after a waiting control frame", overtaken));
+    void'(ctl_expected.pop_front());
+    void'(ctl_done_cycles.pop_front());
+    data_start_cycles.delete();
+    frames_ctl++;
+  endtask
+
+  task automatic check_data(bytes_t frame, longint start, longint finish);
+    builder_frame f;
+    arm_t arm;
+    bytes_t expected;
+    logic [31:0] time_us, base;
+    logic [7:0] epoch;
+    bit retx;
+    int index = -1;
+    if (frame.size() < HEADER_BYTES) begin
+      fail($sformatf("data frame of %0d bytes", frame.size()));
+      return;
+    end
+    retx = frame[43][4];
+    if (retx) begin
+      foreach (retx_entries[i]) if (index < 0 && !retx_entries[i].sent) index = i;
+      if (index < 0) begin
+        fail("retransmission with none expected");
+        return;
+      end
+      f = retx_entries[index];
+    end else begin
+      if (new_expected.size() == 0) begin
+        fail("new frame with none expected");
+        return;
+      end
+      f = new_expected.pop_front();
+    end
+    if (arms.size() == 0) begin
+      fail($sformatf("frame %0d sent without an arm", f.id));
+      return;
+    end
+    arm = arms.pop_front();
+    time_us = get32(frame, 42 + 24);
+    base = get32(frame, 42 + 12);
+    epoch = frame[42+3];
+
+    // arm and insertion
+    if (arm.cycle >= start) fail($sformatf("frame %0d started before its arm was taken", f.id));
+    if (arm.slot != f.slot || arm.dest != f.dest || arm.pos != f.pos ||
+        arm.retries != f.retries || arm.epoch != epoch)
+      fail($sformatf(
+           "frame %0d arm slot %0d dest %0d pos %0d retries %0d epoch %0d",
+           f.id,
+           arm.slot,
+           arm.dest,
+           arm.pos,
+           arm.retries,
+           arm.epoch
+           ));
+    if (!sampled_together(f.dest, f.offer_cycle, arm.cycle, time_us, base, epoch))
+      fail($sformatf(
+           "frame %0d time %0d base %h epoch %0d not seen together in [%0d, %0d]",
+           f.id,
+           time_us,
+           base,
+           epoch,
+           f.offer_cycle,
+           arm.cycle
+           ));
+    if (retx && epoch != f.epoch)
+      fail($sformatf(
+           "retransmission %0d sent under epoch %0d, popped under %0d", f.id, epoch, f.epoch));
+
+    // every byte
+    expected = expected_frame(
+        f,
+        cfg_port_mac,
+        cfg_port_ip,
+        cfg_local_udp_port,
+        row_mac[f.dest],
+        row_ip[f.dest],
+        row_udp[f.dest],
+        time_us,
+        base,
+        epoch,
+        ident_model
+    );
+    ident_model++;
+    if (expected.size() != frame.size()) begin
+      fail($sformatf("frame %0d length %0d, expected %0d", f.id, frame.size(), expected.size()));
+    end else begin
+      foreach (frame[i]) begin
+        if (frame[i] != expected[i]) begin
+          fail($sformatf(
+               "frame %0d (payload %0d) byte %0d is %h, expected %h",
+               f.id,
+               f.length,
+               i,
+               frame[i],
+               expected[i]
+               ));
+          break;
+        end
+      end
+    end
+    if (!ip_checksum_good(frame)) fail($sformatf("frame %0d IPv4 checksum", f.id));
+    if (!udp_checksum_good(frame)) fail($sformatf("frame %0d UDP checksum", f.id));
+
+    f.sent = 1;
+    f.arm_cycle = arm.cycle;
+    f.end_cycle = finish;
+    sent_stats.push_back(f);
+    data_start_cycles.push_back(start);
+    if (start - f.offer_cycle < latency_min || latency_min < 0) latency_min = start - f.offer_cycle;
+    if (measure_rate && rate_first >= 0 && arm.cycle > rate_first) begin
+      if (start - arm.cycle < arm_lead_min || arm_lead_min < 0) arm_lead_min = start - arm.cycle;
+      if (start - arm.cycle > arm_lead_max) arm_lead_max = start - arm.cycle;
+    end
+    if (measure_share) begin
+      if (retx) share_retx_bytes += f.length + WIRE_OVERHEAD;
+      else share_new_bytes += f.length + WIRE_OVERHEAD;
+    end
+    if (retx) frames_retx++;
+    else frames_new++;
+  endtask
+
+  task automatic finish_frame(longint finish);
+    pcap.write(rx_bytes, cycle);
+    if (rx_bytes.size() >= 14 && get16(rx_bytes, 12) == 16'h0806) check_control(rx_bytes, rx_start);
+    else check_data(rx_bytes, rx_start, finish);
+    rx_bytes.delete();
+  endtask
+
+  // OBSERVE
+  // Handshakes and pulses of the cycle that ends at this edge.
+  task automatic observe();
+    // new-frame writer
+    if (s_new_data_valid && s_new_data_ready) new_word_index++;
+    if (s_new_desc_valid && s_new_desc_ready) begin
+      new_current.offer_cycle = cycle;
+      new_expected.push_back(new_current);
+      credit_expected.push_back(new_current);
+      new_current = null;
+    end
+    if (credit_mode && !rst && ((s_new_data_valid && !s_new_data_ready) ||
+                                (s_new_desc_valid && !s_new_desc_ready)))
+      fail("new-frame queue not ready while the writer is within its credit");
+
+    // retransmit queue
+    if (s_retx_desc_valid && s_retx_desc_ready) begin
+      builder_frame f = retx_desc_queue.pop_front();
+      f.offer_cycle = cycle;
+      retx_entries.push_back(f);
+    end
+    if (s_retx_data_valid && s_retx_data_ready) void'(retx_word_queue.pop_front());
+
+    // control writer
+    if (s_ctl_tvalid && s_ctl_tready) begin
+      ctl_beat_index++;
+      if (s_ctl_tlast) begin
+        ctl_expected.push_back(ctl_current);
+        ctl_done_cycles.push_back(cycle);
+        ctl_busy = 0;
+      end
+    end
+
+    // first cycle after reset
+    if (first_cycle_check) begin
+      first_cycle_check = 0;
+      first_cycle_checks++;
+      if (!(s_new_data_valid && s_new_data_ready))
+        fail("new-frame word not taken in the first cycle after reset");
+      if (!(s_retx_desc_valid && s_retx_desc_ready))
+        fail("retransmission not taken in the first cycle after reset");
+      if (!(s_ctl_tvalid && s_ctl_tready))
+        fail("control beat not taken in the first cycle after reset");
+    end
+
+    // MAC sink
+    if (measure_rate && m_mac_tx_tvalid && m_mac_tx_tready) begin
+      if (rate_first < 0) rate_first = cycle;
+      rate_last = cycle;
+    end
+    if (measure_rate && rate_first >= 0 && !m_mac_tx_tvalid && oldest_waiting() <= cycle - WAIT_BOUND)
+      builder_idle++;
+    if (m_mac_tx_tvalid && m_mac_tx_tready) begin
+      if (measure_rate) rate_beats++;
+      if (rx_bytes.size() == 0) rx_start = cycle;
+      for (int i = 0; i < 8; i++) if (m_mac_tx_tkeep[i]) rx_bytes.push_back(m_mac_tx_tdata[8*i+:8]);
+      if (m_mac_tx_tlast) finish_frame(cycle);
+    end
+
+    // arms
+    if (m_arm_valid && m_arm_ready) begin
+      arm_t arm;
+      arm.cycle = cycle;
+      arm.slot = m_arm_slot;
+      arm.dest = m_arm_dest;
+      arm.pos = m_arm_pos;
+      arm.epoch = m_arm_epoch;
+      arm.retries = m_arm_retries;
+      arms.push_back(arm);
+    end
+
+    // queue credits
+    if (m_queue_credit_valid) begin
+      if (credit_expected.size() == 0) begin
+        fail("queue credit with no frame taken");
+      end else begin
+        builder_frame f = credit_expected.pop_front();
+        if (m_queue_credit_words != f.words() + 1)
+          fail(
+              $sformatf(
+              "credit of %0d words for frame %0d of %0d bytes", m_queue_credit_words, f.id, f.length
+              ));
+        free_words += f.words() + 1;
+        free_frames++;
+      end
+    end
+
+    // frame statistics and retransmission pulses
+    if (m_stat_frame) begin
+      if (sent_stats.size() == 0) begin
+        fail("frame pulse with no frame sent");
+      end else begin
+        builder_frame f = sent_stats.pop_front();
+        if (m_stat_dest != f.dest || m_stat_bytes != f.length || m_stat_retx != f.retx)
+          fail($sformatf(
+               "frame pulse dest %0d bytes %0d retx %0d for frame %0d",
+               m_stat_dest,
+               m_stat_bytes,
+               m_stat_retx,
+               f.id
+               ));
+        if (m_retx_sent_valid != f.retx ||
+            (f.retx && (m_retx_sent_dest != f.dest || m_retx_sent_length != f.length)))
+          fail($sformatf("retransmission pulse wrong for frame %0d", f.id));
+      end
+    end else if (m_stat_retx || m_retx_sent_valid) begin
+      fail("retransmission pulse without a frame pulse");
+    end
+
+    // read drops, in retransmit queue order
+    if (m_read_drop_valid) begin
+      if (retx_entries.size() == 0) begin
+        fail("read drop with no retransmission taken");
+      end else begin
+        builder_frame f = retx_entries.pop_front();
+        if (m_read_drop_slot != f.slot)
+          fail($sformatf("read drop of slot %0d, expected %0d", m_read_drop_slot, f.slot));
+        if (f.sent) begin
+          if (cycle <= f.arm_cycle || cycle <= f.end_cycle)
+            fail($sformatf("read drop of frame %0d before its arm or its last beat", f.id));
+        end else begin
+          if (!epoch_differed(f.dest, f.offer_cycle, cycle, f.epoch))
+            fail($sformatf("retransmission %0d of the current epoch %0d discarded", f.id, f.epoch));
+          discards++;
+        end
+      end
+    end
+  endtask
+
+  // DRIVE
+  // Every input is assigned once per edge.
+  task automatic drive(bit rst_next);
+    logic new_data_valid, new_desc_valid, retx_desc_valid, retx_data_valid, ctl_valid;
+    logic [255:0] new_data, new_desc, retx_desc, retx_data;
+    logic new_last, retx_last, ctl_last;
+    logic [63:0] ctl_data;
+    logic [7:0] ctl_keep;
+    bit new_held = s_new_data_valid && !s_new_data_ready;
+    bit desc_held = s_new_desc_valid && !s_new_desc_ready;
+    bit retx_desc_held = s_retx_desc_valid && !s_retx_desc_ready;
+    bit retx_data_held = s_retx_data_valid && !s_retx_data_ready;
+    bit ctl_held = s_ctl_tvalid && !s_ctl_tready;
+
+    new_data_valid = 0;
+    new_desc_valid = 0;
+    new_data = s_new_data;
+    new_last = s_new_data_last;
+    new_desc = s_new_desc;
+    retx_desc_valid = 0;
+    retx_data_valid = 0;
+    retx_desc = s_retx_desc;
+    retx_data = s_retx_data;
+    retx_last = s_retx_data_last;
+    ctl_valid = 0;
+    ctl_data = s_ctl_tdata;
+    ctl_keep = s_ctl_tkeep;
+    ctl_last = s_ctl_tlast;
+
+    if (!rst_next) begin
+      // new frames, words then descriptor, within the scheduler's credit
+      if (new_current == null && gen_new.size() > 0 &&
+          (!credit_mode || (free_words >= gen_new[0].words() + 1 && free_frames > 0))) begin
+        new_current = gen_new.pop_front();
+        new_word_index = 0;
+        free_words -= new_current.words() + 1;
+        free_frames--;
+      end
+      if (new_current != null) begin
+        if (new_word_index < new_current.words()) begin
+          new_data_valid = new_held || !chance(new_gap_percent);
+          new_data = new_current.word(new_word_index);
+          new_last = new_word_index == new_current.words() - 1;
+        end else begin
+          new_desc_valid = desc_held || !chance(new_gap_percent);
+          new_desc = new_current.meta();
+        end
+      end
+
+      // retransmit queue of the memory interface
+      if (gen_retx.size() > 0 && retx_desc_queue.size() < retx_queue_limit) begin
+        builder_frame f = gen_retx.pop_front();
+        f.epoch = chance(stale_percent) ? epoch_now[f.dest] - 8'd1 : epoch_now[f.dest];
+        retx_desc_queue.push_back(f);
+        for (int w = 0; w < f.words(); w++) begin
+          word_t word;
+          word.data = f.word(w);
+          word.last = w == f.words() - 1;
+          retx_word_queue.push_back(word);
+        end
+      end
+      if (retx_desc_queue.size() > 0) begin
+        retx_desc_valid = retx_desc_held || !chance(retx_gap_percent);
+        retx_desc = retx_desc_queue[0].meta();
+      end
+      if (retx_word_queue.size() > 0) begin
+        retx_data_valid = retx_data_held || !chance(retx_gap_percent);
+        retx_data = retx_word_queue[0].data;
+        retx_last = retx_word_queue[0].last;
+      end
+
+      // control frames
+      if (!ctl_busy && gen_ctl.size() > 0) begin
+        ctl_current = gen_ctl.pop_front();
+        ctl_busy = 1;
+        ctl_beat_index = 0;
+      end
+      if (ctl_busy) begin
+        int beats = (ctl_current.size() + 7) / 8;
+        ctl_valid = ctl_held || !chance(ctl_gap_percent);
+        ctl_data  = '0;
+        ctl_keep  = '0;
+        for (int i = 0; i < 8; i++) begin
+          if (8 * ctl_beat_index + i < ctl_current.size()) begin
+            ctl_data[8*i+:8] = ctl_current[8*ctl_beat_index+i];
+            ctl_keep[i] = 1;
+          end
+        end
+        ctl_last = ctl_beat_index == beats - 1;
+      end
+    end
+
+    s_new_data_valid <= new_data_valid;
+    s_new_data <= new_data;
+    s_new_data_last <= new_last;
+    s_new_desc_valid <= new_desc_valid;
+    s_new_desc <= new_desc;
+    s_retx_desc_valid <= retx_desc_valid;
+    s_retx_desc <= retx_desc;
+    s_retx_data_valid <= retx_data_valid;
+    s_retx_data <= retx_data;
+    s_retx_data_last <= retx_last;
+    s_ctl_tvalid <= ctl_valid;
+    s_ctl_tdata <= ctl_data;
+    s_ctl_tkeep <= ctl_keep;
+    s_ctl_tlast <= ctl_last;
+    m_mac_tx_tready <= chance(mac_ready_percent);
+    m_arm_ready <= chance(arm_ready_percent);
+  endtask
+
+  // ENVIRONMENT
+  // Time, base and epoch of the window tracker, and destination row writes.
+  int time_count = 0;
+
+  task automatic drive_environment();
+    logic [NUM_DESTS*32-1:0] base_vector = s_dest_base;
+    logic [NUM_DESTS*8-1:0] epoch_vector = s_dest_epoch;
+    logic [31:0] time_next = s_time_us;
+    change_t change;
+    change.cycle = cycle + 1;
+
+    time_count++;
+    if (time_count >= time_period) begin
+      time_count = 0;
+      time_next = s_time_us + 1;
+      change.value = time_next;
+      time_history.push_back(change);
+    end
+    if (rand_range(0, 999) < base_change_per_mille) begin
+      int dest = rand_range(0, NUM_DESTS - 1);
+      base_now[dest] = rand32();
+      base_vector[32*dest+:32] = base_now[dest];
+      change.value = base_now[dest];
+      base_history[dest].push_back(change);
+    end
+    if (rand_range(0, 9999) < epoch_change_per_10k) begin
+      int dest = rand_range(0, NUM_DESTS - 1);
+      epoch_now[dest] = epoch_now[dest] + 8'd1;
+      epoch_vector[8*dest+:8] = epoch_now[dest];
+      change.value = {24'd0, epoch_now[dest]};
+      epoch_history[dest].push_back(change);
+    end
+    s_time_us <= time_next;
+    s_dest_base <= base_vector;
+    s_dest_epoch <= epoch_vector;
+
+    if (row_writes.size() > 0) begin
+      int dest = row_writes.pop_front();
+      cfg_dest_we <= 1;
+      cfg_dest_index <= 5'(dest);
+      cfg_dest_server_ip <= row_ip[dest];
+      cfg_dest_server_mac <= row_mac[dest];
+      cfg_dest_server_udp <= row_udp[dest];
+    end else begin
+      cfg_dest_we <= 0;
+    end
+  endtask
+
+  // CYCLE PROCESS
+  always @(posedge clk) begin
+    bit rst_next;
+    cycle++;
+    observe();
+    rst_next = reset_cycles_left > 0;
+    if (reset_cycles_left > 0) reset_cycles_left--;
+    if (rst_next && !rst) flush();
+    if (!rst_next && rst)
+      first_cycle_check = gen_new.size() > 0 && gen_retx.size() > 0 && gen_ctl.size() > 0;
+    drive(rst_next);
+    drive_environment();
+    rst <= rst_next;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST builder FAIL watchdog after %0d cycles in %s", cycle, phase);
+      $finish;
+    end
+  end
+
+  // PHASE HELPERS
+  function automatic bit idle();
+    return gen_new.size() == 0 && new_current == null && gen_retx.size() == 0 &&
+        retx_desc_queue.size() == 0 && retx_word_queue.size() == 0 && gen_ctl.size() == 0 &&
+        !ctl_busy && new_expected.size() == 0 && credit_expected.size() == 0 &&
+        retx_entries.size() == 0 && ctl_expected.size() == 0 && sent_stats.size() == 0 &&
+        arms.size() == 0 && rx_bytes.size() == 0;
+  endfunction
+
+  task automatic drain();
+    longint limit = cycle + DRAIN_CYCLES;
+    while (!idle() && cycle < limit) @(posedge clk);
+    if (!idle())
+      fail($sformatf(
+           "not drained: %0d new, %0d retransmissions, %0d control, %0d credits, %0d arms left",
+           new_expected.size() + gen_new.size(),
+           retx_entries.size() + gen_retx.size(),
+           ctl_expected.size() + gen_ctl.size(),
+           credit_expected.size(),
+           arms.size()
+           ));
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic calm();
+    mac_ready_percent = 100;
+    arm_ready_percent = 100;
+    new_gap_percent = 0;
+    retx_gap_percent = 0;
+    ctl_gap_percent = 0;
+    credit_mode = 1;
+    time_period = 7;
+    base_change_per_mille = 0;
+    epoch_change_per_10k = 0;
+    stale_percent = 0;
+  endtask
+
+  // Sends back-to-back traffic with the MAC always ready and counts idle cycles on the wire.
+  task automatic rate_case(string name, int mode, bit every_cycle);
+    real ratio;
+    phase = name;
+    calm();
+    cfg_port_retx_share = 8'd64;
+    mac_ready_percent   = 0;
+    queue_new(150, mode);
+    queue_retx(40, mode);
+    repeat (3) gen_ctl.push_back(make_control());
+    queue_new(100, 0);
+    queue_retx(20, 0);
+    repeat (2) gen_ctl.push_back(make_control());
+    queue_new(60, mode);
+    wait_cycles(300);
+    mac_ready_percent = 100;
+    measure_rate = 1;
+    rate_first = -1;
+    rate_beats = 0;
+    builder_idle = 0;
+    arm_lead_min = -1;
+    arm_lead_max = 0;
+    while (!idle()) @(posedge clk);
+    measure_rate = 0;
+    drain();
+    ratio = real'(rate_beats) / real'(rate_last - rate_first + 1);
+    $display(
+        "INFO %s: %0d beats in %0d cycles from first to last beat, %0.4f beats per cycle, %0d idle cycles with a frame waiting",
+        name, rate_beats, rate_last - rate_first + 1, ratio, builder_idle);
+    $display("INFO %s: arm taken %0d to %0d cycles before the first beat", name, arm_lead_min,
+             arm_lead_max);
+    if (every_cycle && rate_beats != rate_last - rate_first + 1)
+      fail($sformatf(
+           "%0d idle cycles with the MAC always ready", rate_last - rate_first + 1 - rate_beats));
+    if (builder_idle != 0) fail($sformatf("%0d idle cycles while a frame waited", builder_idle));
+  endtask
+
+  // Measures the retransmit share with both queues backlogged and the MAC always ready.
+  task automatic share_case(int share, bit rate_25g, int us);
+    longint window;
+    real expected, measured, tolerance;
+    phase = $sformatf("share %0d at %s", share, rate_25g ? "25G" : "10G");
+    calm();
+    time_period = CYCLES_PER_US;
+    cfg_port_retx_share = 8'(share);
+    cfg_port_rate_25g = rate_25g;
+    queue_new(20, 2);
+    wait_cycles(400);
+    queue_retx((us * RATE_25G * share / 256) / 1400 + 8, 2);
+    queue_new((us * 4400) / 1500 + 20, 2);
+    wait_cycles(5 * CYCLES_PER_US);
+    share_retx_bytes = 0;
+    share_new_bytes = 0;
+    measure_share = 1;
+    window = cycle;
+    wait_cycles(us * CYCLES_PER_US);
+    measure_share = 0;
+    window = cycle - window;
+    if (gen_new.size() == 0) fail("new frames ran out during the share window");
+    expected = real'(share) * (rate_25g ? RATE_25G : RATE_10G) / 256.0 * real'(window) /
+        CYCLES_PER_US;
+    measured = real'(share_retx_bytes);
+    tolerance = SHARE_CAP + 1400 + WIRE_OVERHEAD;
+    $display("INFO %s: %0d retransmitted and %0d new wire bytes in %0d cycles, %0.0f expected",
+             phase, share_retx_bytes, share_new_bytes, window, expected);
+    if (measured > expected + tolerance || (share > 0 && measured < expected - tolerance))
+      fail($sformatf(
+           "retransmitted %0.0f wire bytes against %0.0f +- %0.0f", measured, expected, tolerance));
+    gen_new.delete();
+    drain();
+  endtask
+
+  // SEQUENCE
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    seed_random(seed);
+    void'($system("mkdir -p build/builder"));
+    pcap = new($sformatf("build/builder/builder_seed%0d.pcap", seed));
+    if (pcap.fd == 0) fail("cannot open the pcap file");
+
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      change_t change;
+      row_mac[d] = {8'h02, 8'(d), rand32()};
+      row_ip[d] = {8'd10, 8'd1, 8'(d), 8'(rand_range(1, 254))};
+      row_udp[d] = 16'(rand_range(1024, 65535));
+      base_now[d] = rand32();
+      epoch_now[d] = 8'(rand32());
+      change.cycle = 0;
+      change.value = base_now[d];
+      base_history[d].push_back(change);
+      change.value = {24'd0, epoch_now[d]};
+      epoch_history[d].push_back(change);
+      s_dest_base[32*d+:32] = base_now[d];
+      s_dest_epoch[8*d+:8]  = epoch_now[d];
+      row_writes.push_back(d);
+    end
+    begin
+      change_t change;
+      change.cycle = 0;
+      change.value = 0;
+      time_history.push_back(change);
+    end
+    calm();
+
+    // Rows are written while the first reset is held; the queues offer a frame in the first
+    // cycle after it.
+    phase = "first cycle after reset";
+    reset_cycles_left = NUM_DESTS + 8;
+    queue_new(1, 3);
+    queue_retx(1, 1);
+    gen_ctl.push_back(make_control());
+    drain();
+
+    phase = "lengths";
+    for (int length = 0; length <= 72; length++) begin
+      gen_new.push_back(make_frame(0, length));
+      gen_retx.push_back(make_frame(1, length));
+    end
+    queue_new(40, 0);
+    queue_retx(40, 0);
+    queue_new(20, 3);
+    queue_retx(20, 3);
+    drain();
+
+    // Frames of up to 1,500 bytes keep the new-frame queue ahead of the wire, so every cycle
+    // from the first to the last beat must carry a beat.
+    rate_case("rate", 1, 1);
+    // With frames up to the maximum a frame may wait for the credit of the one ahead of it, so
+    // only idle cycles while a frame was waiting in the builder count.
+    rate_case("rate with maximum frames", 3, 0);
+
+    share_case(64, 1, 100);
+    share_case(128, 0, 100);
+    share_case(0, 1, 60);
+    cfg_port_retx_share = 8'd64;
+    cfg_port_rate_25g = 1'b1;
+
+    phase = "control priority";
+    calm();
+    queue_new(120, 1);
+    for (int i = 0; i < 10; i++) begin
+      wait_cycles(rand_range(50, 400));
+      gen_ctl.push_back(make_control());
+    end
+    drain();
+
+    phase = "random";
+    calm();
+    mac_ready_percent = 70;
+    arm_ready_percent = 80;
+    new_gap_percent = 20;
+    retx_gap_percent = 20;
+    ctl_gap_percent = 20;
+    time_period = 11;
+    base_change_per_mille = 50;
+    epoch_change_per_10k = 40;
+    stale_percent = 30;
+    for (int i = 0; i < 6; i++) begin
+      queue_new(40, 3);
+      queue_retx(15, 3);
+      gen_ctl.push_back(make_control());
+      if (i == 3) credit_mode = 0;
+      while (gen_new.size() > 10) @(posedge clk);
+    end
+    drain();
+
+    phase = "reset in mid-frame";
+    calm();
+    mac_ready_percent = 80;
+    queue_new(30, 3);
+    queue_retx(10, 3);
+    while (!(m_mac_tx_tvalid && rx_bytes.size() > 200)) @(posedge clk);
+    gen_new.delete();
+    gen_retx.delete();
+    gen_ctl.delete();
+    queue_new(1, 1);
+    queue_retx(1, 1);
+    gen_ctl.push_back(make_control());
+    reset_cycles_left = 3;
+    wait_cycles(10);
+    queue_new(40, 3);
+    queue_retx(10, 3);
+    drain();
+
+    phase = "end";
+    pcap.close();
+    $display("INFO frames: %0d new, %0d retransmitted, %0d control, %0d discarded, %0d in pcap",
+             frames_new, frames_retx, frames_ctl, discards, pcap.frames);
+    $display("INFO latency: descriptor taken to first beat at least %0d cycles", latency_min);
+    $display("INFO control: at most %0d data frames started after a waiting control frame",
+             max_overtake);
+    if (discards == 0) fail("no old-epoch retransmission was discarded");
+    if (first_cycle_checks != 2)
+      fail($sformatf("%0d of 2 resets were followed by a first-cycle offer", first_cycle_checks));
+    pcap_status =
+        $system($sformatf("scripts/pcap_check.sh build/builder/builder_seed%0d.pcap", seed));
+    if (pcap_status != 0) fail($sformatf("pcap_check.sh returned %0d", pcap_status));
+    if (errors == 0) $display("TEST builder PASS");
+    else $display("TEST builder FAIL %s", failure);
+    $finish;
+  end
+
+endmodule
