@@ -13,7 +13,6 @@ module tb_sched;
   localparam int MAX_PAYLOAD = 8940;
   localparam int RESERVE_WORDS = 281;
   localparam int MIX_FRAME = 1400 + OVERHEAD;  // largest frame of the event mix
-  localparam int WINDOW = 64;
   localparam int RATE_25G = 3125;  // bytes per microsecond
   localparam int RATE_10G = 1250;
   localparam real PACE_TOLERANCE = 0.01;
@@ -512,19 +511,6 @@ module tb_sched;
     repeat (8) @(posedge clk);
   endtask
 
-  // Frames of one phase that were cut, in grant order.
-  function automatic void phase_frames(int which, output frame_t frames[$]);
-    frames.delete();
-    foreach (grants[index]) begin
-      if (grants[index].phase == which && grants[index].done && grants[index].ok) begin
-        frame_t frame;
-        frame.dest = grants[index].dest;
-        frame.wire_bytes = grants[index].wire_bytes;
-        frames.push_back(frame);
-      end
-    end
-  endfunction
-
   // Wire bytes per microsecond between the first and the last grant of a phase after
   // a settling time, counting the frames granted in between and the retransmissions.
   function automatic real phase_rate(int which, int settle_cycles, bit with_retx);
@@ -556,19 +542,12 @@ module tb_sched;
 
   int summary_overlaps = 0;
 
-  // FAIRNESS AND PACING PHASE
-  // Eight backlogged destinations with unequal weights, spread over the tree.
-  task automatic fairness_phase(int which, string name, bit fast, int inv_weights[8],
+  // WEIGHTED PACING PHASE
+  // Eight backlogged destinations with unequal weights, spread over the tree, paced to the
+  // port rate. The 64-frame fairness bound on the same traffic is the sched_fairness test.
+  task automatic weighted_phase(int which, string name, bit fast, int inv_weights[8],
                                 int target_frames);
     int dests[8] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    fairness_window check = new();
-    fairness_window reference_check = new();
-    fairness_window settled_check = new();
-    wf2q_reference reference = new();
-    frame_t frames[$];
-    frame_t reference_frames[$];
-    int worst;
-    int reference_worst;
     int counted_start = 0;
     int counted = 0;
     int waited = 0;
@@ -587,10 +566,6 @@ module tb_sched;
       streams[dest] = new();
       set_inputs(dest, 1'b1);
       write_row(dest, 1'b1, PORT, inv_weights[index], FULL_INTAKE, FULL_INTAKE);
-      check.set_weight(dest, inv_weights[index]);
-      reference_check.set_weight(dest, inv_weights[index]);
-      settled_check.set_weight(dest, inv_weights[index]);
-      reference.set_weight(dest, inv_weights[index]);
     end
     // Ready destinations elsewhere or disabled must never be granted.
     write_row(3, 1'b1, OTHER_PORT, 4096, FULL_INTAKE, FULL_INTAKE);
@@ -606,52 +581,10 @@ module tb_sched;
     if (waited >= 4_000_000) fail($sformatf("%s: phase did not finish", name));
     quiet_all();
     drain(100_000);
-    phase_frames(phase, frames);
-    check.check(frames, WINDOW);
-    foreach (frames[index]) reference.add(frames[index].dest, frames[index].wire_bytes);
-    reference.order(reference_frames);
-    reference_check.check(reference_frames, WINDOW, WINDOW);
-    settled_check.check(frames, WINDOW, WINDOW);
     rate = phase_rate(phase, 20 * CLK_MHZ, 1'b0);
     expected = real'(fast ? RATE_25G : RATE_10G);
-    $display("%s: %0d frames, %0d windows of %0d frames", name, frames.size(), check.windows,
-             WINDOW);
-    $display("%s: worst excess %0d bytes (destination %0d, window at frame %0d)", name,
-             int'(check.worst_over), check.worst_over_dest, check.worst_over_start);
-    $display("%s: worst shortfall %0d bytes (destination %0d, window at frame %0d)", name,
-             int'(check.worst_under), check.worst_under_dest, check.worst_under_start);
-    $display("%s: bound one frame of %0d bytes", name, MIX_FRAME);
-    $display("%s: granted %.1f wire bytes per us against %.0f (%.3f%%)", name, rate, expected,
-             100.0 * (rate - expected) / expected);
-    $display("%s: after the first %0d frames %0d and %0d bytes", name, WINDOW,
-             int'(settled_check.worst_over), int'(settled_check.worst_under));
-    $display("%s: exact WF2Q+ on the same lengths after %0d frames %0d and %0d bytes", name,
-             WINDOW, int'(reference_check.worst_over), int'(reference_check.worst_under));
-    // The comparison with exact WF2Q+ leaves out the first frames after the destinations
-    // start, which go out in a burst of the port bucket's credit and are decided before
-    // their charges land. The target below counts every window.
-    worst = int'((settled_check.worst_over > -settled_check.worst_under) ?
-                 settled_check.worst_over : -settled_check.worst_under);
-    reference_worst = int'((reference_check.worst_over > -reference_check.worst_under) ?
-                           reference_check.worst_over : -reference_check.worst_under);
-    // The order follows WF2Q+ with estimated lengths and charges after the cut, and the
-    // worst windows of the two orders fall on different frames, so half a frame is allowed.
-    if (worst > reference_worst + MIX_FRAME / 2) begin
-      fail($sformatf(
-           "%s: %0d bytes off the share where exact WF2Q+ is %0d bytes off",
-           name,
-           worst,
-           reference_worst
-           ));
-    end
-    if (check.worst_over > MIX_FRAME || -check.worst_under > MIX_FRAME) begin
-      fail($sformatf(
-           "%s: 64-frame window off its weighted share by %0d bytes, bound %0d",
-           name,
-           int'((check.worst_over > -check.worst_under) ? check.worst_over : -check.worst_under),
-           MIX_FRAME
-           ));
-    end
+    $display("%s: %0d frames, granted %.1f wire bytes per us against %.0f (%.3f%%)", name, counted,
+             rate, expected, 100.0 * (rate - expected) / expected);
     if (rate < expected * (1.0 - PACE_TOLERANCE) || rate > expected * (1.0 + PACE_TOLERANCE)) begin
       fail($sformatf("%s: pacing %.1f bytes per us against %.0f", name, rate, expected));
     end
@@ -993,8 +926,8 @@ module tb_sched;
     while (rst) @(posedge clk);
     repeat (4) @(posedge clk);
 
-    fairness_phase(0, "fairness 3:1:1:1:1:1:1:1 at 25 Gb/s", 1'b1, fair_a, 1000);
-    fairness_phase(1, "fairness 8:4:2:1:1:1:1:1 at 10 Gb/s", 1'b0, fair_b, 600);
+    weighted_phase(0, "weights 3:1:1:1:1:1:1:1 at 25 Gb/s", 1'b1, fair_a, 1000);
+    weighted_phase(1, "weights 8:4:2:1:1:1:1:1 at 10 Gb/s", 1'b0, fair_b, 600);
     mixed_phase(240_000);
     retx_phase(600);
     slow_cut_phase(400);
