@@ -17,13 +17,17 @@ note disagree, this note decides which one is fixed. We take three ideas from
 of every frame for retransmission, and a timeout that starts when the frame
 leaves header insertion. The frame and acknowledgment formats are our own.
 
-The following features are specified here but not yet implemented:
+The following features are specified here but not yet implemented, and
+``bru_top`` leaves them open:
 
-- the timer wheel and the RTT estimator;
+- the timer wheel and the RTT estimator. No expiry reaches the window
+  tracker, so a lost frame is not resent yet;
 - the retransmission read path (retransmit pumps, DRAM reads and the
   retransmit queues);
 - the loss monitor and failover;
-- ARP resolution and the ARP responder.
+- ARP resolution and the ARP responder. A destination uses the static server
+  MAC address of its row, and a destination whose server MAC address is zero
+  is never resolved and never scheduled.
 
 Parameters and ports
 --------------------
@@ -221,23 +225,47 @@ event starts on a fresh 64-bit word. A stream's occupancy is 8 bytes for
 every staged 64-bit word of the stream. A word is counted from the cycle its
 beat is accepted until the last of its bytes has been cut into a frame.
 
-XOFF of a stream rises when its occupancy reaches ``QUOTA - SKID`` and falls
-when its occupancy is at or below ``QUOTA - SKID - XOFF_HYSTERESIS``. The
-block changes ``m_xoff`` within 8 cycles of the occupancy change. A stream
-whose quota is not above ``SKID`` keeps XOFF high while it is enabled. XOFF of
-a disabled stream is high.
+A stream also holds at most 65 closed events in staging. A closed event
+counts from its close until its last fragment has been cut, and zero-length
+events count like any other.
+
+XOFF of a stream is the OR of two conditions, each with its own hysteresis:
+
+- the occupancy condition rises when the occupancy reaches ``QUOTA - SKID``
+  and falls when the occupancy is at or below
+  ``QUOTA - SKID - XOFF_HYSTERESIS``;
+- the event condition rises when the stream holds 40 closed events and falls
+  when it holds 32 or fewer.
+
+The block changes ``m_xoff`` within 8 cycles of the beat or cut that moves
+the occupancy or the event count across a threshold. A stream whose quota is
+not above ``SKID`` keeps XOFF high while it is enabled. XOFF of a disabled
+stream is high.
 
 The front end must stop sending beats of a stream within 16 cycles after its
 XOFF bit rises, also in the middle of an event. The skid allowance must cover
 the 8 cycles of the block and these 16 cycles at one beat per cycle, so
-``SKID`` must be at least 192 bytes. A front end that honours XOFF never
-overruns a quota.
+``SKID`` must be at least 192 bytes. The same 24 cycles add at most 24 events
+to the 40 that raised XOFF, which stays within the 65 that staging holds, so
+zero-length events at one per cycle cannot overflow it. A front end that
+honours XOFF never overruns a quota or the event limit.
 
 The sum over a link's enabled streams of ``QUOTA + 512`` must not exceed the
 link's staging size (``STAGING_PAGES x 256`` bytes). The 512 bytes cover the
 two part-filled pages that a stream can hold at its head and its tail. The
 control unit refuses a stream commit that breaks this rule, so with a valid
 configuration the staging RAM never fills.
+
+A stream's quota must also be at least ``P + 16 + SKID + XOFF_HYSTERESIS``,
+with ``P`` the payload size of its events. Otherwise a stream can sit in XOFF
+with an open event that holds no more than ``P`` uncut bytes, which is never
+ready for a cut, so XOFF never falls. The 16 bytes cover a part-cut first
+word and a part-filled last word, which occur when ``P`` is not a multiple
+of 8. The reset quota meets the rule at the reset payload size. With
+8,940-byte payloads, the reset ``SKID`` and ``XOFF_HYSTERESIS`` and the
+default ``STAGING_PAGES``, at most five streams of a link can be enabled
+under the staging rule. The control unit does not yet refuse a quota below
+this rule, which is in the known-issues list of the README.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -273,8 +301,15 @@ empty payload and the FIRST, LAST and TRUNC flags.
    * - the stream is disabled while its event is open
      - ``TRUNCATED``
      - ``INT_STATUS.TRUNCATED``
+   * - the first beat of an event finds the stream holding 65 closed events,
+       or finds earlier events of the stream still waiting for room
+     - ``TRUNCATED``
+     - ``INT_STATUS.TRUNCATED``
 
-Every closed event counts once in ``EVENTS``, truncated or not.
+An event refused at its first beat (last row) is truncated before any of its
+bytes is staged. It waits, in order, until the stream has room for it, and
+then gives its empty frame as above. Every closed event counts once in
+``EVENTS``, truncated or not, and a refused event counts when it is refused.
 
 Disabled streams
 ~~~~~~~~~~~~~~~~
@@ -515,12 +550,13 @@ sequence number.
 Receive path
 ~~~~~~~~~~~~
 
-Each port's receive parser keeps ``s_mac_rx_tready`` high outside reset and
-never waits on the transmit or memory paths. It checks a received frame in the
+Each port's receive parser never waits on the transmit or memory paths.
+``s_mac_rx_tready`` is low only while ``rst`` is high, so a frame is taken
+from the first cycle after reset. The parser checks a received frame in the
 order of the table below and stops at the first check that fails. A frame
-that passes every check is an ack, and it goes to the port's ack FIFO. An ack
-that finds the FIFO full is dropped and counted in ``ACKS_DROPPED``. The FIFO
-holds at least 16 acks, and acks leave it in order.
+that passes every check is an ack, and it goes to the port's ack FIFO. The
+FIFO holds 16 acks, and acks leave it in order. An ack that finds the FIFO
+full is dropped and counted in ``ACKS_DROPPED``.
 
 .. list-table:: Receive checks
    :header-rows: 1
@@ -676,11 +712,13 @@ error.
 DRAM errors
 ~~~~~~~~~~~
 
-Any response other than OKAY is an error. A write with an error response is
-written again from the write buffer, up to 3 times, each counted in
-``DRAM_WRITE_RETRY``. When the last attempt fails, the frame has no copy. It
-is counted in ``DRAM_WRITE_FAIL`` and sets ``ERR_STATUS.WRITE_FAIL``, and
-its frame-state entry is marked as having no copy. Its first transmission
+Any response other than OKAY is an error, EXOKAY included, because the
+block issues no exclusive access. A write with an error response is written
+again from the write buffer, up to 3 times, and every burst written again is
+counted in ``DRAM_WRITE_RETRY``. When the last attempt fails, the frame has
+no copy. It is counted in ``DRAM_WRITE_FAIL`` and sets
+``ERR_STATUS.WRITE_FAIL``, and its frame-state entry is marked as having no
+copy. Its first transmission
 goes out as usual, because it was sent from the port queue.
 
 A read with an error response on any beat, or with a metadata mismatch, is
@@ -926,17 +964,32 @@ destination is eligible when every one of these holds:
 Grants follow virtual finish times (WF2Q+). Each frame's wire bytes (payload
 plus the wire overhead) times ``INV_WEIGHT`` are added to the destination's
 finish tag, retransmissions included. A destination's weight is
-``2^16 / INV_WEIGHT``. Over any 64 consecutive new frames of a port with the
-same set of backlogged destinations, each destination's wire bytes stay
-within one maximum frame of its weighted share.
+``2^16 / INV_WEIGHT``.
+
+The fairness rule is that of the requirements: over any 64 consecutive frames
+of eight backlogged destinations, each destination's bytes stay within one
+maximum frame of its weighted share. Bytes are wire bytes, a destination's
+share of a run of frames is its weight over the sum of the eight weights
+times the wire bytes of the run, and a maximum frame is the largest frame of
+the traffic, its payload plus the wire overhead. The built scheduler misses
+this rule. The sched_fairness test measures a worst deviation of 2,523 wire
+bytes against a bound of 1,498 (1,400-byte payloads), and the README's
+known-issues list carries it.
 
 The port bucket paces all frames to the port rate (3,125 bytes per µs at
 25 Gb/s, 1,250 at 10 Gb/s), counting wire bytes. A retransmission may take
-it one frame negative. The retransmit bucket fills at ``RETX_SHARE / 256`` of
-the port rate, and while it has credit retransmissions go ahead of new frames.
-The intake bucket of a destination fills at its effective intake rate up to
-``INTAKE.BURST``. It is charged with the wire bytes of every frame of the
-destination, but only new frames wait on it.
+it one frame negative. The intake bucket of a destination fills at its
+effective intake rate up to ``INTAKE.BURST``. It is charged with the wire
+bytes of every frame of the destination, but only new frames wait on it.
+
+The retransmit bucket of a port guarantees the retransmit share. It is empty
+after reset, earns ``RETX_SHARE / 256`` of the port rate in wire bytes every
+microsecond, and holds at most one frame of the largest payload (9,038 wire
+bytes). It has credit while it is above zero, and while it has credit the
+builder takes a waiting retransmission ahead of a waiting new frame. A
+retransmission taken while the bucket had credit is charged its wire bytes,
+which may take the bucket below zero. A retransmission taken without credit,
+because no new frame was waiting, is not charged.
 
 A frame on ``m_mac_tx`` is sent without idle cycles once its first beat is
 valid, apart from cycles with ``tready`` low, and frames never interleave.
@@ -949,8 +1002,10 @@ Access
 
 The control port is AXI4-Lite with 16-bit byte addresses and 32-bit data.
 Address bits 1:0 are ignored. The block raises ``s_axil_awready`` and
-``s_axil_wready`` together, in a cycle where both valids are high and no
-write response is waiting. It raises ``s_axil_arready`` in a cycle where
+``s_axil_wready`` together, in a cycle where both valids are high, no write
+response is waiting and the control unit is not writing a deferred port
+change or a failover into the rows. Such a row update holds new writes off
+for at most 3 cycles. The block raises ``s_axil_arready`` in a cycle where
 ``s_axil_arvalid`` is high and no read response is waiting. Each response
 follows its request within 16 cycles, and one read and one write may be in
 progress at once.
@@ -1105,7 +1160,7 @@ are validated on the write, and a refused write leaves the register unchanged
      - ``TICK_PRESCALE``
      - 15:0 ``CYCLES``
      - RW
-     - ``CLK_MHZ - 1``
+     - ``CLK_MHZ - 1`` (532)
      - clock cycles per microsecond less one, used from the next tick
    * - 0x024
      - ``TIME_US``
@@ -1196,7 +1251,8 @@ are validated on the write, and a refused write leaves the register unchanged
      - 1 ``DEFERRED``
      - RO
      - 0
-     - the last commit holds a deferred port change
+     - the last checked write or commit was a destination commit whose port
+       change still waits
    * -
      -
      - 11:8 ``REASON``
@@ -1587,11 +1643,11 @@ the value before or after it, and the increment is never lost.
    * - ``STAT_PORT``
      - 0x00
      - ``TX_FRAMES``
-     - frames sent, ARP included
+     - data frames sent, new and retransmitted (ARP frames are not counted)
    * -
      - 0x08
      - ``TX_BYTES``
-     - bytes sent on ``m_mac_tx``
+     - bytes of those frames on ``m_mac_tx``, payload plus 74 per frame
    * -
      - 0x10
      - ``RETX_FRAMES``
@@ -1642,11 +1698,12 @@ Commit and refused settings
 
 A write to ``COMMIT`` names a row by ``KIND`` and ``INDEX``. The control unit
 checks the shadow row and, if it passes, writes the whole row to the units at
-once as one row write. A commit with ``KIND`` 0 does nothing. The write
-response of a commit, or of a checked global register, is sent after the
-check, so ``COMMIT_STATUS`` already shows the outcome when software sees the
-response. Each unit applies the row at its own next frame boundary for that
-row, so a frame in progress finishes with the old values.
+once as one row write. A commit with ``KIND`` 0 does nothing and leaves
+``COMMIT_STATUS`` unchanged. The write response of a commit, or of a checked
+global register, is sent after the check, so ``COMMIT_STATUS`` already shows
+the outcome when software sees the response. Each unit applies the row at
+its own next frame boundary for that row, so a frame in progress finishes
+with the old values.
 
 A refused write or commit leaves the active setting unchanged. It sets
 ``COMMIT_STATUS.REFUSED``, the reason code, kind and index, and sets
@@ -1711,15 +1768,19 @@ values in its shadow.
      - a destination is enabled on, or moved to, a disabled port, or a port
        commit clears ``ENABLE`` while an enabled destination uses the port
 
-Overlapping regions of enabled destinations are left to software, and so are
-quotas that oversubscribe the slot pool, which is allowed.
+Three settings are left to software and not checked: overlapping regions of
+enabled destinations (see Destination rows), slot quotas that oversubscribe
+the slot pool, which is allowed, and stream quotas below the payload rule of
+"Staging, quota and XOFF".
 
 A destination row commit that changes ``PORT`` while the destination has a
 cut, a retransmission read or a queued frame on its old port is deferred, not
 refused. The rest of the row applies at once, ``COMMIT_STATUS.DEFERRED`` and
 ``STATUS.PORT_PENDING`` are set, and the destination gets no cuts or pops
-until the old port has nothing of it left. Then the port changes and
-``PORT_PENDING`` clears.
+until the old port has nothing of it left. Then the port changes and both
+bits clear. The built design defers the change only while the destination
+has a cut in flight. Frames queued on the old port do not hold it yet, which
+is in the known-issues list, and reads do not exist yet.
 
 Changes of the server address of an ACTIVE destination apply to frames that
 reach header insertion after the commit, keep the epoch, and move the source
@@ -1866,6 +1927,8 @@ free, the tests accept every listed outcome.
    * - a slot request during the free-list fill after reset
      - Refused, not stalled, so the cut is refused and costs the scheduler
        nothing.
+   * - an unexpected B response and an unexpected R beat in the same cycle
+     - Both are counted in ``DRAM_UNEXPECTED``.
 
 Errors
 ------
@@ -1940,8 +2003,8 @@ While ``rst`` is high:
 - ``m_xoff`` is all ones and ``irq`` is low;
 - data outputs have no defined value.
 
-After ``rst`` falls, the slot free list is filled at four slots per cycle,
-which takes ``NUM_SLOTS / 4`` cycles (4,096 at the default).
+After ``rst`` falls, the slot free list is filled at eight slots per cycle,
+which takes ``NUM_SLOTS / 8`` cycles (2,048 at the default).
 ``STATUS.FILL_DONE`` rises when it is done. Until then every slot request is
 refused, not stalled, so cuts are refused.
 

@@ -1,16 +1,18 @@
 Unit interfaces
 ===============
 
-This note fixes the ports between the units of ``bru_top``. Every unit runs on
-``clk`` with the synchronous active-high ``rst``. Widths, header and metadata
-field positions and state codes come from ``rtl/include/bru_defs.vh``. Every
-valid/ready pair follows the AXI rule: a transfer happens on a cycle with both
-high, valid never waits for ready, and the payload holds while valid is high
-and ready is low. A pulse output (``*_valid`` with no ready) is seen exactly
-once.
+This note gives the ports between the units of ``bru_top`` as they are built.
+Every unit runs on ``clk`` with the synchronous active-high ``rst``. Widths,
+header and metadata field positions and state codes come from
+``rtl/include/bru_defs.vh``, and register field widths from
+``rtl/include/bru_regs.vh``. Every valid/ready pair follows the AXI rule: a
+transfer happens on a cycle with both high, valid never waits for ready, and
+the payload holds while valid is high and ready is low. A pulse output
+(``*_valid`` with no ready, ``m_stat_*``, ``m_err_*``) is seen exactly once.
 
 Flattened vectors carry one field per instance, instance 0 in the low bits
-(for example ``s_cut_dest[port*5 +: 5]``).
+(for example ``s_cut_dest[port*5 +: 5]``). A width written as ``4 x 14`` is
+four fields of 14 bits. Port lists follow the order of the module headers.
 
 Frames inside the block
 -----------------------
@@ -34,7 +36,8 @@ Run-time configuration
 Stream and destination rows are written to the units as one-cycle row writes
 when software commits a row, with every field of the row on the bus at once.
 A unit keeps the fields it uses and applies them at its own next frame
-boundary for that row.
+boundary for that row. A deferred port change reaches the units later as a
+second row write of the same destination with the new port.
 
 .. list-table:: Configuration levels
    :header-rows: 1
@@ -42,6 +45,9 @@ boundary for that row.
    * - signal
      - width
      - meaning
+   * - ``cfg_global_enable``
+     - 1
+     - traffic enable; slot size, DRAM base and regions change only while low
    * - ``cfg_payload_size``
      - 14
      - payload bytes per frame, 64 to 8,940
@@ -63,30 +69,35 @@ boundary for that row.
    * - ``cfg_local_udp_port``
      - 16
      - UDP port of the block on every Ethernet port
+   * - ``cfg_mem_write_weight``, ``cfg_mem_read_weight``
+     - 16, 16
+     - AW and AR deficit quanta in bytes
+   * - ``cfg_junk_rate``
+     - 16
+     - junk frames counted per port in each 1,024 µs rate window
+   * - ``cfg_arp_rate``
+     - 16
+     - ARP requests answered per port in each rate window
+   * - ``cfg_port_enable``
+     - 4
+     - one bit per port; a disabled port sends nothing and drops what it
+       receives
    * - ``cfg_port_rate_25g``
      - 4
      - one bit per port, 1 for 25 Gb/s and 0 for 10 Gb/s
+   * - ``cfg_port_retx_share``
+     - 4 x 8
+     - guaranteed retransmit share in 1/256 of the port rate
    * - ``cfg_port_mac``
      - 4 x 48
      - own MAC address of each port
    * - ``cfg_port_ip``
      - 4 x 32
      - own IPv4 address of each port
-   * - ``cfg_port_retx_share``
-     - 4 x 8
-     - guaranteed retransmit share in 1/256 of the port rate
-   * - ``cfg_port_enable``
-     - 4
-     - one bit per port; a disabled port sends nothing and drops what it receives
-   * - ``cfg_global_enable``
-     - 1
-     - traffic enable; slot size, DRAM base and regions change only while low
-   * - ``cfg_mem_write_weight``, ``cfg_mem_read_weight``
-     - 8, 8
-     - AW and AR arbitration weights
-   * - ``cfg_junk_rate``
-     - 16
-     - junk frames counted per microsecond tick budget (rate limit of the junk counter and ARP replies)
+
+``bru_ctrl`` also drives ``m_tick`` (one pulse per microsecond) and
+``m_time_us`` (``TIME_US``, 32 bits), which the top level passes to the units
+as ``s_tick`` and ``s_time_us``.
 
 .. list-table:: Stream row write
    :header-rows: 1
@@ -127,11 +138,13 @@ boundary for that row.
      - destination is scheduled; a rising enable starts a new session
    * - ``cfg_dest_port``
      - 2
-     - Ethernet port of the destination
-   * - ``cfg_dest_server_ip``, ``cfg_dest_server_mac``, ``cfg_dest_server_udp``
+     - Ethernet port in use (the old port while a change waits)
+   * - ``cfg_dest_server_ip``, ``cfg_dest_server_mac``,
+       ``cfg_dest_server_udp``
      - 32, 48, 16
      - active server address
-   * - ``cfg_dest_standby_ip``, ``cfg_dest_standby_mac``, ``cfg_dest_standby_valid``
+   * - ``cfg_dest_standby_ip``, ``cfg_dest_standby_mac``,
+       ``cfg_dest_standby_valid``
      - 32, 48, 1
      - standby server address
    * - ``cfg_dest_inv_weight``
@@ -157,7 +170,8 @@ boundary for that row.
      - retries before the server is dead, and the largest backoff shift
    * - ``cfg_dest_intake_rate``, ``cfg_dest_intake_burst``
      - 16, 16
-     - intake token bucket, wire bytes per microsecond and bucket depth in bytes
+     - intake token bucket, wire bytes per microsecond and bucket depth in
+       bytes
    * - ``cfg_dest_loss_backoff``, ``cfg_dest_loss_dead``
      - 8, 8
      - loss-rate thresholds in 1/256
@@ -177,9 +191,10 @@ Shared library (rtl/lib)
 ``bru_ram_1r1w #(WIDTH, DEPTH)``
   One write port and one read port, read data registered one cycle after the
   read enable. Ports ``write_enable``, ``write_address``, ``write_data``,
-  ``read_enable``, ``read_address``, ``read_data``. Read and write of one
-  address in one cycle returns the old data. The simulation model is the
-  behavioural body; synthesis maps arrays over 4,096 bits to macros.
+  ``read_enable``, ``read_address``, ``read_data``, and ``rst``, which the
+  array does not use. Read and write of one address in one cycle returns the
+  old data. The simulation model is the behavioural body, and synthesis maps
+  arrays over 4,096 bits to macros.
 
 ``bru_rr_arbiter #(COUNT)``
   Round-robin arbiter. ``request``, ``advance`` (accept the grant and move the
@@ -197,13 +212,22 @@ Shared library (rtl/lib)
   ``m_valid``, ``m_data``.
 
 ``bru_axis_slice #(WIDTH)``
-  Full-throughput register slice with registered ready. ``s_valid``,
-  ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``.
+  Full-throughput register slice with registered ready and a skid register.
+  ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``.
+
+``bru_axis_fork #(WIDTH)``
+  Two-way broadcast. ``s_valid``, ``s_ready``, ``s_data``, ``m_a_valid``,
+  ``m_a_ready``, ``m_a_data``, ``m_b_valid``, ``m_b_ready``, ``m_b_data``.
+  Each word is taken once by both outputs, in any order. An output that has
+  taken the word drops its valid until the other has taken it too, and
+  ``s_ready`` is high in the cycle the last of the two takes it.
 
 bru_ingress (one per link)
 --------------------------
 
-Parameter ``LINK`` (0 to 3), ``STAGING_PAGES`` (256 pages of 256 bytes).
+Parameters ``LINK`` (0 to 3) and ``STAGING_PAGES`` (256 pages of 256 bytes).
+The unit adds one spare page per stream to the staging RAM, so the staging
+rule of the interface holds while disabled streams keep their write page.
 
 .. list-table::
    :header-rows: 1
@@ -212,21 +236,23 @@ Parameter ``LINK`` (0 to 3), ``STAGING_PAGES`` (256 pages of 256 bytes).
      - dir
      - width
      - meaning
-   * - ``s_link_tvalid``, ``s_link_tready``, ``s_link_tdata``, ``s_link_tkeep``, ``s_link_tlast``, ``s_link_tdest``, ``s_link_tuser``
-     - in/out
+   * - ``s_link_tvalid``, ``s_link_tready``, ``s_link_tdata``,
+       ``s_link_tkeep``, ``s_link_tlast``, ``s_link_tdest``, ``s_link_tuser``
+     - in, out, in, in, in, in, in
      - 1, 1, 64, 8, 1, 4, 1
      - input link; ``s_link_tready`` is high outside reset
    * - ``m_xoff``
      - out
      - 16
-     - XOFF per stream of the link
+     - XOFF per stream of the link, all ones in reset
    * - ``cfg_payload_size``, ``cfg_skid_bytes``, ``cfg_xoff_hysteresis``
      - in
-     -
+     - 14, 17, 17
      - levels
-   * - ``cfg_stream_we``, ``cfg_stream_index``, ``cfg_stream_enable``, ``cfg_stream_dest``, ``cfg_stream_quota``
+   * - ``cfg_stream_we``, ``cfg_stream_index``, ``cfg_stream_enable``,
+       ``cfg_stream_dest``, ``cfg_stream_quota``
      - in
-     -
+     - 1, 6, 1, 5, 17
      - stream rows; the unit takes rows whose ``index[5:4]`` equals ``LINK``
    * - ``m_stream_ready``
      - out
@@ -241,37 +267,50 @@ Parameter ``LINK`` (0 to 3), ``STAGING_PAGES`` (256 pages of 256 bytes).
      - 32
      - OR of ``m_stream_ready`` per destination
    * - ``s_cut_valid``, ``s_cut_ready``, ``s_cut_stream``
-     - in/out
+     - in, out, in
      - 1, 1, 4
      - cut one frame from the stream's head event
-   * - ``m_frag_valid``, ``m_frag_length``, ``m_frag_first``, ``m_frag_last``, ``m_frag_trunc``, ``m_frag_error``, ``m_frag_shift``
+   * - ``m_frag_valid``, ``m_frag_length``, ``m_frag_first``,
+       ``m_frag_last``, ``m_frag_trunc``, ``m_frag_error``, ``m_frag_shift``
      - out
      - 1, 14, 1, 1, 1, 1, 3
-     - fragment descriptor, one per accepted cut, before its first data word;
-       ``m_frag_shift`` is the fragment's first byte within its first 64-bit
-       word
+     - fragment descriptor pulse, one per accepted cut, before its first data
+       word; ``m_frag_shift`` is the fragment's first byte within its first
+       64-bit word
    * - ``m_data_valid``, ``m_data_ready``, ``m_data``, ``m_data_last``
-     - out/in
+     - out, in, out, out
      - 1, 1, 256, 1
      - fragment data, 32 bytes from the 64-bit word that holds the fragment's
        first byte; ``ceil((shift + length) / 32)`` words, none for an empty
        fragment
-   * - ``m_stat_event``, ``m_stat_truncated``, ``m_stat_disabled_beat``, ``m_stat_framing_error``, ``m_stat_tuser_error``
+   * - ``m_stat_event``, ``m_stat_truncated``, ``m_stat_disabled_beat``,
+       ``m_stat_framing_error``, ``m_stat_tuser_error``
      - out
-     - 1
-     - event pulses
+     - 1 each
+     - event pulses of the link counters
+   * - ``m_err_quota_overrun``, ``m_err_staging_full``
+     - out
+     - 1 each
+     - error pulses for ``ERR_STATUS``
 
 The payload size is latched at event start. A stream is frame-ready when its
 head event is closed and has uncut bytes (or is a zero-length or empty
-truncated event whose frame has not been cut), or is open and holds MORE than
-its latched payload size of uncut bytes, so the LAST flag never needs an
-empty frame of its own. After a cut is accepted ``m_stream_ready`` of that stream is low until
-it has been recomputed for what remains. A cut is accepted only for a
-frame-ready stream; the fragment length is the latched payload size or the
-rest of a complete event, whichever is smaller.
+truncated event whose frame has not been cut), or is open and holds more than
+its latched payload size of uncut bytes, so the LAST flag never needs an empty
+frame of its own. After a cut is accepted, ``m_stream_ready`` of that stream
+is low until it has been recomputed for what remains. A cut is accepted only
+for a frame-ready stream, and the fragment length is the latched payload size
+or the rest of a complete event, whichever is smaller.
+
+Each stream queues 64 closed events behind its head event. An event whose
+first beat finds no room, or finds earlier refused events still waiting, is
+counted as a truncated event at once and enters the queue later as an empty
+truncated event, in order. ``m_err_*`` has no pulse for it.
 
 bru_splicer
 -----------
+
+No parameters.
 
 .. list-table::
    :header-rows: 1
@@ -281,28 +320,37 @@ bru_splicer
      - width
      - meaning
    * - ``s_cut_valid``, ``s_cut_ready``, ``s_cut_dest``
-     - in/out
+     - in, out, in
      - 4, 4, 4 x 5
      - cut requests, one per port scheduler
-   * - ``m_cut_done_valid``, ``m_cut_done_ok``, ``m_cut_done_dest``, ``m_cut_done_length``
+   * - ``m_cut_done_valid``, ``m_cut_done_ok``, ``m_cut_done_dest``,
+       ``m_cut_done_length``
      - out
      - 4, 1, 5, 14
      - one pulse per accepted request on that port's bit; ``ok`` low is a
        refusal, ``length`` the payload bytes of the cut frame
    * - ``s_link_dest_ready``, ``s_link_stream_ready``, ``s_link_stream_dest``
      - in
-     - 4 x 32, 4 x 16, 4 x 80
+     - 4 x 32, 64, 64 x 5
      - from the four ingress units
    * - ``m_link_cut_valid``, ``m_link_cut_ready``, ``m_link_cut_stream``
-     - out/in
+     - out, in, out
      - 4, 4, 4
-     - one ingress cut port per link (valid and ready per link, stream shared)
-   * - ``s_link_frag_*``, ``s_link_data_*``
+     - one ingress cut port per link (valid and ready per link, stream
+       shared)
+   * - ``s_link_frag_valid``, ``s_link_frag_length``, ``s_link_frag_first``,
+       ``s_link_frag_last``, ``s_link_frag_trunc``, ``s_link_frag_error``,
+       ``s_link_frag_shift``
      - in
-     - per link
-     - fragment descriptors and data of the four ingress units
+     - 4, 4 x 14, 4, 4, 4, 4, 4 x 3
+     - fragment descriptors of the four ingress units
+   * - ``s_link_data_valid``, ``s_link_data_ready``, ``s_link_data``,
+       ``s_link_data_last``
+     - in, out, in, in
+     - 4, 4, 4 x 256, 4
+     - fragment data of the four ingress units
    * - ``m_alloc_valid``, ``m_alloc_ready``, ``m_alloc_dest``
-     - out/in
+     - out, in, out
      - 1, 1, 5
      - slot request
    * - ``s_alloc_rsp_valid``, ``s_alloc_rsp_ok``, ``s_alloc_rsp_slot``
@@ -314,27 +362,30 @@ bru_splicer
      - 1, 14
      - return of a slot whose cut was refused after allocation
    * - ``m_reserve_valid``, ``m_reserve_ready``, ``m_reserve_dest``
-     - out/in
+     - out, in, out
      - 1, 1, 5
      - sequence number request
-   * - ``s_reserve_rsp_valid``, ``s_reserve_rsp_ok``, ``s_reserve_rsp_seq``, ``s_reserve_rsp_epoch``, ``s_reserve_rsp_pos``
+   * - ``s_reserve_rsp_valid``, ``s_reserve_rsp_ok``, ``s_reserve_rsp_seq``,
+       ``s_reserve_rsp_epoch``, ``s_reserve_rsp_pos``
      - in
      - 1, 1, 32, 8, 14
      - sequence number response, in request order
-   * - ``m_record_valid``, ``m_record_ready``, ``m_record_dest``, ``m_record_seq``, ``m_record_slot``, ``m_record_length``
-     - out/in
+   * - ``m_record_valid``, ``m_record_ready``, ``m_record_dest``,
+       ``m_record_seq``, ``m_record_slot``, ``m_record_length``
+     - out, in, out, out, out, out
      - 1, 1, 5, 32, 14, 14
      - frame recorded in flight, issued with the descriptor
    * - ``s_wbuf_room``
      - in
      - 1
      - the DRAM write buffer has room for a maximum frame
-   * - ``m_frame_data_valid``, ``m_frame_data_ready``, ``m_frame_data``, ``m_frame_data_last``
-     - out/in
+   * - ``m_frame_data_valid``, ``m_frame_data_ready``, ``m_frame_data``,
+       ``m_frame_data_last``
+     - out, in, out, out
      - 1, 1, 256, 1
      - payload words, to the write buffer and the port queue together
    * - ``m_frame_desc_valid``, ``m_frame_desc_ready``, ``m_frame_desc``
-     - out/in
+     - out, in, out
      - 1, 1, 256
      - metadata word after the last payload word
    * - ``m_frame_port``
@@ -342,13 +393,18 @@ bru_splicer
      - 2
      - port queue of the frame, held from its first word to its descriptor
 
-The data and descriptor outputs go to the write buffer and to the queue of
-``m_frame_port``; at the top level ``ready`` is the AND of the write buffer's
-and that queue's ready. The scheduler's reservation and ``s_wbuf_room`` make
-both high in practice.
+At the top level the data and descriptor outputs each pass through a
+``bru_axis_fork``, whose outputs go to the write buffer and to the queue of
+``m_frame_port``. The scheduler's queue reservation and ``s_wbuf_room`` keep
+both sides ready in practice.
 
 bru_slot_alloc
 --------------
+
+Parameters ``NUM_SLOTS`` (16,384), ``NUM_DESTS`` (32), ``WRITE_REFS`` (64,
+slots between allocation and the end of their DRAM write) and ``READ_REFS``
+(32, slots with a retransmission read reference). The free list is striped
+over eight banks and is filled after reset in ``NUM_SLOTS / 8`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -359,18 +415,18 @@ bru_slot_alloc
      - meaning
    * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_quota``
      - in
-     -
+     - 1, 5, 15
      - per-destination quota rows
    * - ``s_alloc_valid``, ``s_alloc_ready``, ``s_alloc_dest``
-     - in/out
+     - in, out, in
      - 1, 1, 5
      - slot request
    * - ``m_alloc_rsp_valid``, ``m_alloc_rsp_ok``, ``m_alloc_rsp_slot``
      - out
      - 1, 1, 14
      - response in request order; refused when the pool is empty, the
-       destination is at quota, or the free list is still being filled after
-       reset; the slot holds a write reference
+       destination is at quota, no write reference is free, or the free list
+       is still being filled after reset; the slot holds a write reference
    * - ``s_cancel_valid``, ``s_cancel_slot``
      - in
      - 1, 14
@@ -379,9 +435,9 @@ bru_slot_alloc
      - in
      - 1, 14
      - drop the write reference
-   * - ``s_release_valid``, ``s_release_slot``
+   * - ``s_release_valid``, ``s_release_slot``, ``s_release_dest``
      - in
-     - 4, 4 x 14
+     - 4, 4 x 14, 4 x 5
      - acknowledged, up to four per cycle
    * - ``s_read_ref_valid``, ``s_read_ref_slot``
      - in
@@ -390,22 +446,31 @@ bru_slot_alloc
    * - ``s_read_drop_valid``, ``s_read_drop_slot``
      - in
      - 4, 4 x 14
-     - drop a read reference (one per builder)
+     - drop a read reference (one lane per builder)
    * - ``m_cancel_valid``, ``m_cancel_ready``, ``m_cancel_slot``
-     - out/in
+     - out, in, out
      - 1, 1, 14
      - timer cancel when a slot is freed
    * - ``m_dest_room``
      - out
-     - 32
-     - destination is under quota and the pool is not empty
+     - ``NUM_DESTS``
+     - destination is under quota and a slot can be handed out
    * - ``m_dest_occupancy``
      - out
-     - 32 x 15
+     - ``NUM_DESTS`` x 15
      - slots held per destination
+   * - ``m_fill_done``
+     - out
+     - 1
+     - the free list is filled (``STATUS.FILL_DONE``)
 
 bru_mem_if
 ----------
+
+Parameters ``WBUF_WORDS`` (1,024 payload words in the write buffer),
+``WBUF_FRAMES`` (32 frames in the write buffer) and ``AXI_ID_W`` (4). The
+unit has no weight inputs yet. The AW/AR arbitration by ``MEM_WEIGHT`` comes
+with the read path.
 
 .. list-table::
    :header-rows: 1
@@ -416,12 +481,17 @@ bru_mem_if
      - meaning
    * - ``cfg_dram_base``, ``cfg_slot_size_log2``
      - in
-     -
+     - 40, 4
      - levels
-   * - ``s_frame_data_*``, ``s_frame_desc_*``
-     - in
-     -
-     - frames from the splicer
+   * - ``s_frame_data_valid``, ``s_frame_data_ready``, ``s_frame_data``,
+       ``s_frame_data_last``
+     - in, out, in, in
+     - 1, 1, 256, 1
+     - payload words from the splicer
+   * - ``s_frame_desc_valid``, ``s_frame_desc_ready``, ``s_frame_desc``
+     - in, out, in
+     - 1, 1, 256
+     - metadata words from the splicer
    * - ``m_wbuf_room``
      - out
      - 1
@@ -430,33 +500,53 @@ bru_mem_if
      - out
      - 1, 14, 1
      - the slot's write ended, OKAY or given up
-   * - ``m_nocopy_valid``, ``m_nocopy_ready``, ``m_nocopy_dest``, ``m_nocopy_pos``, ``m_nocopy_slot``
-     - out/in
+   * - ``m_nocopy_valid``, ``m_nocopy_ready``, ``m_nocopy_dest``,
+       ``m_nocopy_pos``, ``m_nocopy_slot``
+     - out, in, out, out, out
      - 1, 1, 5, 14, 14
      - a write was given up; the tracker marks the entry as having no copy
-   * - ``s_read_valid``, ``s_read_ready``, ``s_read_port``, ``s_read_slot``, ``s_read_dest``, ``s_read_seq``, ``s_read_length``, ``s_read_epoch``, ``s_read_pos``, ``s_read_retries``
-     - in/out
-     -
-     - retransmission read (built with retransmission)
+   * - ``s_read_valid``, ``s_read_ready``, ``s_read_port``, ``s_read_slot``,
+       ``s_read_dest``, ``s_read_seq``, ``s_read_length``, ``s_read_epoch``,
+       ``s_read_pos``, ``s_read_retries``
+     - in, out, in, in, in, in, in, in, in, in
+     - 1, 1, 2, 14, 5, 32, 14, 8, 14, 4
+     - retransmission read
    * - ``m_retx_room``
      - out
      - 4
-     - the port's retransmit queue and the reorder buffer hold a maximum frame
-   * - ``m_retx_desc_*``, ``m_retx_data_*``
-     - out
-     - per port
-     - retransmit queues (built with retransmission)
-   * - ``m_axi_*``
-     - 
-     -
+     - the port's retransmit queue and the reorder buffer hold a maximum
+       frame
+   * - ``m_retx_desc_valid``, ``m_retx_desc_ready``, ``m_retx_desc``
+     - out, in, out
+     - 4, 4, 4 x 256
+     - retransmit queue descriptors per port
+   * - ``m_retx_data_valid``, ``m_retx_data_ready``, ``m_retx_data``,
+       ``m_retx_data_last``
+     - out, in, out, out
+     - 4, 4, 4 x 256, 4
+     - retransmit queue payload per port
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - out/in
+     - as ``bru_top``
      - the AXI4 manager of the top level
-   * - ``m_err_write``, ``m_err_read``, ``m_err_unexpected``, ``m_stat_write_retry``
+   * - ``m_err_write``, ``m_err_read``, ``m_err_unexpected``,
+       ``m_stat_write_retry``
      - out
-     - 1
-     - event pulses
+     - 1 each
+     - event pulses; ``m_stat_write_retry`` pulses once per burst written
+       again, and unexpected responses that meet in one cycle give one pulse
+       each, in later cycles
+
+The read path is built with retransmission. Until then ``s_read_ready``,
+``m_retx_room``, every retransmit queue valid and ``m_axi_arvalid`` stay low,
+``m_axi_rready`` is high outside reset, and every R beat is dropped as
+unexpected.
 
 bru_window
 ----------
+
+No parameters. The unit is sized by ``BRU_DEST_W`` (32 destinations) and
+``BRU_POS_W`` (16,384 frame-state entries).
 
 .. list-table::
    :header-rows: 1
@@ -465,41 +555,55 @@ bru_window
      - dir
      - width
      - meaning
-   * - ``cfg_dest_*``
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
+       ``cfg_dest_port``, ``cfg_dest_region_base``, ``cfg_dest_region_log2``,
+       ``cfg_dest_window_limit``, ``cfg_dest_start_seq``,
+       ``cfg_dest_retry_limit``
      - in
-     -
-     - enable, region, window limit, start sequence number, retry limit
-   * - ``s_reserve_*`` and ``m_reserve_rsp_*``
-     - 
-     -
-     - sequence number reservation (splicer side above)
-   * - ``s_record_*``
-     - in
-     -
+     - 1, 5, 1, 2, 14, 4, 13, 32, 4
+     - destination rows
+   * - ``s_reserve_valid``, ``s_reserve_ready``, ``s_reserve_dest``
+     - in, out, in
+     - 1, 1, 5
+     - sequence number request (splicer side above)
+   * - ``m_reserve_rsp_valid``, ``m_reserve_rsp_ok``, ``m_reserve_rsp_seq``,
+       ``m_reserve_rsp_epoch``, ``m_reserve_rsp_pos``
+     - out
+     - 1, 1, 32, 8, 14
+     - sequence number response
+   * - ``s_record_valid``, ``s_record_ready``, ``s_record_dest``,
+       ``s_record_seq``, ``s_record_slot``, ``s_record_length``
+     - in, out, in, in, in, in
+     - 1, 1, 5, 32, 14, 14
      - frame recorded in flight
-   * - ``s_ack_valid``, ``s_ack_ready``, ``s_ack_dest``, ``s_ack_epoch``, ``s_ack_cum``, ``s_ack_trigger``, ``s_ack_bitmap``, ``s_ack_echo``
-     - in/out
-     - 4, 4, 4 x (5, 8, 32, 32, 64, 32)
+   * - ``s_ack_valid``, ``s_ack_ready``, ``s_ack_dest``, ``s_ack_epoch``,
+       ``s_ack_cum``, ``s_ack_trigger``, ``s_ack_bitmap``, ``s_ack_echo``
+     - in, out, in, in, in, in, in, in
+     - 4, 4, 4 x 5, 4 x 8, 4 x 32, 4 x 32, 4 x 64, 4 x 32
      - decoded acks from the four parsers
-   * - ``s_expire_valid``, ``s_expire_ready``, ``s_expire_slot``, ``s_expire_dest``, ``s_expire_pos``, ``s_expire_epoch``
-     - in/out
+   * - ``s_expire_valid``, ``s_expire_ready``, ``s_expire_slot``,
+       ``s_expire_dest``, ``s_expire_pos``, ``s_expire_epoch``
+     - in, out, in, in, in, in
      - 1, 1, 14, 5, 14, 8
      - timer expiry
-   * - ``s_nocopy_valid``, ``s_nocopy_ready``, ``s_nocopy_dest``, ``s_nocopy_pos``, ``s_nocopy_slot``
-     - in/out
+   * - ``s_nocopy_valid``, ``s_nocopy_ready``, ``s_nocopy_dest``,
+       ``s_nocopy_pos``, ``s_nocopy_slot``
+     - in, out, in, in, in
      - 1, 1, 5, 14, 14
      - entry has no DRAM copy (from the memory interface)
    * - ``s_replay_valid``, ``s_replay_ready``, ``s_replay_dest``
-     - in/out
+     - in, out, in
      - 1, 1, 5
      - replay mark after failover; the epoch is bumped by the tracker
    * - ``s_pump_room``
      - in
      - 4
      - per-port room for a popped frame (``m_retx_room``)
-   * - ``m_read_*``
-     - out
-     -
+   * - ``m_read_valid``, ``m_read_ready``, ``m_read_port``, ``m_read_slot``,
+       ``m_read_dest``, ``m_read_seq``, ``m_read_length``, ``m_read_epoch``,
+       ``m_read_pos``, ``m_read_retries``
+     - out, in, out, out, out, out, out, out, out, out
+     - 1, 1, 2, 14, 5, 32, 14, 8, 14, 4
      - pops as retransmission reads (``s_read_*`` of the memory interface)
    * - ``m_read_ref_valid``, ``m_read_ref_slot``
      - out
@@ -521,17 +625,32 @@ bru_window
      - out
      - 32
      - window has room for another frame
-   * - ``m_dest_base``, ``m_dest_next``, ``m_dest_epoch``
+   * - ``m_dest_base``, ``m_dest_epoch``
      - out
-     - 32 x 32, 32 x 32, 32 x 8
-     - current ``base``, ``next`` and epoch per destination
-   * - ``m_stat_ack``, ``m_stat_ack_ignored``, ``m_stat_expire_dropped``, ``m_stat_dest``
+     - 32 x 32, 32 x 8
+     - current ``base`` and epoch per destination
+   * - ``m_dest_halted``
      - out
-     - 1, 1, 1, 5
-     - event pulses and the destination they count for
+     - 32
+     - destination halted because a needed frame has no copy
+   * - ``m_stat_ack``, ``m_stat_ack_ignored``, ``m_stat_expire_dropped``
+     - out
+     - 1 each
+     - event pulses, without the destination they belong to
+   * - ``m_err_record``
+     - out
+     - 1
+     - a record outside ``[base, next)`` of an enabled destination was
+       dropped
+
+An ack and an expiry accepted in the same cycle are applied ack first.
 
 bru_egress_sched (one per port)
 -------------------------------
+
+Parameters ``PORT``, ``NUM_DESTS`` (32, a power of two), ``CLK_MHZ`` (533),
+``QUEUE_WORDS`` (576) and ``QUEUE_FRAMES`` (32), the last two matching the
+builder's new-frame queue.
 
 .. list-table::
    :header-rows: 1
@@ -544,26 +663,31 @@ bru_egress_sched (one per port)
      - in
      - 1
      - this port's rate
-   * - ``cfg_dest_*``
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
+       ``cfg_dest_port``, ``cfg_dest_inv_weight``, ``cfg_dest_intake_rate``,
+       ``cfg_dest_intake_burst``
      - in
-     -
-     - enable, port, inverse weight, intake rate and burst
-   * - ``s_dest_ready``, ``s_dest_window_room``, ``s_dest_quota_room``, ``s_dest_resolved``, ``s_dest_halted``
+     - 1, 5, 1, 2, 16, 16, 16
+     - destination rows
+   * - ``s_dest_ready``, ``s_dest_window_room``, ``s_dest_quota_room``,
+       ``s_dest_resolved``, ``s_dest_halted``
      - in
-     - 32 each
-     - eligibility inputs
+     - ``NUM_DESTS`` each
+     - eligibility inputs; ``s_dest_halted`` blocks new cuts
    * - ``m_cut_valid``, ``m_cut_ready``, ``m_cut_dest``
-     - out/in
+     - out, in, out
      - 1, 1, 5
      - cut request to the splicer
-   * - ``s_cut_done_valid``, ``s_cut_done_ok``, ``s_cut_done_dest``, ``s_cut_done_length``
+   * - ``s_cut_done_valid``, ``s_cut_done_ok``, ``s_cut_done_dest``,
+       ``s_cut_done_length``
      - in
-     -
+     - 1, 1, 5, 14
      - cut result
    * - ``s_queue_credit_valid``, ``s_queue_credit_words``
      - in
      - 1, 9
-     - the builder freed a frame of the new-frame queue: payload words plus one
+     - the builder freed a frame of the new-frame queue: payload words plus
+       one
    * - ``s_retx_sent_valid``, ``s_retx_sent_dest``, ``s_retx_sent_length``
      - in
      - 1, 5, 14
@@ -572,9 +696,17 @@ bru_egress_sched (one per port)
      - in
      - 1
      - microsecond tick
+   * - ``m_dest_cut_busy``
+     - out
+     - ``NUM_DESTS``
+     - the destination has a cut in flight on this port
 
 bru_pkt_builder (one per port)
 ------------------------------
+
+Parameters ``PORT`` (names the instance only), ``NUM_DESTS`` (32),
+``QUEUE_WORDS`` (576 payload words) and ``QUEUE_FRAMES`` (32 descriptors) of
+the new-frame queue inside the builder.
 
 .. list-table::
    :header-rows: 1
@@ -583,61 +715,83 @@ bru_pkt_builder (one per port)
      - dir
      - width
      - meaning
-   * - ``cfg_port_mac``, ``cfg_port_ip``, ``cfg_local_udp_port``, ``cfg_port_retx_share``, ``cfg_port_rate_25g``
+   * - ``cfg_port_mac``, ``cfg_port_ip``, ``cfg_local_udp_port``,
+       ``cfg_port_retx_share``, ``cfg_port_rate_25g``
      - in
-     -
+     - 48, 32, 16, 8, 1
      - levels of this port
-   * - ``cfg_dest_*``
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_server_ip``,
+       ``cfg_dest_server_mac``, ``cfg_dest_server_udp``
      - in
-     -
-     - server IP, MAC and UDP port rows
+     - 1, 5, 32, 48, 16
+     - server address rows
    * - ``s_dest_base``, ``s_dest_epoch``
      - in
-     -
+     - ``NUM_DESTS`` x 32, ``NUM_DESTS`` x 8
      - from the window tracker
    * - ``s_time_us``
      - in
      - 32
      - microsecond time
-   * - ``s_new_data_*``, ``s_new_desc_*``
-     - in
-     -
-     - splicer output for this port; the new-frame queue is inside the builder
-   * - ``s_retx_data_*``, ``s_retx_desc_*``
-     - in
-     -
-     - retransmit queue of the memory interface
-   * - ``s_ctl_*``
-     - in
-     -
-     - control frames (ARP), a 64-bit stream
-   * - ``m_mac_tx_tvalid``, ``m_mac_tx_tready``, ``m_mac_tx_tdata``, ``m_mac_tx_tkeep``, ``m_mac_tx_tlast``
-     - out/in
+   * - ``s_new_data_valid``, ``s_new_data_ready``, ``s_new_data``,
+       ``s_new_data_last``
+     - in, out, in, in
+     - 1, 1, 256, 1
+     - new-frame payload for this port; word counts come from the descriptor
+   * - ``s_new_desc_valid``, ``s_new_desc_ready``, ``s_new_desc``
+     - in, out, in
+     - 1, 1, 256
+     - new-frame descriptors for this port
+   * - ``s_retx_desc_valid``, ``s_retx_desc_ready``, ``s_retx_desc``
+     - in, out, in
+     - 1, 1, 256
+     - retransmit queue descriptors of the memory interface
+   * - ``s_retx_data_valid``, ``s_retx_data_ready``, ``s_retx_data``,
+       ``s_retx_data_last``
+     - in, out, in, in
+     - 1, 1, 256, 1
+     - retransmit queue payload of the memory interface
+   * - ``s_ctl_tvalid``, ``s_ctl_tready``, ``s_ctl_tdata``, ``s_ctl_tkeep``,
+       ``s_ctl_tlast``
+     - in, out, in, in, in
+     - 1, 1, 64, 8, 1
+     - control frames (ARP), sent first at a frame boundary
+   * - ``m_mac_tx_tvalid``, ``m_mac_tx_tready``, ``m_mac_tx_tdata``,
+       ``m_mac_tx_tkeep``, ``m_mac_tx_tlast``
+     - out, in, out, out, out
      - 1, 1, 64, 8, 1
      - MAC transmit stream
    * - ``m_queue_credit_valid``, ``m_queue_credit_words``
      - out
      - 1, 9
      - to the scheduler
-   * - ``m_arm_valid``, ``m_arm_ready``, ``m_arm_slot``, ``m_arm_dest``, ``m_arm_pos``, ``m_arm_epoch``, ``m_arm_retries``
-     - out/in
+   * - ``m_arm_valid``, ``m_arm_ready``, ``m_arm_slot``, ``m_arm_dest``,
+       ``m_arm_pos``, ``m_arm_epoch``, ``m_arm_retries``
+     - out, in, out, out, out, out, out
      - 1, 1, 14, 5, 14, 8, 4
      - timer arm at header insertion
    * - ``m_read_drop_valid``, ``m_read_drop_slot``
      - out
      - 1, 14
-     - a retransmitted frame has left (or was discarded) and its arm was accepted
-   * - ``m_retx_sent_*``
+     - a retransmitted frame has left (or was discarded) and its arm was
+       accepted
+   * - ``m_retx_sent_valid``, ``m_retx_sent_dest``, ``m_retx_sent_length``
      - out
-     -
+     - 1, 5, 14
      - to the scheduler
    * - ``m_stat_frame``, ``m_stat_retx``, ``m_stat_bytes``, ``m_stat_dest``
      - out
      - 1, 1, 14, 5
-     - one pulse per frame sent, with its payload bytes and destination
+     - one pulse per data frame sent, new or retransmitted, with its payload
+       bytes and destination; control frames give no pulse
+
+The top level adds the 74 header bytes to ``m_stat_bytes`` before
+``TX_BYTES`` counts it.
 
 bru_rx_parser (one per port)
 ----------------------------
+
+Parameters ``PORT``, ``NUM_DESTS`` (32) and ``ACK_FIFO_DEPTH`` (16).
 
 .. list-table::
    :header-rows: 1
@@ -646,27 +800,152 @@ bru_rx_parser (one per port)
      - dir
      - width
      - meaning
-   * - ``s_mac_rx_tvalid``, ``s_mac_rx_tready``, ``s_mac_rx_tdata``, ``s_mac_rx_tkeep``, ``s_mac_rx_tlast``, ``s_mac_rx_tuser``
-     - in/out
+   * - ``s_mac_rx_tvalid``, ``s_mac_rx_tready``, ``s_mac_rx_tdata``,
+       ``s_mac_rx_tkeep``, ``s_mac_rx_tlast``, ``s_mac_rx_tuser``
+     - in, out, in, in, in, in
      - 1, 1, 64, 8, 1, 1
-     - MAC receive stream; ``tready`` is high outside reset
-   * - ``cfg_port_mac``, ``cfg_port_ip``, ``cfg_local_udp_port``
+     - MAC receive stream; ``tready`` is low only while ``rst`` is high
+   * - ``cfg_port_enable``, ``cfg_port_mac``, ``cfg_port_ip``,
+       ``cfg_local_udp_port``, ``cfg_junk_rate``
      - in
-     -
-     - this port's addresses
-   * - ``cfg_dest_*``
+     - 1, 48, 32, 16, 16
+     - this port's settings and the junk limit
+   * - ``s_time_us``
      - in
-     -
-     - active server IP and UDP port, port of the destination
-   * - ``m_ack_valid``, ``m_ack_ready``, ``m_ack_dest``, ``m_ack_epoch``, ``m_ack_cum``, ``m_ack_trigger``, ``m_ack_bitmap``, ``m_ack_echo``
-     - out/in
-     -
+     - 32
+     - microsecond time; bits 31:10 number the rate window
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_port``,
+       ``cfg_dest_server_ip``, ``cfg_dest_server_udp``
+     - in
+     - 1, 5, 2, 32, 16
+     - source filter rows
+   * - ``m_ack_valid``, ``m_ack_ready``, ``m_ack_dest``, ``m_ack_epoch``,
+       ``m_ack_cum``, ``m_ack_trigger``, ``m_ack_bitmap``, ``m_ack_echo``
+     - out, in, out, out, out, out, out, out
+     - 1, 1, 5, 8, 32, 32, 64, 32
      - decoded acks from the port's ack FIFO
-   * - ``m_arp_*``
+   * - ``m_arp_valid``, ``m_arp_ready``, ``m_arp_frame``, ``m_arp_length``
+     - out, in, out, out
+     - 1, 1, 512, 7
+     - one received ARP frame, its first 64 bytes and its length; an ARP
+       frame that finds the previous one still held is dropped
+   * - ``m_stat_ack``, ``m_stat_ack_dropped``, ``m_stat_junk``,
+       ``m_stat_bad_checksum``, ``m_stat_filtered``
      - out
-     -
-     - ARP frames, a 64-bit stream
-   * - ``m_stat_ack``, ``m_stat_ack_dropped``, ``m_stat_junk``, ``m_stat_bad_checksum``, ``m_stat_filtered``
-     - out
-     - 1
+     - 1 each
      - event pulses
+
+bru_ctrl
+--------
+
+Parameters ``NUM_DESTS`` (32), ``FRAME_STATE_ENTRIES`` (16,384),
+``STAGING_PAGES`` (256) and ``CLK_MHZ`` (533). The unit holds the registers,
+the shadow rows, the commit checks, the statistics counters and the
+interrupts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_axil_*``, ``irq``
+     - in/out
+     - as ``bru_top``
+     - AXI4-Lite control port and the interrupt
+   * - ``cfg_*``
+     - out
+     - see Run-time configuration
+     - configuration levels and row writes
+   * - ``m_dest_port_pending``
+     - out
+     - ``NUM_DESTS``
+     - a port change of the destination waits; the top level holds its cuts
+   * - ``s_dest_busy``
+     - in
+     - ``NUM_DESTS``
+     - the destination has work on its old port, which defers a port change
+   * - ``m_tick``, ``m_time_us``
+     - out
+     - 1, 32
+     - microsecond tick and ``TIME_US``
+   * - ``s_fill_done``
+     - in
+     - 1
+     - ``STATUS.FILL_DONE``
+   * - ``s_dest_state``, ``s_dest_epoch``, ``s_dest_base``, ``s_dest_next``,
+       ``s_dest_resolved``, ``s_dest_nocopy``
+     - in
+     - ``NUM_DESTS`` x (3, 8, 32, 32, 1, 1)
+     - live destination status for ``DEST.STATUS``, ``SEQ_BASE`` and
+       ``SEQ_NEXT``, and the state used by the commit checks
+   * - ``s_failover_valid``, ``s_failover_ready``, ``s_failover_dest``
+     - in, out, in
+     - 1, 1, 5
+     - swap the standby address into the destination row after a dead report
+   * - ``s_stat_link_event``, ``s_stat_link_truncated``,
+       ``s_stat_link_disabled_beat``, ``s_stat_link_framing_error``,
+       ``s_stat_link_tuser_error``, ``s_err_link_quota_overrun``,
+       ``s_err_link_staging_full``
+     - in
+     - 4 each
+     - link pulses
+   * - ``s_stat_port_frame``, ``s_stat_port_bytes``, ``s_stat_port_retx``,
+       ``s_stat_port_dest``
+     - in
+     - 4, 4 x 14, 4, 4 x 5
+     - frames sent per port, with the bytes for ``TX_BYTES`` and the
+       destination for ``STAT_DEST.RETX_FRAMES``
+   * - ``s_stat_port_ack``, ``s_stat_port_ack_dropped``,
+       ``s_stat_port_junk``, ``s_stat_port_bad_checksum``,
+       ``s_stat_port_filtered``
+     - in
+     - 4 each
+     - receive pulses
+   * - ``s_stat_dest_frame``, ``s_stat_dest_frame_index``
+     - in
+     - 1, 5
+     - a new frame cut for the destination
+   * - ``s_stat_dest_ack``, ``s_stat_dest_ack_ignored``,
+       ``s_stat_dest_ack_index``
+     - in
+     - 1, 1, 5
+     - an ack accepted or ignored for the destination
+   * - ``s_stat_dest_expiry``, ``s_stat_dest_expiry_index``
+     - in
+     - 1, 5
+     - a counted expiry of the destination
+   * - ``s_stat_write_retry``, ``s_stat_read_error``,
+       ``s_stat_expire_dropped``
+     - in
+     - 1 each
+     - global counter pulses
+   * - ``s_err_write_fail``, ``s_err_read_fail``, ``s_err_unexpected``
+     - in
+     - 1 each
+     - ``ERR_STATUS`` pulses; the write-fail and unexpected pulses also count
+       ``DRAM_WRITE_FAIL`` and ``DRAM_UNEXPECTED``
+   * - ``s_event_failover``, ``s_event_halted``
+     - in
+     - 1 each
+     - ``INT_STATUS.FAILOVER`` and ``INT_STATUS.HALTED`` pulses
+
+bru_top
+-------
+
+``bru_top`` has the ports and parameters of the interface specification. It
+joins the units as follows:
+
+- ``s_dest_ready`` of every scheduler is the OR of the four ingress
+  ``m_dest_ready`` vectors;
+- a scheduler's ``s_dest_halted`` is ``m_dest_halted`` of the window tracker
+  OR ``m_dest_port_pending`` of the control unit;
+- ``s_dest_busy`` of the control unit is the OR of the four schedulers'
+  ``m_dest_cut_busy``;
+- a destination is resolved when its last row write carried a nonzero server
+  MAC address;
+- the timer cancels of the allocator are always accepted, and the window
+  tracker's expiry and replay inputs, the builders' control frame inputs,
+  the parsers' ARP outputs and the control unit's failover inputs are tied
+  off until the units behind them are built.
