@@ -1,0 +1,600 @@
+Beira-RUDP architecture
+=======================
+
+Beira-RUDP cuts detector events from four front-end links into frames, sends
+each frame to one of 32 destinations over four Ethernet ports and keeps a copy
+of it in external DRAM until the destination's server has acknowledged it. A
+frame whose timer runs out is read back from DRAM and sent again. Everything
+runs on one clock, ``clk`` (533 MHz on ASAP7), with one synchronous
+active-high reset, ``rst``. The MACs and the DRAM controller own their clock
+crossings.
+
+These notes describe how the block is built. The interface specification
+gives the exact rules seen at the ports and registers, and the unit note gives
+the ports between units.
+
+Sizes
+-----
+
+Every size below is a parameter of ``bru_top``. Formal runs, the protocol
+models and the layout use smaller values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - size
+   * - links and streams
+     - 4 links of 16 streams, stream = ``{link, TDEST}``
+   * - destinations
+     - 32, each with a server and a standby server
+   * - Ethernet ports
+     - 4, each at 10 or 25 Gb/s
+   * - DRAM slots
+     - 16,384 of 2, 4, 8 or 16 KB, one frame per slot
+   * - frame state
+     - 16,384 entries shared by the destinations, up to 4,096 per window
+   * - sequence numbers
+     - 32 bits
+   * - timers
+     - 16,384, one per slot, 1 µs tick
+   * - payload
+     - 64 bytes up to 8,940 bytes (9,000-byte IPv4 MTU)
+   * - internal datapath
+     - 256 bits
+
+Data path
+---------
+
+.. code-block:: text
+
+   links -> bru_ingress[4] (staging RAM) -> bru_splicer -+-> new-frame queue[4] -> bru_pkt_builder[4] -> MAC TX[4]
+                                                         +-> bru_mem_if write buffer -> DRAM
+   DRAM -> bru_mem_if (reorder buffer) -> retransmit queue[4] -----------------> bru_pkt_builder[4]
+   MAC RX[4] -> bru_rx_parser[4] -> ack FIFOs -> bru_window -> bru_slot_alloc -> bru_timer_wheel
+
+Data is pulled. A stream's bytes stay in its link's staging RAM until the
+scheduler of the destination's port grants that destination a frame. The
+splicer then cuts exactly one frame, takes a slot and a sequence number for it
+and writes it in one pass to two places: the port's new-frame queue, from
+which the first transmission leaves, and the DRAM write buffer, from which the
+copy for retransmission is written. DRAM is read only to retransmit and to
+replay a window after a failover. A frame sits whole in its port queue before
+the builder starts it, because the UDP checksum is in the header.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - count
+     - owns
+   * - ``bru_ingress``
+     - 4
+     - framing checks, staging RAM and its page chains, stream occupancy,
+       quota and XOFF, the stream-to-destination binding, the per-destination
+       ready vector
+   * - ``bru_splicer``
+     - 1
+     - cut requests of the four schedulers, stream choice within a
+       destination, slot and sequence reservation, byte realignment, fragment
+       tags, payload checksum
+   * - ``bru_slot_alloc``
+     - 1
+     - free list, occupancy per destination against its quota, slot
+       references, release and the timer cancel
+   * - ``bru_mem_if``
+     - 1
+     - AXI4 manager, write buffer, read tags and reorder buffer, retransmit
+       queues, write/read arbitration
+   * - ``bru_window``
+     - 1
+     - sequence state per destination, frame-state RAM, due bitmap, ack
+       engine, retransmit pumps, replay mark
+   * - ``bru_timer_wheel``
+     - 1
+     - one timer per slot in a three-level wheel, with ``bru_rtt`` for SRTT
+       and RTO per destination
+   * - ``bru_egress_sched``
+     - 4
+     - grants of new frames by virtual finish time, port, retransmit-share and
+       destination token buckets
+   * - ``bru_pkt_builder``
+     - 4
+     - Ethernet, IPv4, UDP and transport headers, both checksums, timer arm,
+       control frames
+   * - ``bru_rx_parser``
+     - 4
+     - RX validation, ack decode, source filter, junk rate limit, ARP hand-off
+   * - ``bru_loss_monitor``
+     - 1
+     - loss rate per destination, rate backoff, dead detection, failover
+       sequencing
+   * - ``bru_ctrl``
+     - 1
+     - AXI4-Lite registers, shadow rows and commit, interrupts, with
+       ``bru_arp`` and ``bru_stats``
+
+The shared library holds FIFOs, the 1R1W RAM wrapper, round-robin arbiters,
+one's-complement adders, a byte rotator and register slices. Every RAM sits
+behind ``bru_ram_1r1w``, which returns the old word when one address is read
+and written in the same cycle. Several pipelines below forward around that.
+
+Ingress and staging
+-------------------
+
+Each link carries 64-bit beats with TKEEP, TLAST, a 4-bit TDEST and a TUSER
+error bit. One packet is one event. Beats of different streams may interleave
+beat by beat, and each stream has its own open event. Only the last beat of an
+event may be partial, packed from lane 0, and a last beat with no bytes
+closes an empty event.
+
+The staging RAM of a link is four 64-bit banks, so the link writes 64 bits
+while the splicer reads 256 bits in the same cycle. Every event starts on a
+fresh 64-bit word. Space is handed out in 256-byte pages from a free list per
+link, and each stream keeps a chain of pages with its byte count and a count
+of complete events. The read side fetches the next page link ahead of time,
+so crossing a page costs no cycle.
+
+A stream latches the payload size when its event starts and keeps it for the
+ready test and for every cut of that event. A change of the payload size
+therefore never catches a stream in the middle of an event. A stream is
+frame-ready when it holds a complete event or at least one payload size of its
+current event.
+
+XOFF for a stream rises when its occupancy reaches its quota less the skid
+allowance and falls with hysteresis. The front end must stop the stream
+within the reaction time of the specification, also in the middle of an event,
+and the skid allowance covers that time plus the ingress pipeline. TREADY is
+never held back for one stream. A stream that overruns its quota anyway loses
+the rest of its event, which is closed as truncated and counted. Beats for a
+disabled stream are dropped and counted, so a wrong setting never blocks a
+link. The stream quotas of a link must fit in its staging RAM, which control
+checks.
+
+Ingress owns the binding of streams to destinations. A new binding takes
+effect at the stream's next event start, and ingress publishes a ready vector
+per destination from it. The schedulers and the splicer both read that
+vector, so they can never disagree about which destination a stream feeds.
+
+Splicer
+-------
+
+One splicer serves all four ports at 256 bits per cycle. A cut request names a
+destination and a port. The splicer picks the destination's next ready stream
+by round robin, asks the allocator for a slot and the window tracker for the
+next sequence number, and refuses the cut if either has none. A refusal costs
+the scheduler nothing. The reservations for the next frame run while the
+current frame's data moves, so back-to-back frames leave no idle cycle.
+
+Fragment k of an event begins at event byte k times the payload size. The
+splicer realigns it with a 32-byte rotator so that it is stored from lane 0,
+sums its payload (one's complement) on the way, and tags it with stream, event
+number, fragment offset, first and last flags and a truncation flag. Before
+the first word moves, it has room for a whole maximum frame in both the port
+queue and the DRAM write buffer, so a frame never stops half way. An empty
+event gives one frame with no payload and both flags set. All fragments of an
+event go to one destination.
+
+The record of a frame goes to the window tracker with its descriptor, and the
+descriptor becomes visible to the builder only once the tracker has accepted
+the record. Every later operation on the frame, an expiry in particular,
+therefore enters the tracker's pipeline after the record.
+
+Slots and DRAM
+--------------
+
+Slot n starts at ``dram_base + (n << log2(slot_size))``, so no address needs
+a multiply. The first 256-bit word of a slot is the metadata word
+(destination, epoch, sequence number, stream, flags, length, payload checksum,
+event number, offset, slot and position), and the payload follows from the
+second word. The same word is the frame's descriptor in the port queues. The
+payload size never exceeds the slot size less that word, and control refuses
+a setting that would.
+
+The allocator keeps the free list in four banked FIFOs, so several slots can
+return in one cycle. It charges each allocation to the destination's quota
+and to the shared pool. A slot holds references while it is in use.
+
+.. list-table:: Slot references
+   :header-rows: 1
+
+   * - reference
+     - taken
+     - dropped
+   * - write
+     - at allocation
+     - when the DRAM write ends, OKAY or given up
+   * - first copy
+     - at allocation
+     - when the builder has sent the first copy and the wheel has accepted
+       its arm
+   * - read
+     - at each retransmission pop
+     - when the builder has sent or discarded the frame and the wheel has
+       accepted its arm
+   * - window
+     - at the record
+     - when the cumulative point passes the frame (release), or when the
+       window is flushed
+
+A slot returns to the free list when its window reference is released and no
+other reference is left. The allocator then sends the timer cancel, and it
+puts the slot back only once the wheel has accepted the cancel. The number of
+slots with a write, first-copy or read reference is bounded by the write
+buffer, the port queues and the reorder buffer, so these references fit in
+small tables beside the free list.
+
+The memory interface writes every new frame with one AWID, so two writes to a
+reused slot complete in order. A frame stays in the write buffer until its
+response is OKAY, and a write that ends in an error is retried from there. No
+read is issued to a slot whose write has not completed. Reads use 16 AXI IDs,
+one burst each, never crossing 4 KB, and each read reserves its space in the
+reorder buffer when it is issued, so RREADY stays high. The read tag carries
+the port the read was issued for, and the frame goes to that port's
+retransmit queue. A returning frame whose metadata word does not match its
+request (destination, epoch, sequence number) is never sent. A read error is
+retried. A write or read that keeps failing marks the entry as having no copy,
+sets a sticky error and raises an interrupt, and the destination halts if that
+frame is needed again. AW and AR issue is arbitrated by byte weights, so
+neither direction starves.
+
+Window tracker and frame state
+------------------------------
+
+For each destination the tracker keeps ``base`` (oldest unacknowledged
+sequence number), ``next``, the window limit, the epoch and a region of the
+shared frame-state RAM. Regions are power-of-two blocks of 64 to 4,096
+entries aligned to their size, and a frame's entry is
+``region_base | (seq & (region_size - 1))``. The window limit never exceeds the
+region size and so never exceeds half the sequence space.
+
+.. list-table:: Frame-state entry
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - state
+     - free, in flight, acknowledged, no copy
+   * - slot
+     - DRAM slot of the frame
+   * - retries
+     - expiries counted against the retry limit
+   * - length
+     - payload bytes, for the read request
+
+Entries are packed four to a RAM word. Due bits, one per entry, sit in a
+separate RAM of 64-bit group words, so sixteen frame-state words share one
+group word, and one summary bit per group in flops marks groups with any bit
+set. A due bit is set only on an entry in flight.
+
+Every change to an entry goes through one read-modify-write pipeline that
+accepts one word operation per cycle. Stage R reads the frame-state word and
+its group word, stage M computes the new values, and stage W writes both back,
+updates the summary bit and drives the outputs. Because the RAM returns the
+old word on a same-cycle read and write, stage M takes forwarded values from
+two places: the operation in W and the operation written in the cycle before.
+The frame-state word is forwarded when the word matches and the group word
+when the group matches. The summary bit is written from the forwarded group
+value. Without the group forwarding, two operations on different words of one
+group in consecutive cycles lose a due bit, and without the second forwarding
+source an operation two cycles behind another on the same word reads a stale
+word. The pipeline model shows both.
+
+An operation enters only when every output it can produce has room. The only
+output with backpressure is the read request of a pop, so a pop enters only
+when the read path has room for it and for every pop ahead of it. Releases,
+read references and dead reports are pulses that their receivers always take.
+
+.. list-table:: Frame-state operations
+   :header-rows: 1
+
+   * - operation
+     - source
+     - effect on each entry it covers
+   * - record
+     - splicer
+     - free to in flight with slot and length, retries and due bit cleared
+   * - acknowledge range
+     - ack engine, cumulative part
+     - in flight or acknowledged to free, slot released, due bit cleared
+   * - selective acknowledge
+     - ack engine, bitmap part
+     - in flight to acknowledged, due bit cleared, slot kept
+   * - expire
+     - timer wheel
+     - if in flight with the same slot and epoch: retries incremented and due
+       bit set, or a dead report at the retry limit; otherwise dropped
+   * - pop
+     - retransmit pump
+     - if in flight and due: due bit cleared, read reference and read request
+       issued; otherwise nothing
+   * - replay mark
+     - loss monitor, after a failover
+     - in flight or acknowledged to in flight, due bit set, retries cleared
+   * - release
+     - control, at disable or after a halt
+     - as acknowledge range, over the whole window
+
+The ack engine checks an ack's source, epoch and cumulative point, then
+expands it into word operations. The cumulative part frees the entries in
+``[base, cum)`` four per cycle, and ``base`` moves to ``cum``. The bitmap is
+anchored at the trigger: bit i stands for ``trigger - i``, so every frame that
+reaches the server is acknowledged selectively by its own ack however far it
+lies beyond a hole. Bits outside ``[cum, next)`` are ignored. An ack whose
+cumulative point is outside ``[base, next]``, or of an old epoch, is counted
+and ignored whole.
+
+A selective ack is final for retransmission, but it does not release the
+slot. The slot is released when the cumulative point passes the entry. We keep
+it because a server can acknowledge a frame selectively and then die, and the
+standby needs every frame from ``base`` on. Releasing at the selective ack
+would leave the standby with a hole that nothing can fill. The message model
+found this, and it costs no quota, since the frames between ``base`` and
+``next`` are bounded by the window either way.
+
+Each port has a retransmit pump. Whenever the port's retransmit queue and the
+reorder buffer have room for a maximum frame, the pump picks a destination of
+the port with due frames in round-robin order, finds its first due frame at
+or after ``base`` from the summary bits and one group word, and issues a pop.
+The pop does not wait for a scheduler grant. The choice may be stale by the
+time the pop reaches stage M, so the pop checks the entry again there and does
+nothing if the frame is no longer in flight and due.
+
+An ack and an expiry of one frame may arrive in the same cycle, and either
+may enter first. Ack first, the expiry finds the entry acknowledged or freed
+and is dropped. Expiry first, the due bit is set and the ack clears it again.
+
+Timers and RTT
+--------------
+
+The wheel keeps one node per slot with previous and next links, deadline,
+destination, window position and epoch. Three levels of buckets (256 of 1 µs,
+64 of 256 µs, 64 of 16.4 ms) cover about one second. A higher-level bucket is
+moved into the level below during the period before it falls due, not at the
+boundary, so a timer due just after a level boundary still fires on its tick.
+Arm links a node, or moves it if it is already linked. Cancel unlinks it and
+also removes the slot's expiry if the wheel still holds it at its output.
+Expiry walks the bucket of the current tick. Arms and cancels are taken while
+the expiry output is held off, because the builder's arm must never wait on
+the retransmit path. The wheel applies arms and cancels in the order it takes
+them.
+
+The builder arms a frame's timer when the frame leaves header insertion, with
+the deadline ``now + (RTO << min(retries, backoff cap))`` clamped to the
+destination's maximum and with the epoch the frame is sent under. Because the
+allocator sends the cancel only when it frees the slot, and the builder drops
+its reference only after the wheel has taken the arm, a timer armed by a
+retransmission that crossed its ack is always cancelled.
+
+``bru_rtt`` keeps SRTT and RTTVAR per destination from the echoed timestamps
+of accepted acks, with shifts only, and clamps RTO between the destination's
+bounds. Time is a 32-bit microsecond counter driven by a programmable
+prescaler.
+
+Egress scheduling
+-----------------
+
+Each port's scheduler grants new frames to the destinations of that port.
+Deficit round robin cannot hold every destination within one maximum frame of
+its weighted share over any 64 frames when weights differ, because it bunches
+a heavy destination's frames into the rounds the light ones skip. The
+scheduler therefore orders grants by virtual finish time (WF2Q+). A
+destination's finish tag grows by its frame's wire bytes times a
+software-written inverse weight, worked out by shifts and adds over several
+cycles, and the eligible destination with the smallest tag wins.
+Retransmitted bytes are charged to the destination's tag as well, so its
+retransmissions come out of its own share.
+
+A destination is eligible when one of its streams is frame-ready, its window
+and quota have room, its server address is resolved, it is enabled and
+neither dead nor halted, and its intake bucket has credit. A grant reserves
+queue space for a maximum frame. The splicer reports the real length, and the
+scheduler keeps at most one cut in flight per destination. Each new-frame
+queue holds at least two maximum frames.
+
+The port token bucket paces every frame to the port rate, counting preamble,
+FCS and gap, and a retransmission may take it one frame negative. Intake
+buckets gate new frames only. Retransmitted bytes are charged to the intake
+bucket but never wait on it, so one slow server's retransmissions cannot block
+another's in the shared queue.
+
+Packet builder
+--------------
+
+The builder takes whole frames from the retransmit queue, the new-frame queue
+and the control queue (ARP), at frame boundaries. It serves retransmissions
+first while the port's retransmit bucket (the guaranteed share) has credit,
+and new frames first otherwise. It builds the Ethernet, IPv4 (identification
+counter, DF set, header checksum), UDP and transport headers from the
+descriptor, the destination's current server address and epoch, and the
+port's own addresses. The UDP checksum is the stored payload sum plus the
+pseudo-header and the header fields, so a frame sent to a standby still gets
+a correct checksum. Header words are prepared while the previous frame's
+payload leaves, so frames go out back to back at 64 bits per cycle.
+
+Every frame, first copy or retransmission, carries the destination's current
+epoch and goes to the current server. A retransmission popped under an older
+epoch is discarded, because the replay mark has already marked that frame
+again. The transport header carries type, flags, destination, epoch, stream,
+retry count, sequence number, ``base``, event number, fragment offset, payload
+length and a microsecond timestamp.
+
+Receive path
+------------
+
+The RX parser keeps TREADY high outside reset and never waits on the transmit
+or memory side. It checks Ethernet address and type, IPv4 version, length,
+header checksum and fragmentation, UDP port and checksum, and the MAC's error
+flag. Acks are short, so they are buffered whole and released only after
+their checksum has passed. The source filter accepts an ack only from the
+destination's current server address. Acks go to a FIFO per port that drops
+and counts on overflow, which is safe because acks are cumulative. ARP goes
+to ``bru_arp``. Anything else is junk, dropped and counted, and ARP requests
+that need an answer are rate limited.
+
+Loss monitor and failover
+-------------------------
+
+The loss monitor keeps a smoothed loss rate per destination from
+transmissions and expiries, with shifts only. When the rate crosses the
+backoff threshold, the destination's intake rate is divided by a configured
+power of two, at most once per RTT, and it recovers additively. Scattered
+single losses stay below the threshold, so 1% random loss keeps full rate.
+
+A destination whose frame reaches the retry limit, or whose loss rate
+reaches the dead threshold, fails over. Dead reports carry the epoch, and one
+of an old epoch is dropped, so one dead server fails over once. From the
+dead report on, cuts and pops for the destination are held. The loss monitor
+then asks the tracker for a replay mark. When the tracker accepts it, the
+epoch is incremented and the server address switches to the standby in the
+same cycle. They must change together, because a frame sent to the standby
+under the old epoch would start a session there that the new epoch then
+restarts, and the standby would deliver some frames twice. The RTT, loss and
+pacing state of the destination are reset.
+
+The replay mark walks ``[base, next)`` as latched when it was accepted, four
+entries per cycle, and turns every entry in flight or acknowledged into one in
+flight with its due bit set and its retries cleared. When it completes, pops
+resume and the pump resends the whole unacknowledged window to the standby in
+sequence order. The header's ``base`` tells the standby where its session
+starts. Acks of the old server are dropped by the source filter and by the
+epoch check, and expiries of the old epoch by the tracker. A frame whose first
+copy was still queued at the failover is marked like any other, and its
+first-copy reference keeps the slot until that copy has left. A destination
+with no standby left halts, keeps its frames and raises an interrupt until
+software gives it a new server.
+
+Control
+-------
+
+The AXI4-Lite port holds global, port, stream and destination registers,
+statistics and interrupts. Stream and destination rows are written into
+shadow copies and take effect on a commit bit. ``bru_ctrl`` broadcasts a
+committed row once, and each unit keeps the fields it uses and applies them at
+its own next frame boundary for that row. A destination moves to another port
+only when it has no cut, read or queued frame left on the old one, which
+keeps the retransmit queues' reservations consistent. The window region, the
+slot size and the DRAM base change only while the destination or the block is
+idle. ``bru_arp`` resolves and refreshes each destination's next-hop address
+and answers requests for the port addresses, and a destination without a
+resolved address is not scheduled. ``bru_stats`` keeps its counters in RAM with
+banked read-modify-write updates and latches the high half of a 64-bit counter
+on a read of the low half. The interrupt output is the OR of the masked sticky
+status bits.
+
+Flow control and deadlock rules
+-------------------------------
+
+- The receive path never waits on the transmit or memory paths.
+- RREADY and the ack FIFOs never hold off. Overflow is counted.
+- The frame-state pipeline and the wheel reserve room for their outputs
+  before they accept work.
+- The splicer reserves all space for a frame before it moves any data.
+- The DRAM write buffer drains on its own, so a slow write path slows new data
+  but never blocks retransmissions or acks.
+- A retransmission read reserves its reorder space and its port queue space
+  when it is issued.
+
+Ordering
+--------
+
+Sequence numbers are given out in cut order per destination, and a stream's
+frames are cut in event order, so a stream's frames arrive at its server in
+sequence order. When a stream moves to another destination, order across the
+two servers is given by the event number. After a failover the standby
+receives the window again from ``base``. Frames that the dead server had
+already delivered may reach the application twice, once from each server,
+and the event number and fragment offset let it drop them.
+
+Selective repeat needs a frame or ack to leave the network before it lags the
+newest frame by half the sequence space, 2^31 frames. The block's window is
+at most 4,096 frames, so this is many minutes of traffic.
+
+Reset
+-----
+
+There is one clock and one reset. While ``rst`` is high every ready and valid
+output is low, XOFF is all ones and the interrupt is low. After reset every
+stream and destination is disabled, and the allocator fills its free list
+before it grants the first slot. The DRAM controller and the MACs must be
+reset with the block, and a response to a transaction the block did not issue
+is dropped and flagged.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - capacity
+     - load
+   * - internal datapath, 256 bits at 533 MHz
+     - 136.4 Gb/s
+     - 100 Gb/s of payload, 2.3% metadata, about 1% retransmissions
+   * - each MAC port, 64 bits at 533 MHz
+     - 34.1 Gb/s
+     - 25 Gb/s line
+   * - DRAM write
+     - 136 Gb/s
+     - about 103 Gb/s
+   * - DRAM read, 16 bursts outstanding
+     - 136 Gb/s
+     - retransmissions and replay
+   * - frame-state pipeline, one word per cycle
+     - 533 M operations/s
+     - 8.5 M records/s, and acks at 8.5 M/s as one word operation each, or up
+       to 17 when a hole sits behind the trigger, so at most about 160 M/s
+   * - splicer
+     - 533 M words/s
+     - about 71%
+
+- Goodput. A frame costs 98 bytes on the wire beyond its payload (preamble,
+  Ethernet, IPv4, UDP, the 32-byte transport header, FCS and gap). An
+  8,192-byte event makes five 1,400-byte frames and one of 1,192, so 8,192
+  payload bytes take 8,780 wire bytes, which is 23.3 Gb/s of payload on a
+  25 Gb/s port. With 1% retransmission about 23.1 Gb/s is left against the
+  22.5 Gb/s target, so scheduling and pacing may cost at most 2.5% of the
+  port.
+- Splicer. A 1,400-byte frame takes 45 cycles (44 payload words and the
+  descriptor) and a 1,192-byte frame 39, 44 on average. Four ports at 25 Gb/s
+  need about 8.5 M frames/s, which is 71% of the splicer.
+- Retransmit latency. The read is issued at expiry, not at a grant. Expiry
+  processing takes about 0.1 µs, an AR waits for at most one write burst
+  (0.1 µs), the DRAM model adds up to 0.4 µs and the burst 0.1 µs, and the
+  builder then waits for at most one frame in progress (0.48 µs at 25 Gb/s,
+  1.2 µs at 10 Gb/s with 1,400-byte frames). That gives about 1.2 µs at
+  25 Gb/s and 1.9 µs at 10 Gb/s against 2 µs.
+- Window. With 1% loss a hole holds ``base`` for an RTO plus an RTT plus the
+  retransmit latency, so a destination's window must cover its rate times
+  that time. 4,096 frames of 1,400 bytes last 1.9 ms at 25 Gb/s, which is the
+  largest RTT plus RTO we support for one destination at the full rate.
+- Timer wheel. Arms, cancels and expiries come to about 0.05 operations per
+  cycle at full load. A level-2 cascade moves up to about 2,200 nodes, spread
+  over the 256 µs before they fall due.
+- Fairness. Grants in virtual finish time order keep each backlogged
+  destination within about one maximum frame of its weighted share. The
+  reference model checks the 64-frame bound with unequal weights and the
+  frame lengths of 8,192-byte events.
+- Timing. At the slow corner a 32-bit add takes 1.1 ns of the 1.875 ns
+  period, so a stage holds at most one such add or compare. The 256-bit
+  one's-complement sums, the byte rotator and wide priority encoders take two
+  stages. There is no divide, and no multiply on signals.
+
+Verification
+------------
+
+Unit tests run for the units with the most state, and top-level tests drive
+the whole block with link sources that honour XOFF after a set reaction time,
+an AXI4 DRAM model with random latency, backpressure, out-of-order reads and
+one bandwidth budget for reads and writes, per-port network models that drop,
+duplicate, reorder, delay and corrupt frames, and 32 server models that
+reassemble events, discard duplicates and ack with configurable delay, loss or
+silence. A transaction-level reference model gives the expected frames and
+bytes, and tshark decodes the pcap of every transmitted frame. Two Murphi
+models check the protocol before the RTL: the message model (sender, lossy
+network, servers, failover) and the frame-state pipeline model, cycle by
+cycle. Their sizes, results and the rules they fixed are in the model notes.

@@ -1,0 +1,231 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started.
+Each fault below was shown with a concrete case worked through the plan, and
+the plan was changed for every one. The last column names the test or model
+run that covers the case. A row marked "not yet covered" stays in the README's
+known-issues list until the named test lands.
+
+.. list-table:: Faults found in the plan
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Two operations on frames in different frame-state words of one due
+       group (two expiries, or a pop and an expiry) pass through the pipeline
+       back to back. The younger reads the group word before the older writes
+       it and writes back a stale word, so a due bit is lost. The frame then
+       has neither timer nor due bit, ``base`` sticks and no dead report comes.
+     - high, hang
+     - The pipeline forwards the due group word and the summary bit on a
+       group match, besides the frame-state word on a word match.
+     - Pipeline model: passes with the forwarding and fails with a lost due
+       bit without it (``GROUP_FORWARD``). Window unit test, back-to-back
+       expiries in one due group.
+   * - 2
+     - A bitmap covering the 64 frames after the cumulative point cannot
+       acknowledge frames further beyond a hole. With an RTT above 64 frame
+       times they all time out, about 18% of frames are resent at 1% loss,
+       goodput falls near 19.5 Gb/s and the loss monitor may back off or kill
+       a healthy server.
+     - high, target
+     - The ack carries the trigger and a bitmap for it and the 63 frames
+       before it, besides the cumulative point. The window is sized for the
+       rate times RTO plus RTT plus the retransmit latency.
+     - Message model checks the anchored bitmap (window 2, bitmap 2).
+       Not yet covered: the goodput target, by the top-level throughput test
+       with an RTT well above 64 frame times and 1% loss, which also reports
+       spurious retransmissions.
+   * - 3
+     - Deficit round robin with weights 3:1:1:1:1:1:1:1 sends A, A, A, B to H.
+       The 64 frames from an A hold 21 of A's frames against a share of 19.2,
+       and equal weights with 1,400 and 1,192-byte frames miss by 1.1 frames.
+     - high, target
+     - Grants are ordered by virtual finish time (WF2Q+) with byte accounting
+       per destination from the run-time weights.
+     - Not yet covered: the scheduler fairness test with eight destinations,
+       unequal weights and the frame mix of 8,192-byte events, checked over
+       every 64-frame window.
+   * - 4
+     - A frame expires, its retransmission is popped, and then its late ack
+       arrives. The cancel finds nothing, the builder re-arms the slot, the
+       slot is freed with a live timer and the expiry later hits a newer
+       frame at the same position.
+     - medium
+     - The allocator cancels the timer when it frees the slot, the builder
+       drops its reference only after the arm is taken, and the tracker drops
+       an expiry whose slot, state or epoch does not match.
+     - Message model: acks cross retransmission reads, and a freed slot never
+       has a timer or a read reference. Not yet covered: the directed test of
+       an ack during the frame's retransmission read (window unit test and top
+       level) with the allocator assertion that no slot is freed with a linked
+       timer.
+   * - 5
+     - A stream is moved from D1 to D2 in the middle of an event. The
+       scheduler stops counting it for D1 while the splicer keeps it on D1
+       until the event ends, so every cut is refused and the stream sits in
+       XOFF.
+     - high, hang
+     - Ingress alone owns the binding, switches it at event start and
+       publishes the ready vector per destination.
+     - Ingress unit test, ``remap_mid_event``. Not yet covered: the same
+       remap under traffic at the top level.
+   * - 6
+     - A destination moves from port 0 to port 1 with two retransmission
+       reads in flight. The frames land in queue 1, where nothing reserved
+       space, and queue 0's reservations are never returned, so port 0 stops
+       retransmitting.
+     - high, hang
+     - The read tag carries the issuing port, and a port change waits until
+       the destination has no cut, read or queued frame left.
+     - Not yet covered: the top-level test changing a destination's port
+       during loss recovery.
+   * - 7
+     - Two frames of a dead server expire in adjacent cycles at the retry
+       limit. The first fails over, the second's dead report is charged to the
+       standby, and the destination halts although the standby is healthy.
+       Old reads also reach the standby ahead of ``base``.
+     - high
+     - Timer nodes, expiries and dead reports carry the epoch, and those of an
+       old epoch are dropped. Pops and dead reports wait for the replay mark,
+       and the builder discards retransmissions popped under an old epoch.
+     - Message model: failover with epochs, with late acks, frames, expiries
+       and reads of the old epoch and a second dead report. Not yet covered:
+       failover with a full window at the top level, every frame at the retry
+       limit at once.
+   * - 8
+     - The payload size is raised from 1,400 to 8,000 bytes while a stream
+       holds 1,400 bytes of an unfinished event. The splicer starts an
+       8,000-byte frame and stops part way, which stops new data on every
+       port. A payload larger than the slot also overwrites the next slot.
+     - high
+     - Each stream latches the payload size at event start for the ready test
+       and the cut. Control refuses a payload size above the slot size less
+       the metadata word.
+     - Ingress unit test, ``payload_size_change``. Not yet covered: the
+       refused setting, by the control register test.
+   * - 9
+     - A write ends in SLVERR. The frame is later lost, expires and is read
+       back, and the read returns the slot's previous frame with a valid
+       checksum, which is sent under the new frame's header.
+     - high, corruption
+     - Frames stay in the write buffer until OKAY and are retried, a frame
+       that keeps failing is marked as having no copy, and the metadata word
+       (destination, epoch, sequence number) is checked on every read return.
+     - Memory interface unit test, ``write_error_retry``. Not yet covered:
+       read errors and the metadata check, by the top-level DRAM error test
+       with the scoreboard on delivered bytes.
+   * - 10
+     - At a 256 µs boundary the next level-2 bucket, up to about 2,200 timers,
+       must be relinked before any of its timers can fire, which delays
+       expiries by 2.5 to 5 µs.
+     - high, target
+     - Each higher-level bucket is cascaded during the period before it falls
+       due.
+     - Not yet covered: the timer wheel unit test with dense buckets at level
+       boundaries, and the retransmit latency target test across several
+       level-1 and level-2 boundaries.
+   * - 11
+     - Pops and DRAM reads wait for a paced scheduler grant. At 10 Gb/s the
+       chain is 0.1 + 1.2 (credit) + 0.58 + 1.2 (frame in progress) = 3.1 µs
+       against 2 µs.
+     - high, target
+     - A retransmit pump per port pops and reads at expiry into reserved
+       queue space, and the port bucket may go one frame negative for a
+       retransmission.
+     - Not yet covered: the retransmit latency target test at 25 Gb/s and at
+       10 Gb/s, reporting the worst deadline-to-wire time.
+   * - 12
+     - A front end that sends whole events cannot honour XOFF in the middle
+       of an event and overruns its quota by up to an event, and the plan then
+       held TREADY for the whole link, stopping the healthy streams on it.
+     - high, target
+     - Streams interleave beat by beat and honour XOFF in the middle of an
+       event within the stated reaction time. TREADY is never held for one
+       stream, and an overrunning event is truncated and counted.
+     - Ingress unit test, ``xoff_mid_event``. Not yet covered: the
+       stalled-destination target test with stalled and healthy streams on one
+       link, and a test of a source that ignores XOFF.
+
+The two Murphi models were then run on the plan as fixed above. They found
+the following, and the architecture was changed again. Each failing case is
+kept as a directed test in ``dv/tests/cases``, and each fix is a switch in its
+model that ``make model`` turns off to confirm the model still finds the case.
+
+.. list-table:: Faults found by the protocol models
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 13
+     - A server acknowledges a frame selectively and is then declared dead.
+       The selective ack released the frame's slot, so the replay mark skips
+       it. The standby never receives it, its cumulative point stops there,
+       and the frame has no timer, so the destination hangs with no dead
+       report.
+     - high, hang
+     - A selective ack ends retransmission but keeps the slot until the
+       cumulative point passes it. The replay mark resends acknowledged
+       entries as well as those in flight.
+     - Message model (``SELECTIVE_RELEASE``). Not yet covered: the directed
+       case ``model_selective_ack_failover.txt``, by the top-level failover
+       test.
+   * - 14
+     - A frame's first copy is still in the new-frame queue at a failover.
+       The replay resends it, the standby acknowledges it and the slot is
+       freed, and then the queued copy leaves and arms a timer on the free
+       slot.
+     - medium
+     - The queued first copy holds a slot reference until the builder has sent
+       it and the wheel has taken its arm.
+     - Message model (``NEW_FRAME_REFERENCE``). Not yet covered: the
+       directed case ``model_new_frame_across_failover.txt``, by the top-level
+       failover test with the allocator assertion.
+   * - 15
+     - The server address switches to the standby before the epoch is
+       bumped. A queued frame reaches the standby under the old epoch, the
+       standby starts a session, the new epoch starts a second one, and the
+       standby delivers a frame twice.
+     - high, duplicate delivery
+     - The address and the epoch change in the same cycle, when the tracker
+       accepts the replay.
+     - Message model (``SWITCH_WITH_EPOCH``). Not yet covered: the directed
+       case ``model_switch_before_epoch.txt``, by the top-level failover test
+       checking the epoch of every frame to the standby in the pcap.
+   * - 16
+     - An operation enters the pipeline two cycles after another on the same
+       word. Its read meets the other's write and returns the old word, so it
+       works on stale data (a record is lost, a slot is never released).
+     - high, hang
+     - Stage M also forwards the word and group written in the previous
+       cycle.
+     - Pipeline model (``HISTORY_FORWARD``). Not yet covered: the directed
+       case ``model_write_history_forward.txt``, by the window unit test.
+   * - 17
+     - A frame is acknowledged while its expiry waits at the wheel output. The
+       slot is freed and the cancel finds no linked timer, so the held expiry
+       survives and can match a later frame given the same slot at the same
+       position, costing it a retry.
+     - low
+     - A cancel also removes the slot's expiry held at the wheel output.
+     - Pipeline model (``CANCEL_HELD_EXPIRY``). Not yet covered: the
+       directed case ``model_cancel_held_expiry.txt``, by the timer wheel unit
+       test.
+   * - 18
+     - A duplicate that lags the newest frame by more than half the sequence
+       space is taken for a new frame by the server.
+     - none in the block
+     - No fix. It is the lifetime limit of selective repeat, 2^31 frames with
+       32-bit sequence numbers, and the specification states it.
+     - Message model runs within the limit. Not yet covered: the server model
+       case at the wrap, ``model_stale_duplicate_lag.txt``.

@@ -1,0 +1,626 @@
+-- Selective repeat of one destination with an active and a standby server.
+
+-- Frames are named by their number in the run (0 to FRAMES - 1). The number
+-- doubles as the frame's slot, so no slot is ever reused here, and as its
+-- payload, so a receiver can check what it delivers. Every decision of the
+-- sender and the servers uses only seq_of() of a number, which is what the
+-- wire and the frame-state RAM hold. Ghost checks compare the two.
+
+const
+  SEQ_SPACE : 8;
+  HALF_SPACE : 4;
+  REGION : 2;                          -- frame-state entries, a power of two
+  WINDOW : 2;                          -- window limit, at most REGION
+  BITMAP : 2;                          -- selective bits, trigger and trigger - 1
+  FRAMES : 3;
+  START_SEQ : 6;                       -- first sequence number, so the run wraps
+  RETRY_LIMIT : 1;
+  NETWORK : 2;                         -- messages in flight
+  SERVERS : 2;
+  EPOCHS : 2;
+  READS : 2;                           -- read references per slot and epoch
+  LIFETIME : SEQ_SPACE - HALF_SPACE;   -- frames a message may lag the newest one
+
+  -- DESIGN SWITCHES, set as the design is fixed
+  -- The queued first copy holds a slot reference until its arm is taken.
+  NEW_FRAME_REFERENCE : true;
+  -- The server address changes in the same cycle as the epoch.
+  SWITCH_WITH_EPOCH : true;
+  -- A selective ack releases the slot at once. The fix keeps the slot until
+  -- the cumulative point passes it, so a replay can resend the frame.
+  SELECTIVE_RELEASE : false;
+
+type
+  FrameCount : 0..FRAMES;
+  Frame : 0..FRAMES - 1;
+  Seq : 0..SEQ_SPACE - 1;
+  Position : 0..REGION - 1;
+  Retry : 0..RETRY_LIMIT;
+  Epoch : 0..EPOCHS - 1;
+  Server : 0..SERVERS - 1;
+  BitIndex : 0..BITMAP - 1;
+  BufferIndex : 0..HALF_SPACE - 1;
+  ReadCount : 0..READS;
+  ReadTotal : 0..READS * EPOCHS;
+  NetworkIndex : scalarset(NETWORK);
+
+  Kind : enum { DATA, ACK };
+  EntryState : enum { FREE, INFLIGHT, ACKED };
+  SlotState : enum { HELD, RELEASED, FREED };
+
+  Entry : record
+    state : EntryState;
+    slot : Frame;
+    retries : Retry;
+    due : boolean;
+  end;
+
+  Message : record
+    kind : Kind;
+    server : Server;                   -- data: receiver, ack: source
+    epoch : Epoch;
+    frame : Frame;                     -- data
+    base : FrameCount;                 -- data, header base
+    cum : FrameCount;                  -- ack
+    trigger : Frame;                   -- ack
+    bitmap : array [BitIndex] of boolean;  -- ack, bit i is trigger - i
+    echo : Epoch;                      -- ack, epoch stamp of the trigger
+  end;
+
+var
+  -- SENDER
+  epoch : Epoch;
+  server : Server;
+  base : FrameCount;
+  next : FrameCount;
+  queue_head : FrameCount;             -- new-frame queue holds [queue_head, next)
+  entry : array [Position] of Entry;
+  slot : array [Frame] of SlotState;   -- undefined until allocated
+  timer : array [Frame] of Epoch;      -- undefined when no timer is linked
+  reading : array [Frame] of array [Epoch] of ReadCount;
+  failing : boolean;                   -- dead report out, pops held
+  replaying : boolean;
+  replay_pointer : FrameCount;
+  replay_end : FrameCount;
+  halted : boolean;
+
+  -- NETWORK
+  network : array [NetworkIndex] of Message;
+
+  -- SERVERS
+  session : array [Server] of Epoch;   -- undefined before the first frame
+  cum : array [Server] of FrameCount;
+  held : array [Server] of array [BufferIndex] of Frame;
+  delivered : array [Server] of array [Frame] of boolean;
+
+-- SEQUENCE ARITHMETIC
+
+function seq_of(number : FrameCount) : Seq;
+begin
+  return (START_SEQ + number) % SEQ_SPACE;
+end;
+
+function position_of(number : FrameCount) : Position;
+begin
+  return seq_of(number) % REGION;
+end;
+
+function distance(from_seq : Seq; to_seq : Seq) : Seq;
+begin
+  return (to_seq + SEQ_SPACE - from_seq) % SEQ_SPACE;
+end;
+
+function back(from_seq : Seq; count : BitIndex) : Seq;
+begin
+  return (from_seq + SEQ_SPACE - count) % SEQ_SPACE;
+end;
+
+-- NETWORK
+
+procedure post(message : Message);
+var
+  placed : boolean;
+begin
+  placed := false;
+  for i : NetworkIndex do
+    if !placed & isundefined(network[i].kind) then
+      network[i] := message;
+      placed := true;
+    end;
+  end;
+  -- a full network loses the message
+end;
+
+procedure send_data(number : Frame);
+var
+  message : Message;
+begin
+  undefine message;
+  message.kind := DATA;
+  message.server := server;
+  message.epoch := epoch;
+  message.frame := number;
+  -- A server reads the header base only to start a session. A server that
+  -- has never heard of the destination can first hear of it from a frame sent
+  -- before any ack, whose base is the first frame, so the field is kept only
+  -- where it can differ from that.
+  if server != 0 | epoch != 0 then
+    message.base := base;
+  end;
+  post(message);
+end;
+
+-- SLOTS AND TIMERS
+
+function reads_of(number : Frame) : ReadTotal;
+var
+  total : ReadTotal;
+begin
+  total := 0;
+  for e : Epoch do
+    total := total + reading[number][e];
+  end;
+  return total;
+end;
+
+procedure try_free(number : Frame);
+begin
+  if slot[number] = RELEASED & reads_of(number) = 0 &
+     (!NEW_FRAME_REFERENCE | number < queue_head) then
+    slot[number] := FREED;
+    undefine timer[number];            -- cancel from the allocator
+  end;
+end;
+
+procedure release(number : Frame);
+begin
+  assert slot[number] = HELD "release of a slot not held";
+  slot[number] := RELEASED;
+  try_free(number);
+end;
+
+procedure arm(number : Frame);
+begin
+  assert slot[number] != FREED "timer armed on a freed slot";
+  timer[number] := epoch;
+end;
+
+-- SERVER VIEW (ghost)
+
+function holds(s : Server; number : Frame) : boolean;
+var
+  found : boolean;
+begin
+  if isundefined(session[s]) then
+    return false;
+  end;
+  if number < cum[s] then
+    return delivered[s][number];
+  end;
+  found := false;
+  for k : BufferIndex do
+    if !isundefined(held[s][k]) then
+      if held[s][k] = number then
+        found := true;
+      end;
+    end;
+  end;
+  return found;
+end;
+
+function delivered_anywhere(number : Frame) : boolean;
+begin
+  return exists s : Server do delivered[s][number] end;
+end;
+
+-- ACK PROCESSING
+
+procedure take_ack(message : Message);
+var
+  cum_offset : Seq;
+  next_offset : Seq;
+  bit_offset : Seq;
+  number : FrameCount;
+  p : Position;
+begin
+  if message.server != server then
+    -- source filter
+  elsif message.epoch < epoch then
+    -- old epoch
+  elsif message.epoch > epoch then
+    error "ack from a later epoch";
+  else
+    cum_offset := distance(seq_of(base), seq_of(message.cum));
+    next_offset := distance(seq_of(base), seq_of(next));
+    if cum_offset <= next_offset then
+      assert message.cum = base + cum_offset "ack cumulative point aliased";
+      assert message.echo = epoch "RTT sample from another epoch";
+
+      -- selective bits, before the cumulative range frees the entries
+      for i : BitIndex do
+        if message.bitmap[i] then
+          bit_offset := distance(seq_of(base), back(seq_of(message.trigger), i));
+          if bit_offset >= cum_offset & bit_offset < next_offset then
+            number := base + bit_offset;
+            p := position_of(number);
+            assert number + i = message.trigger "selective bit aliased";
+            assert holds(message.server, number) "selective ack of a frame the server lacks";
+            if entry[p].state = INFLIGHT then
+              assert entry[p].slot = number "entry holds another frame";
+              entry[p].state := ACKED;
+              entry[p].due := false;
+              if SELECTIVE_RELEASE then
+                release(number);
+              end;
+            elsif entry[p].state = FREE then
+              error "selective ack of a free entry";
+            end;
+          end;
+        end;
+      end;
+
+      -- cumulative range
+      for k := 1 to WINDOW do
+        if k <= cum_offset then
+          number := base;
+          p := position_of(number);
+          assert delivered_anywhere(number) "frame acknowledged before delivery";
+          if entry[p].state = FREE then
+            error "cumulative ack of a free entry";
+          elsif entry[p].state = INFLIGHT | !SELECTIVE_RELEASE then
+            release(entry[p].slot);
+          end;
+          undefine entry[p];
+          entry[p].state := FREE;
+          base := base + 1;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- DATA AT A SERVER
+
+procedure take_data(message : Message);
+var
+  s : Server;
+  offset : Seq;
+  ack : Message;
+  bit_offset : Seq;
+  fresh : boolean;
+  start : FrameCount;
+begin
+  s := message.server;
+  if isundefined(session[s]) then
+    fresh := true;
+  else
+    fresh := message.epoch > session[s];
+  end;
+  if fresh then
+    -- new session at the header's base
+    if isundefined(message.base) then
+      start := 0;
+    else
+      start := message.base;
+    end;
+    for f : Frame do
+      if f >= start & delivered[s][f] then
+        error "server delivers a frame twice";
+      end;
+    end;
+    for f : Frame do
+      if f < start & !delivered_anywhere(f) then
+        error "session starts past an undelivered frame";
+      end;
+    end;
+    session[s] := message.epoch;
+    cum[s] := start;
+    undefine held[s];
+  end;
+
+  if message.epoch = session[s] then
+    offset := distance(seq_of(cum[s]), seq_of(message.frame));
+    if offset < HALF_SPACE then
+      assert message.frame = cum[s] + offset "new frame aliased";
+      held[s][offset] := message.frame;
+      -- DELIVERY
+      while !isundefined(held[s][0]) do
+        assert held[s][0] = cum[s] "delivery out of order";
+        assert !delivered[s][cum[s]] "frame delivered twice";
+        delivered[s][cum[s]] := true;
+        cum[s] := cum[s] + 1;
+        for k := 0 to HALF_SPACE - 2 do
+          if isundefined(held[s][k + 1]) then
+            undefine held[s][k];
+          else
+            held[s][k] := held[s][k + 1];
+          end;
+        end;
+        undefine held[s][HALF_SPACE - 1];
+      end;
+    else
+      assert message.frame < cum[s] "new frame taken for a duplicate";
+    end;
+
+    undefine ack;
+    ack.kind := ACK;
+    ack.server := s;
+    ack.epoch := session[s];
+    ack.cum := cum[s];
+    ack.trigger := message.frame;
+    ack.echo := message.epoch;
+    for i : BitIndex do
+      bit_offset := distance(seq_of(cum[s]), back(seq_of(message.frame), i));
+      if bit_offset < HALF_SPACE then
+        ack.bitmap[i] := !isundefined(held[s][bit_offset]);
+      else
+        ack.bitmap[i] := true;         -- behind the cumulative point
+      end;
+    end;
+    post(ack);
+  end;
+  -- a frame of an older session is dropped without an ack
+end;
+
+-- START
+
+startstate "reset"
+begin
+  epoch := 0;
+  server := 0;
+  base := 0;
+  next := 0;
+  queue_head := 0;
+  for p : Position do
+    undefine entry[p];
+    entry[p].state := FREE;
+  end;
+  undefine slot;
+  undefine timer;
+  for f : Frame do
+    for e : Epoch do
+      reading[f][e] := 0;
+    end;
+  end;
+  failing := false;
+  replaying := false;
+  undefine replay_pointer;
+  undefine replay_end;
+  halted := false;
+  undefine network;
+  undefine session;
+  undefine cum;
+  undefine held;
+  for s : Server do
+    for f : Frame do
+      delivered[s][f] := false;
+    end;
+  end;
+end;
+
+-- SENDER RULES
+
+rule "record new frame"
+  !halted & next < FRAMES & distance(seq_of(base), seq_of(next)) < WINDOW
+==>
+var
+  p : Position;
+begin
+  p := position_of(next);
+  assert entry[p].state = FREE "record finds its entry in use";
+  entry[p].state := INFLIGHT;
+  entry[p].slot := next;
+  entry[p].retries := 0;
+  entry[p].due := false;
+  slot[next] := HELD;
+  next := next + 1;
+end;
+
+rule "builder sends new frame"
+  queue_head < next
+==>
+var
+  number : Frame;
+begin
+  number := queue_head;
+  send_data(number);
+  arm(number);
+  queue_head := queue_head + 1;
+  try_free(number);
+end;
+
+ruleset f : Frame do
+  rule "timer expires"
+    !isundefined(timer[f])
+  ==>
+  var
+    stamp : Epoch;
+    p : Position;
+  begin
+    stamp := timer[f];
+    undefine timer[f];
+    p := position_of(f);
+    if stamp != epoch then
+      -- expiry of an old epoch
+    elsif entry[p].state != INFLIGHT then
+      -- acknowledged, not yet freed
+    elsif entry[p].slot != f then
+      -- entry reused
+    elsif entry[p].retries = RETRY_LIMIT then
+      if replaying then
+        error "dead report of the new epoch during replay";
+      elsif !halted then
+        -- a second report before the switch is held, then dropped by its epoch
+        failing := true;
+      end;
+    else
+      entry[p].retries := entry[p].retries + 1;
+      entry[p].due := true;
+    end;
+  end;
+end;
+
+rule "loss monitor switches server"
+  failing & !replaying & !halted & !SWITCH_WITH_EPOCH & server = epoch & epoch < EPOCHS - 1
+==>
+begin
+  server := server + 1;
+end;
+
+rule "tracker accepts replay"
+  failing & !replaying & !halted & (SWITCH_WITH_EPOCH | server != epoch | epoch = EPOCHS - 1)
+==>
+begin
+  if epoch = EPOCHS - 1 then
+    halted := true;                    -- no standby left
+    failing := false;
+  else
+    if SWITCH_WITH_EPOCH then
+      server := server + 1;
+    end;
+    epoch := epoch + 1;
+    replaying := true;
+    replay_pointer := base;
+    replay_end := next;
+  end;
+end;
+
+rule "replay mark"
+  replaying
+==>
+var
+  p : Position;
+begin
+  if replay_pointer = replay_end then
+    replaying := false;
+    failing := false;
+    undefine replay_pointer;
+    undefine replay_end;
+  else
+    p := position_of(replay_pointer);
+    if entry[p].state = INFLIGHT | (entry[p].state = ACKED & !SELECTIVE_RELEASE) then
+      entry[p].state := INFLIGHT;
+      entry[p].due := true;
+      entry[p].retries := 0;
+    end;
+    replay_pointer := replay_pointer + 1;
+  end;
+end;
+
+rule "pump pops first due frame"
+  !failing & !replaying & !halted &
+  exists p : Position do entry[p].state = INFLIGHT & entry[p].due end
+==>
+var
+  number : FrameCount;
+  p : Position;
+  found : boolean;
+begin
+  found := false;
+  for k := 0 to WINDOW - 1 do
+    if !found & base + k < next then
+      number := base + k;
+      p := position_of(number);
+      if entry[p].state = INFLIGHT & entry[p].due then
+        assert entry[p].slot = number "due entry holds another frame";
+        entry[p].due := false;
+        assert reading[number][epoch] < READS "model limit on reads";
+        reading[number][epoch] := reading[number][epoch] + 1;
+        found := true;
+      end;
+    end;
+  end;
+  assert found "due bit outside the window";
+end;
+
+ruleset f : Frame; e : Epoch do
+  rule "builder sends retransmission"
+    reading[f][e] > 0
+  ==>
+  begin
+    if e = epoch then
+      send_data(f);
+      arm(f);
+    end;
+    -- a read popped under an old epoch is discarded
+    reading[f][e] := reading[f][e] - 1;
+    try_free(f);
+  end;
+end;
+
+-- NETWORK AND SERVER RULES
+
+ruleset i : NetworkIndex do
+  rule "network loses"
+    !isundefined(network[i].kind)
+  ==>
+  begin
+    undefine network[i];
+  end;
+
+  rule "network duplicates"
+    !isundefined(network[i].kind) &
+    exists j : NetworkIndex do isundefined(network[j].kind) end
+  ==>
+  begin
+    post(network[i]);
+  end;
+
+  rule "deliver"
+    !isundefined(network[i].kind)
+  ==>
+  var
+    message : Message;
+  begin
+    message := network[i];
+    undefine network[i];
+    if message.kind = DATA then
+      if message.server < message.epoch then
+        error "dead server receives a frame of the new epoch";
+      end;
+      take_data(message);
+    else
+      take_ack(message);
+    end;
+  end;
+end;
+
+-- ENVIRONMENT
+
+-- A frame or ack that lags the newest frame by more than half the sequence
+-- space is gone from the network. With 32-bit sequence numbers that is 2^31
+-- frames, several minutes at the block's rate.
+assume "network lifetime"
+  forall i : NetworkIndex do
+    !isundefined(network[i].kind) ->
+      ((network[i].kind = DATA & network[i].frame + LIFETIME >= next) |
+       (network[i].kind = ACK & network[i].cum + LIFETIME >= next &
+        network[i].trigger + LIFETIME >= next))
+  end;
+
+-- PROPERTIES
+
+invariant "window within half the sequence space"
+  next - base <= WINDOW &
+  distance(seq_of(base), seq_of(next)) <= WINDOW &
+  WINDOW <= HALF_SPACE &
+  WINDOW <= REGION;
+
+invariant "acknowledged frames were delivered"
+  forall f : Frame do f < base -> delivered_anywhere(f) end;
+
+invariant "freed slot has no timer or reference"
+  forall f : Frame do
+    f < next -> (slot[f] = FREED -> (isundefined(timer[f]) & reads_of(f) = 0))
+  end;
+
+invariant "in-flight frame has a timer, a due bit, a read or a queued copy"
+  forall p : Position do
+    entry[p].state = INFLIGHT ->
+      (entry[p].due | !isundefined(timer[entry[p].slot]) |
+       reads_of(entry[p].slot) > 0 | entry[p].slot >= queue_head |
+       failing | halted)
+  end;
+
+liveness "every frame is delivered and freed, or the destination halts"
+  halted | (base = FRAMES & forall f : Frame do slot[f] = FREED end);
