@@ -826,13 +826,16 @@ acts as follows:
 - for each set bitmap bit ``i`` whose frame ``trigger - i`` lies in
   ``[cum, next)``, the entry becomes acknowledged, and bits for frames before
   ``cum`` or before the old ``base`` are ignored;
-- each entry that becomes acknowledged releases its slot and clears its due
-  bit, so a frame acknowledged while waiting for retransmission is not resent;
+- each entry that becomes acknowledged clears its due bit, so a frame
+  acknowledged while waiting for retransmission is not resent;
+- an entry releases its slot when ``base`` passes it, so a selectively
+  acknowledged frame keeps its DRAM copy until the cumulative point covers it;
 - ``TIME_US - echo`` is an RTT sample.
 
-Selective acknowledgments are final. An acknowledged entry stays
-acknowledged until ``base`` passes it, even if a later ack leaves its bit
-clear. The tracker retires four entries per cycle, so a large cumulative step
+Selective acknowledgments are final for retransmission: an acknowledged
+entry stays acknowledged until ``base`` passes it, even if a later ack leaves
+its bit clear. They are not final for the copy, because a failover must be
+able to replay the frame to the standby server. The tracker retires four entries per cycle, so a large cumulative step
 takes several cycles. Acks of one port are applied in FIFO order, and the
 order between ports is free.
 
@@ -849,7 +852,9 @@ with deadline ``now + min(RTO << min(retries, BACKOFF_CAP), RTO.MAX)``. Here
 the frame is sent with. A timer fires at the tick where ``TIME_US`` reaches
 its deadline. Arming a slot that is already armed replaces its deadline. The
 allocator cancels the timer when it frees the slot, and a slot returns to
-the free list only after its cancel has been accepted.
+the free list only after its cancel has been accepted. A frame's first copy
+in the new-frame queue holds a reference on its slot until the builder has
+sent it and the wheel has accepted its arm, as a retransmission does.
 
 An expiry carries slot, destination, position and epoch. It matches when the
 entry at that position holds the same slot, is in flight or without a copy,
@@ -932,12 +937,13 @@ An accepted report sets ``INT_STATUS.FAILOVER``. Then:
    now on. The STANDBY address becomes the server address (the UDP port stays
    the same), and ``STANDBY_VALID`` is cleared. The control unit writes the
    same change into the shadow row, so the row reads back the address in use.
-#. The epoch is incremented, the RTT estimate and loss rate are cleared, the
+#. In the same cycle as the address change, the epoch is incremented, the RTT estimate and loss rate are cleared, the
    effective intake rate returns to ``INTAKE.RATE`` and the intake bucket is
    filled.
-#. The replay mark walks ``[base, next)`` four entries per cycle. Each
-   in-flight entry gets its due bit set and its retry count cleared.
-   Acknowledged entries are left as they are.
+#. The replay mark walks ``[base, next)``, as latched when the mark starts,
+   four entries per cycle. Each entry in flight or selectively acknowledged
+   becomes in flight with its due bit set and its retry count cleared,
+   because the standby has received none of them.
 #. When the mark is done, the destination becomes STANDBY, and the pump
    resends the whole unacknowledged window in sequence order from ``base``.
    If the mark found an entry without a copy, the destination becomes HALTED
@@ -2025,5 +2031,60 @@ enables a port, a destination and its streams, and sets ``CTRL.ENABLE``.
 Decisions from the protocol models
 ----------------------------------
 
-This section will record what the Murphi models found and what their writer
-had to decide.
+Two Murphi models (``make model``) check the protocol at small sizes: a
+message model of the sender, a lossy network that duplicates and reorders,
+the receivers and failover with epochs, and a cycle-by-cycle model of the
+frame-state pipeline. Their sizes and what they leave out are in
+``model/README.rst``. They found two faults of the first plan, which the rules
+above now avoid: a slot freed by a selective ack before a failover leaves the
+standby without that frame and the destination hangs, and a first copy still
+queued across a failover can arm a timer on a freed slot. Each counterexample
+is a directed case in ``dv/tests/cases/``.
+
+We took the following rules from the models:
+
+- A selective ack ends a frame's retransmissions, and its slot is released
+  only when the cumulative point passes it.
+- The replay mark walks ``[base, next)`` as latched when it starts. Entries
+  recorded later are sent under the new epoch and are not marked. An entry
+  freed by an ack during the walk is skipped, and a position reused during
+  the walk may be marked, which costs one spare retransmission.
+- The server address and the epoch change in the same cycle. Every frame, new
+  or retransmitted, carries the destination's current epoch and address at
+  header insertion, and its timer is armed with that epoch. A retransmission
+  popped under an older epoch is discarded.
+- A frame's first copy in the new-frame queue holds a slot reference until
+  its arm has been accepted.
+- The splicer's descriptor reaches the builder only after the tracker has
+  accepted the frame's record, so every expiry of a frame enters the pipeline
+  after its record.
+- Pops are held from the dead report until the replay mark completes. A
+  second dead report before the switch is dropped, because its epoch is old
+  once the switch is made.
+- Acks are checked for source, then epoch, then range, and an ack that fails
+  any check is ignored whole, bitmap included. Acks are applied during a
+  failover and while the destination is halted.
+- The order among an ack, an expiry, a record, a pop, a replay mark and a
+  release that arrive in the same cycle is free. An ack and an expiry of one
+  frame end in the same state in either order: ack first, the expiry is
+  dropped; expiry first, the due bit is set and the ack then clears it.
+- Acks, release and record clear the due bit of every entry they touch, so a
+  due bit is only ever set on an entry in flight.
+- The pump picks a pop from the summary bits and group word as written, which
+  may be stale. The pop is checked again against forwarded values, and a pop
+  whose entry is no longer in flight and due issues no read and returns its
+  reserved read space.
+- An expiry of an entry that is already due increments its retry count and
+  leaves the bit set. At the retry limit the entry keeps neither timer nor due
+  bit and the dead report is raised.
+- The pipeline forwards from the operation in its write stage and from the
+  one written in the previous cycle, because the RAM returns old data when a
+  word is read and written in one cycle. The frame-state word is forwarded on
+  a word match, the due group word on a group match.
+- A cancel also removes the slot's expiry if the wheel still holds it at its
+  output.
+- A server starts a session on the first frame of a newer epoch at that
+  frame's base, drops frames of an older epoch without an ack, and treats a
+  frame less than half the sequence space ahead of its cumulative point as
+  new. No frame or ack may stay in the network for 2^31 frames, which is the
+  usual limit of selective repeat.
