@@ -1,0 +1,52 @@
+rtl/lib/bru_axis_fork.v
+rtl/lib/bru_axis_slice.v
+rtl/lib/bru_csum_add.v
+rtl/lib/bru_fifo.v
+rtl/lib/bru_ram_1r1w.v
+rtl/lib/bru_rotator.v
+rtl/lib/bru_rr_arbiter.v
+rtl/alloc/bru_slot_alloc.v
+rtl/alloc/bru_slot_alloc_free_list.v
+rtl/alloc/bru_slot_alloc_refs.v
+rtl/builder/bru_pkt_builder.v
+rtl/builder/bru_pkt_builder_engine.v
+rtl/builder/bru_pkt_builder_header.v
+rtl/builder/bru_pkt_builder_inlet.v
+rtl/builder/bru_pkt_builder_share.v
+rtl/ctrl/bru_ctrl.v
+rtl/ctrl/bru_ctrl_commit.v
+rtl/ctrl/bru_ctrl_regs.v
+rtl/ctrl/bru_ctrl_rows.v
+rtl/ctrl/bru_stats.v
+rtl/ingress/bru_ingress.v
+rtl/ingress/bru_ingress_cut.v
+rtl/ingress/bru_ingress_queue.v
+rtl/ingress/bru_ingress_read.v
+rtl/ingress/bru_ingress_write.v
+rtl/ingress/bru_ingress_xoff.v
+rtl/memif/bru_mem_if.v
+rtl/memif/bru_mem_if_write_buffer.v
+rtl/memif/bru_mem_if_write_issue.v
+rtl/memif/bru_mem_if_write_response.v
+rtl/rxparse/bru_rx_parser.v
+rtl/sched/bru_egress_sched.v
+rtl/sched/bru_egress_sched_charge.v
+rtl/sched/bru_egress_sched_intake.v
+rtl/sched/bru_egress_sched_pace.v
+rtl/sched/bru_egress_sched_search.v
+rtl/sched/bru_egress_sched_tags.v
+rtl/sched/bru_egress_sched_vtime.v
+rtl/splicer/bru_splicer.v
+rtl/splicer/bru_splicer_choice.v
+rtl/splicer/bru_splicer_output.v
+rtl/splicer/bru_splicer_realign.v
+rtl/splicer/bru_splicer_reserve.v
+rtl/splicer/bru_splicer_tag.v
+rtl/window/bru_window.v
+rtl/window/bru_window_ack.v
+rtl/window/bru_window_intake.v
+rtl/window/bru_window_modify.v
+rtl/window/bru_window_pipe.v
+rtl/window/bru_window_pump.v
+rtl/window/bru_window_sweep.v
+rtl/top/bru_top.v
