@@ -2,33 +2,38 @@
 module bru_ingress_chk #(
     parameter int STAGING_PAGES = 256
 ) (
-    input logic                                     clk,
-    input logic                                     rst,
-    input logic                                     s_link_tready,
-    input logic [                             15:0] m_xoff,
-    input logic [                             15:0] m_stream_ready,
-    input logic [                             79:0] m_stream_dest,
-    input logic [                             31:0] m_dest_ready,
-    input logic                                     s_cut_valid,
-    input logic                                     s_cut_ready,
-    input logic [                              3:0] s_cut_stream,
-    input logic                                     m_frag_valid,
-    input logic [                             13:0] m_frag_length,
-    input logic                                     m_frag_last,
-    input logic                                     m_frag_trunc,
-    input logic                                     m_frag_error,
-    input logic [                              2:0] m_frag_shift,
-    input logic                                     m_data_valid,
-    input logic                                     m_data_ready,
-    input logic [                            255:0] m_data,
-    input logic                                     m_data_last,
-    input logic [16*$clog2(STAGING_PAGES*32+1)-1:0] occupancy_words
+    input logic                                          clk,
+    input logic                                          rst,
+    input logic                                          s_link_tready,
+    input logic [                                  15:0] m_xoff,
+    input logic [                                  15:0] m_stream_ready,
+    input logic [                                  79:0] m_stream_dest,
+    input logic [                                  31:0] m_dest_ready,
+    input logic                                          s_cut_valid,
+    input logic                                          s_cut_ready,
+    input logic [                                   3:0] s_cut_stream,
+    input logic                                          m_frag_valid,
+    input logic [                                  13:0] m_frag_length,
+    input logic                                          m_frag_last,
+    input logic                                          m_frag_trunc,
+    input logic                                          m_frag_error,
+    input logic [                                   2:0] m_frag_shift,
+    input logic                                          m_data_valid,
+    input logic                                          m_data_ready,
+    input logic [                                 255:0] m_data,
+    input logic                                          m_data_last,
+    input logic                                          m_stat_truncated,
+    input logic                                          m_err_quota_overrun,
+    input logic                                          m_err_staging_full,
+    input logic [16*$clog2((STAGING_PAGES+16)*32+1)-1:0] occupancy_words
 );
 
   localparam int STREAMS = 16;
   localparam int DESTS = 32;
-  localparam int OCC_W = $clog2(STAGING_PAGES * 32 + 1);
-  localparam int STAGING_WORDS = STAGING_PAGES * 32;
+  // The RAM has one spare page per stream beyond the staging size.
+  localparam int RAM_PAGES = STAGING_PAGES + STREAMS;
+  localparam int OCC_W = $clog2(RAM_PAGES * 32 + 1);
+  localparam int RAM_WORDS = RAM_PAGES * 32;
   localparam int MAX_PAYLOAD = 8940;
 
   // clocked keeps the first edge, which has no past, out of the checks that look back.
@@ -168,10 +173,19 @@ module bru_ingress_chk #(
   end
 
   occupancy_in_staging :
-  assert property (@(posedge clk) disable iff (rst) occupancy_total <= STAGING_WORDS)
+  assert property (@(posedge clk) disable iff (rst) occupancy_total <= RAM_WORDS)
   else
-    $error(
-        "bru_ingress_chk: %0d staging words held, staging has %0d", occupancy_total, STAGING_WORDS
-    );
+    $error("bru_ingress_chk: %0d staging words held, the RAM has %0d", occupancy_total, RAM_WORDS);
+
+  // OVERRUN EVENTS
+  // An overrun names one cause and truncates its event in the same cycle.
+  overrun_one_cause :
+  assert property (@(posedge clk) disable iff (rst) !(m_err_quota_overrun && m_err_staging_full))
+  else $error("bru_ingress_chk: quota overrun and staging full for one beat");
+
+  overrun_truncates :
+  assert property (@(posedge clk) disable iff (rst) (m_err_quota_overrun || m_err_staging_full) |->
+                   m_stat_truncated)
+  else $error("bru_ingress_chk: overrun event without a truncated event");
 
 endmodule

@@ -39,6 +39,7 @@ bind bru_mem_if bru_mem_if_chk #(
     .retry_space       (write_response.retry_queue.s_ready),
     .nocopy_push       (write_response.give_up),
     .nocopy_space      (write_response.nocopy_space),
+    .nocopy_count      (write_response.nocopy_count),
     .record_push       (record_valid),
     .record_space      (record_ready)
 );

@@ -41,6 +41,7 @@ module bru_mem_if_chk #(
     input logic                         retry_space,
     input logic                         nocopy_push,
     input logic                         nocopy_space,
+    input logic [                  2:0] nocopy_count,
     input logic                         record_push,
     input logic                         record_space
 );
@@ -48,6 +49,7 @@ module bru_mem_if_chk #(
   localparam int PAGE_BYTES = 4096;
   localparam int BEAT_BYTES = 32;
   localparam int MAX_BURST_BEATS = 256;
+  localparam int NOCOPY_DEPTH = 4;
 
   logic clocked = 1'b0;
   always_ff @(posedge clk) clocked <= 1'b1;
@@ -65,9 +67,10 @@ module bru_mem_if_chk #(
       !s_read_ready && m_retx_room == '0 && m_retx_desc_valid == '0 && m_retx_data_valid == '0)
   else $error("read path port not idle");
 
+  // BREADY is held low only while the no-copy queue is full, so every give-up has room.
   write_response_ready :
-  assert property (@(posedge clk) disable iff (rst) m_axi_bready)
-  else $error("BREADY low outside reset");
+  assert property (@(posedge clk) disable iff (rst) m_axi_bready == (nocopy_count != NOCOPY_DEPTH))
+  else $error("BREADY %0b with %0d no-copy reports queued", m_axi_bready, nocopy_count);
 
   // HANDSHAKES
   aw_hold :

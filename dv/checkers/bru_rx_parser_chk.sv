@@ -26,18 +26,25 @@ module bru_rx_parser_chk (
   // ACK OUTPUT
   a_ack_hold :
   assert property (@(posedge clk) disable iff (rst)
-    m_ack_valid && !m_ack_ready |=> m_ack_valid && $stable(ack_fifo_data));
+    m_ack_valid && !m_ack_ready |=> m_ack_valid && $stable(
+      ack_fifo_data
+  ));
 
   a_arp_hold :
   assert property (@(posedge clk) disable iff (rst)
-    m_arp_valid && !m_arp_ready |=> m_arp_valid && $stable(m_arp_frame));
+    m_arp_valid && !m_arp_ready |=> m_arp_valid && $stable(
+      m_arp_frame
+  ));
 
   // one outcome per frame
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (rst)
-    $onehot0({m_stat_ack, m_stat_ack_dropped, m_stat_junk, m_stat_bad_checksum, m_stat_filtered}));
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {m_stat_ack, m_stat_ack_dropped, m_stat_junk, m_stat_bad_checksum, m_stat_filtered}
+  ));
 
+  // no valid output and no event in any reset cycle, the first one included
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |=> !m_ack_valid && !m_arp_valid || !$past(rst));
+  assert property (@(posedge clk) rst |-> !m_ack_valid && !m_arp_valid && !m_stat_ack &&
+                   !m_stat_ack_dropped && !m_stat_junk && !m_stat_bad_checksum && !m_stat_filtered);
 
 endmodule

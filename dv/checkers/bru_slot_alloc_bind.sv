@@ -19,6 +19,7 @@ bind bru_slot_alloc bru_slot_alloc_chk #(
     .grant_slot       (slot),
     .grant_dest       (request_dest_reg),
     .filling          (filling),
+    .m_fill_done      (m_fill_done),
     .write_entry_ready(write_entry_ready),
     .release_valid    (release_valid_reg),
     .release_slot     (release_slot_reg),

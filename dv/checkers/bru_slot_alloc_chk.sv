@@ -21,6 +21,7 @@ module bru_slot_alloc_chk #(
     input logic [               13:0] grant_slot,
     input logic [                4:0] grant_dest,
     input logic                       filling,
+    input logic                       m_fill_done,
     input logic                       write_entry_ready,
     // events as the reference table sees them
     input logic [                3:0] release_valid,
@@ -315,7 +316,12 @@ module bru_slot_alloc_chk #(
   else $error("slot granted while the free list was filling");
 
   reset_outputs :
-  assert property (@(posedge clk) rst |-> !m_cancel_valid && !s_alloc_ready && !m_alloc_rsp_valid)
+  assert property (@(posedge clk) rst |-> !m_cancel_valid && !s_alloc_ready && !m_alloc_rsp_valid &&
+                   !m_fill_done)
   else $error("valid or ready output high during reset");
+
+  fill_done_follows_fill :
+  assert property (@(posedge clk) disable iff (rst) m_fill_done == !filling)
+  else $error("fill done %0b while the fill flag is %0b", m_fill_done, filling);
 
 endmodule

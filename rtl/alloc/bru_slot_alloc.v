@@ -31,7 +31,8 @@ module bru_slot_alloc #(
     m_cancel_ready,
     m_cancel_slot,
     m_dest_room,
-    m_dest_occupancy
+    m_dest_occupancy,
+    m_fill_done
 );
 
   // The shared definitions hold every field of the block and most are not used here.
@@ -82,6 +83,7 @@ module bru_slot_alloc #(
   output wire [BRU_SLOT_W-1:0] m_cancel_slot;
   output wire [NUM_DESTS-1:0] m_dest_room;
   output wire [NUM_DESTS*QUOTA_W-1:0] m_dest_occupancy;
+  output wire m_fill_done;
 
   // EVENT INPUTS
   reg [           LANES-1:0] release_valid_reg;
@@ -309,5 +311,6 @@ module bru_slot_alloc #(
   // room also needs the fill done and a free write entry, the other reasons for a refusal
   assign m_dest_room       = (pool_ready && !rst) ? room_reg : {NUM_DESTS{1'b0}};
   assign m_dest_occupancy  = occupancy_reg;
+  assign m_fill_done       = !filling && !rst;
 
 endmodule

@@ -42,7 +42,9 @@ module bru_ingress #(
     m_stat_truncated,
     m_stat_disabled_beat,
     m_stat_framing_error,
-    m_stat_tuser_error
+    m_stat_tuser_error,
+    m_err_quota_overrun,
+    m_err_staging_full
 );
 
   // The shared table is included whole and only part of it is used here.
@@ -54,20 +56,25 @@ module bru_ingress #(
   localparam STREAM_W = 4;
   localparam LINK_W = BRU_STREAM_W - STREAM_W;
   localparam DESTS = 32;
-  localparam PAGE_W = $clog2(STAGING_PAGES);
+  // Every stream holds the page it writes next, also while it is disabled, and the staging
+  // rule counts only the enabled streams. One spare page per stream keeps the rule's promise
+  // that staging never fills with a valid configuration.
+  localparam PAGES = STAGING_PAGES + STREAMS;
+  localparam PAGE_W = $clog2(PAGES);
   localparam PAGE_WORDS = 32;
   localparam WORD_W = 5;
   localparam BANKS = 4;
   localparam BANK_W = 2;
-  localparam BANK_DEPTH = STAGING_PAGES * PAGE_WORDS / BANKS;
+  localparam BANK_DEPTH = PAGES * PAGE_WORDS / BANKS;
   localparam BANK_ADDR_W = PAGE_W + WORD_W - BANK_W;
-  localparam OCC_W = $clog2(STAGING_PAGES * PAGE_WORDS + 1);
+  localparam OCC_W = $clog2(PAGES * PAGE_WORDS + 1);
   localparam LEN_W = PAGE_W + 9;
   localparam BYTES_W = 17;
   localparam DESC_COUNT_W = 7;
   localparam SHIFT_W = 3;
   localparam ROWS_W = BRU_LEN_W + 1 - BRU_DATA_BYTES_LOG2;
   localparam END_W = 3;
+  localparam FULL_FLAGS = 3;  // full after 0, 1 or 2 writes not yet counted
 
   localparam [LINK_W-1:0] LINK_INDEX = LINK;
 
@@ -111,6 +118,8 @@ module bru_ingress #(
   output wire m_stat_disabled_beat;
   output wire m_stat_framing_error;
   output wire m_stat_tuser_error;
+  output wire m_err_quota_overrun;
+  output wire m_err_staging_full;
 
   // STREAM ROWS OF THIS LINK
   wire row_write = cfg_stream_we && cfg_stream_index[BRU_STREAM_W-1:STREAM_W] == LINK_INDEX;
@@ -119,7 +128,7 @@ module bru_ingress #(
   // INTERNAL NETS
   wire [STREAMS-1:0] stream_enable;
   wire [STREAMS*BRU_DEST_W-1:0] stream_dest;
-  wire [STREAMS-1:0] stream_full;
+  wire [STREAMS*FULL_FLAGS-1:0] stream_full;
   wire [STREAMS-1:0] queue_room;
   wire [STREAMS-1:0] open_flags;
   wire [STREAMS*LEN_W-1:0] open_length;
@@ -170,7 +179,7 @@ module bru_ingress #(
 
   // LINK INTAKE
   bru_ingress_write #(
-      .STAGING_PAGES(STAGING_PAGES)
+      .PAGES(PAGES)
   ) intake (
       .clk                 (clk),
       .rst                 (rst),
@@ -213,12 +222,14 @@ module bru_ingress #(
       .m_stat_truncated    (m_stat_truncated),
       .m_stat_disabled_beat(m_stat_disabled_beat),
       .m_stat_framing_error(m_stat_framing_error),
-      .m_stat_tuser_error  (m_stat_tuser_error)
+      .m_stat_tuser_error  (m_stat_tuser_error),
+      .m_err_quota_overrun (m_err_quota_overrun),
+      .m_err_staging_full  (m_err_staging_full)
   );
 
   // EVENT QUEUES
   bru_ingress_queue #(
-      .STAGING_PAGES(STAGING_PAGES)
+      .PAGES(PAGES)
   ) events (
       .clk               (clk),
       .rst               (rst),
@@ -244,7 +255,7 @@ module bru_ingress #(
 
   // QUOTA AND XOFF
   bru_ingress_xoff #(
-      .STAGING_PAGES(STAGING_PAGES)
+      .PAGES(PAGES)
   ) flow (
       .clk                (clk),
       .rst                (rst),
@@ -264,7 +275,7 @@ module bru_ingress #(
 
   // CUTS
   bru_ingress_cut #(
-      .STAGING_PAGES(STAGING_PAGES)
+      .PAGES(PAGES)
   ) cut (
       .clk              (clk),
       .rst              (rst),
@@ -305,7 +316,7 @@ module bru_ingress #(
 
   // STAGING READS
   bru_ingress_read #(
-      .STAGING_PAGES(STAGING_PAGES)
+      .PAGES(PAGES)
   ) reader (
       .clk              (clk),
       .rst              (rst),
@@ -354,7 +365,7 @@ module bru_ingress #(
   // PAGE LINKS
   bru_ram_1r1w #(
       .WIDTH(PAGE_W),
-      .DEPTH(STAGING_PAGES)
+      .DEPTH(PAGES)
   ) page_links (
       .clk          (clk),
       .rst          (rst),

@@ -1,6 +1,6 @@
 // Frame-ready test, cut acceptance and fragment descriptors of one link.
 module bru_ingress_cut #(
-    parameter STAGING_PAGES = 256
+    parameter PAGES = 272  // staging pages and one spare page per stream
 ) (
     clk,
     rst,
@@ -47,7 +47,7 @@ module bru_ingress_cut #(
   localparam STREAMS = 16;
   localparam STREAM_W = 4;
   localparam DESTS = 32;
-  localparam PAGE_W = $clog2(STAGING_PAGES);
+  localparam PAGE_W = $clog2(PAGES);
   localparam LEN_W = PAGE_W + 9;
   localparam DESC_COUNT_W = 7;
   localparam SHIFT_W = 3;

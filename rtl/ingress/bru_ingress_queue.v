@@ -1,6 +1,6 @@
 // Per-stream queues of closed events, with each stream's head event held in flops.
 module bru_ingress_queue #(
-    parameter STAGING_PAGES = 256
+    parameter PAGES = 272  // staging pages and one spare page per stream
 ) (
     clk,
     rst,
@@ -31,7 +31,7 @@ module bru_ingress_queue #(
 
   localparam STREAMS = 16;
   localparam STREAM_W = 4;
-  localparam PAGE_W = $clog2(STAGING_PAGES);
+  localparam PAGE_W = $clog2(PAGES);
   localparam LEN_W = PAGE_W + 9;
   localparam DESC_DEPTH = 64;  // queued events per stream behind the head
   localparam DESC_INDEX_W = 6;

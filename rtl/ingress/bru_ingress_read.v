@@ -1,6 +1,6 @@
 // Staging reads of cut fragments along the page chains, 256 bits per cycle.
 module bru_ingress_read #(
-    parameter STAGING_PAGES = 256
+    parameter PAGES = 272  // staging pages and one spare page per stream
 ) (
     clk,
     rst,
@@ -31,9 +31,9 @@ module bru_ingress_read #(
 
   localparam STREAMS = 16;
   localparam STREAM_W = 4;
-  localparam PAGE_W = $clog2(STAGING_PAGES);
+  localparam PAGE_W = $clog2(PAGES);
   localparam WORD_W = 5;
-  localparam OCC_W = $clog2(STAGING_PAGES * 32 + 1);
+  localparam OCC_W = $clog2(PAGES * 32 + 1);
   localparam OFFSET_W = WORD_W + 1;  // word position that may run past the page end
   localparam BANKS = 4;
   localparam BANK_W = 2;

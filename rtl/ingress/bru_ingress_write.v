@@ -1,6 +1,6 @@
 // Link intake, framing checks, event open and close, and staging writes of one link.
 module bru_ingress_write #(
-    parameter STAGING_PAGES = 256
+    parameter PAGES = 272  // staging pages and one spare page per stream
 ) (
     clk,
     rst,
@@ -43,7 +43,9 @@ module bru_ingress_write #(
     m_stat_truncated,
     m_stat_disabled_beat,
     m_stat_framing_error,
-    m_stat_tuser_error
+    m_stat_tuser_error,
+    m_err_quota_overrun,
+    m_err_staging_full
 );
 
   // The shared table is included whole and only part of it is used here.
@@ -53,20 +55,25 @@ module bru_ingress_write #(
 
   localparam STREAMS = 16;
   localparam STREAM_W = 4;
-  localparam PAGE_W = $clog2(STAGING_PAGES);
+  localparam PAGE_W = $clog2(PAGES);
   localparam PAGE_WORDS = 32;
   localparam WORD_W = 5;
   localparam BANKS = 4;
   localparam BANK_W = 2;
   localparam BANK_ADDR_W = PAGE_W + WORD_W - BANK_W;
-  localparam OCC_W = $clog2(STAGING_PAGES * PAGE_WORDS + 1);
+  localparam OCC_W = $clog2(PAGES * PAGE_WORDS + 1);
   localparam LEN_W = PAGE_W + 9;
   localparam KEEP_COUNT_W = 4;
+  localparam FULL_FLAGS = 3;
+  // Events refused on a full event queue are owed to it as empty truncated events. The count
+  // wraps like the event numbers it stands for.
+  localparam OWED_W = BRU_EVENT_W;
 
   localparam [WORD_W-1:0] WORD_LAST = {WORD_W{1'b1}};
   localparam [WORD_W-1:0] WORD_ONE = 1;
   localparam [OCC_W-1:0] OCC_ONE = 1;
-  localparam [PAGE_W:0] PAGE_COUNT = STAGING_PAGES;
+  localparam [OWED_W-1:0] OWED_ONE = 1;
+  localparam [PAGE_W:0] PAGE_COUNT = PAGES;
   localparam [PAGE_W:0] PAGE_FIRST_FREE = STREAMS;
   localparam [PAGE_W:0] PAGE_STEP = 1;
   localparam [BRU_LEN_W-1:0] PAYLOAD_MIN = BRU_MIN_PAYLOAD;
@@ -85,7 +92,8 @@ module bru_ingress_write #(
   input wire [STREAM_W-1:0] row_stream;
   input wire row_enable;
   input wire [BRU_DEST_W-1:0] row_dest;
-  input wire [STREAMS-1:0] stream_full;  // no staging word left under the quota
+  // no staging word left under the quota after 0, 1 or 2 writes not yet counted
+  input wire [STREAMS*FULL_FLAGS-1:0] stream_full;
   input wire [STREAMS-1:0] queue_room;  // closed-event queue takes one more event
   input wire page_free_valid;
   input wire [PAGE_W-1:0] page_free_page;
@@ -114,6 +122,8 @@ module bru_ingress_write #(
   output wire m_stat_disabled_beat;
   output wire m_stat_framing_error;
   output wire m_stat_tuser_error;
+  output wire m_err_quota_overrun;
+  output wire m_err_staging_full;
 
   // FIRST PENDING STREAM
   function [STREAM_W-1:0] first_stream;
@@ -168,6 +178,9 @@ module bru_ingress_write #(
   reg  [    STREAMS*WORD_W-1:0] word_reg;
   reg  [     STREAMS*OCC_W-1:0] written_reg;
   reg  [              PAGE_W:0] first_use_reg;  // pages never handed out since reset start here
+  reg  [    STREAMS*OWED_W-1:0] owed_reg;  // refused events not yet in the event queue
+  reg  [           STREAMS-1:0] owed_any_reg;
+  reg  [STREAMS*BRU_DEST_W-1:0] owed_dest_reg;
 
   reg  [           STREAMS-1:0] enable_next;
   reg  [           STREAMS-1:0] open_next;
@@ -181,6 +194,9 @@ module bru_ingress_write #(
   reg  [    STREAMS*PAGE_W-1:0] page_next;
   reg  [    STREAMS*WORD_W-1:0] word_next;
   reg  [     STREAMS*OCC_W-1:0] written_next;
+  reg  [    STREAMS*OWED_W-1:0] owed_next;
+  reg  [           STREAMS-1:0] owed_any_next;
+  reg  [STREAMS*BRU_DEST_W-1:0] owed_dest_next;
 
   // STATISTICS
   reg                           stat_event_reg;
@@ -188,6 +204,8 @@ module bru_ingress_write #(
   reg                           stat_disabled_reg;
   reg                           stat_framing_reg;
   reg                           stat_tuser_reg;
+  reg                           err_quota_reg;
+  reg                           err_staging_reg;
 
   // FREE PAGES
   wire                          free_list_valid;
@@ -200,12 +218,12 @@ module bru_ingress_write #(
   // The list holds every page of the link, so it never refuses a freed page.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                          free_list_room;
-  wire [              PAGE_W:0] free_list_count;
+  wire [   $clog2(PAGES+1)-1:0] free_list_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bru_fifo #(
       .WIDTH(PAGE_W),
-      .DEPTH(STAGING_PAGES)
+      .DEPTH(PAGES)
   ) free_list (
       .clk    (clk),
       .rst    (rst),
@@ -227,14 +245,35 @@ module bru_ingress_write #(
   wire [PAGE_W-1:0] current_page = page_reg[stream*PAGE_W+:PAGE_W];
   wire [WORD_W-1:0] current_word = word_reg[stream*WORD_W+:WORD_W];
 
+  wire current_owed = owed_any_reg[stream];
+  wire [OWED_W-1:0] current_owed_count = owed_reg[stream*OWED_W+:OWED_W];
+
+  // An event that starts on a full event queue, or behind events refused before it, is
+  // truncated before any byte is staged and is owed to the queue as an empty event.
   wire beat_disabled = beat_valid_reg && !current_enable;
   wire beat_live = beat_valid_reg && current_enable && !current_drop;
-  wire beat_refused = beat_live && !current_open && !queue_room[stream];
-  wire beat_proceed = beat_live && (current_open || queue_room[stream]);
-  wire beat_framing = beat_proceed && !beat_keep_ok_reg;
+  wire beat_refused = beat_live && !current_open && (!queue_room[stream] || current_owed);
+  wire beat_proceed = beat_live && !beat_refused;
+  wire beat_framing = beat_live && !beat_keep_ok_reg;
   wire beat_has_data = beat_proceed && beat_keep_ok_reg && beat_bytes_reg != {KEEP_COUNT_W{1'b0}};
   wire page_needed = current_word == WORD_LAST;
-  wire beat_overrun = beat_has_data && (stream_full[stream] || (page_needed && !page_available));
+
+  // QUOTA
+  // The full flags count the writes up to three cycles back, and this stream's writes of the
+  // last two cycles pick the flag that counts them too.
+  reg write_one_valid_reg;
+  reg [STREAM_W-1:0] write_one_stream_reg;
+  reg write_two_valid_reg;
+  reg [STREAM_W-1:0] write_two_stream_reg;
+  wire recent_one = write_one_valid_reg && write_one_stream_reg == stream;
+  wire recent_two = write_two_valid_reg && write_two_stream_reg == stream;
+  wire [1:0] recent_writes = {1'b0, recent_one} + {1'b0, recent_two};
+  wire [FULL_FLAGS-1:0] current_flags = stream_full[stream*FULL_FLAGS+:FULL_FLAGS];
+  wire current_full = current_flags[recent_writes];
+
+  wire beat_over_quota = beat_has_data && current_full;
+  wire beat_no_page = beat_has_data && !current_full && page_needed && !page_available;
+  wire beat_overrun = beat_over_quota || beat_no_page;
   wire beat_write = beat_has_data && !beat_overrun;
   wire beat_trunc = beat_framing || beat_overrun;
   wire beat_close = beat_proceed && (beat_last_reg || beat_trunc);
@@ -255,19 +294,31 @@ module bru_ingress_write #(
   // DISABLE CLOSE
   // The close of an event cut short by a disable waits for a cycle whose beat closes nothing.
   // A beat of the same stream is always dropped while its close waits, so that stream goes first.
-  // A refused event start also waits its turn, so each cycle pulses the truncation count once.
+  // A refused event start also waits its turn, so each cycle pulses the event count once.
   wire serve_own = beat_valid_reg && pending_reg[stream];
   wire [STREAM_W-1:0] serve_stream = serve_own ? stream : first_stream(pending_reg);
   wire serve = !beat_close && !beat_refused && (|pending_reg);
 
-  assign close_valid = beat_close || serve;
-  assign close_stream = beat_close ? stream : serve_stream;
-  assign close_length = beat_close ? beat_length : length_reg[serve_stream*LEN_W+:LEN_W];
-  assign close_dest = beat_close ? beat_dest : event_dest_reg[serve_stream*BRU_DEST_W+:BRU_DEST_W];
-  assign close_payload_size = beat_close ? beat_size :
-      event_size_reg[serve_stream*BRU_LEN_W+:BRU_LEN_W];
+  // OWED EVENTS
+  // Owed events go to the queue in a cycle that no other close uses, one at a time, once the
+  // queue has room and any close the stream still waits for has gone first. They were counted
+  // when they were refused.
+  wire [STREAMS-1:0] owed_ready = owed_any_reg & queue_room & ~pending_reg;
+  wire [STREAM_W-1:0] owed_stream = first_stream(owed_ready);
+  wire [OWED_W-1:0] owed_count = owed_reg[owed_stream*OWED_W+:OWED_W];
+  wire owed_close = !beat_close && !serve && (|owed_ready);
+
+  assign close_valid = beat_close || serve || owed_close;
+  assign close_stream = beat_close ? stream : (serve ? serve_stream : owed_stream);
+  assign close_length = beat_close ? beat_length :
+      (serve ? length_reg[serve_stream*LEN_W+:LEN_W] : {LEN_W{1'b0}});
+  assign close_dest = beat_close ? beat_dest : (serve ?
+      event_dest_reg[serve_stream*BRU_DEST_W+:BRU_DEST_W] :
+      owed_dest_reg[owed_stream*BRU_DEST_W+:BRU_DEST_W]);
+  assign close_payload_size = beat_close ? beat_size : (serve ?
+      event_size_reg[serve_stream*BRU_LEN_W+:BRU_LEN_W] : payload_size_reg);
   assign close_trunc = beat_close ? beat_trunc : 1'b1;
-  assign close_error = beat_close ? beat_error : error_reg[serve_stream];
+  assign close_error = beat_close ? beat_error : (serve && error_reg[serve_stream]);
 
   // NEXT STATE
   always @* begin
@@ -283,6 +334,9 @@ module bru_ingress_write #(
     page_next = page_reg;
     word_next = word_reg;
     written_next = written_reg;
+    owed_next = owed_reg;
+    owed_any_next = owed_any_reg;
+    owed_dest_next = owed_dest_reg;
 
     // beat
     if (beat_valid_reg) begin
@@ -312,6 +366,19 @@ module bru_ingress_write #(
       pending_next[serve_stream] = 1'b0;
     end
 
+    // owed events; a refusal and an owed close of one stream in one cycle cancel out
+    if (owed_close && !(beat_refused && owed_stream == stream)) begin
+      owed_next[owed_stream*OWED_W+:OWED_W] = owed_count - OWED_ONE;
+      owed_any_next[owed_stream] = owed_count != OWED_ONE;
+    end
+    if (beat_refused && !(owed_close && owed_stream == stream)) begin
+      owed_next[stream*OWED_W+:OWED_W] = current_owed_count + OWED_ONE;
+      owed_any_next[stream] = 1'b1;
+    end
+    if (beat_refused && !current_owed) begin
+      owed_dest_next[stream*BRU_DEST_W+:BRU_DEST_W] = binding_reg[stream*BRU_DEST_W+:BRU_DEST_W];
+    end
+
     // row write
     if (row_write) begin
       enable_next[row_stream] = row_enable;
@@ -339,12 +406,19 @@ module bru_ingress_write #(
       length_reg <= {(STREAMS * LEN_W) {1'b0}};
       word_reg <= {(STREAMS * WORD_W) {1'b0}};
       written_reg <= {(STREAMS * OCC_W) {1'b0}};
+      owed_reg <= {(STREAMS * OWED_W) {1'b0}};
+      owed_any_reg <= {STREAMS{1'b0}};
+      owed_dest_reg <= {(STREAMS * BRU_DEST_W) {1'b0}};
       first_use_reg <= PAGE_FIRST_FREE;
+      write_one_valid_reg <= 1'b0;
+      write_two_valid_reg <= 1'b0;
       stat_event_reg <= 1'b0;
       stat_truncated_reg <= 1'b0;
       stat_disabled_reg <= 1'b0;
       stat_framing_reg <= 1'b0;
       stat_tuser_reg <= 1'b0;
+      err_quota_reg <= 1'b0;
+      err_staging_reg <= 1'b0;
     end else begin
       beat_valid_reg <= s_link_tvalid;
       if (cfg_payload_size < PAYLOAD_MIN) begin
@@ -365,14 +439,21 @@ module bru_ingress_write #(
       length_reg <= length_next;
       word_reg <= word_next;
       written_reg <= written_next;
+      owed_reg <= owed_next;
+      owed_any_reg <= owed_any_next;
+      owed_dest_reg <= owed_dest_next;
       if (page_take && first_use) begin
         first_use_reg <= first_use_reg + PAGE_STEP;
       end
-      stat_event_reg <= close_valid;
-      stat_truncated_reg <= (close_valid && close_trunc) || beat_refused;
+      write_one_valid_reg <= beat_write;
+      write_two_valid_reg <= write_one_valid_reg;
+      stat_event_reg <= beat_close || serve || beat_refused;
+      stat_truncated_reg <= (beat_close && beat_trunc) || serve || beat_refused;
       stat_disabled_reg <= beat_disabled;
       stat_framing_reg <= beat_framing;
-      stat_tuser_reg <= close_valid && close_error;
+      stat_tuser_reg <= (beat_close && beat_error) || (serve && error_reg[serve_stream]);
+      err_quota_reg <= beat_over_quota;
+      err_staging_reg <= beat_no_page;
     end
   end
 
@@ -392,6 +473,8 @@ module bru_ingress_write #(
 
   // DATA
   always @(posedge clk) begin
+    write_one_stream_reg <= stream;
+    write_two_stream_reg <= write_one_stream_reg;
     beat_data_reg <= s_link_tdata;
     beat_last_reg <= s_link_tlast;
     beat_stream_reg <= s_link_tdest;
@@ -428,5 +511,7 @@ module bru_ingress_write #(
   assign m_stat_disabled_beat = stat_disabled_reg;
   assign m_stat_framing_error = stat_framing_reg;
   assign m_stat_tuser_error = stat_tuser_reg;
+  assign m_err_quota_overrun = err_quota_reg;
+  assign m_err_staging_full = err_staging_reg;
 
 endmodule

@@ -1,6 +1,6 @@
 // Per-stream staging occupancy, quota limit and XOFF with hysteresis.
 module bru_ingress_xoff #(
-    parameter STAGING_PAGES = 256
+    parameter PAGES = 272  // staging pages and one spare page per stream
 ) (
     clk,
     rst,
@@ -26,15 +26,17 @@ module bru_ingress_xoff #(
   localparam STREAMS = 16;
   localparam STREAM_W = 4;
   localparam PAGE_WORDS = 32;
-  localparam OCC_W = $clog2(STAGING_PAGES * PAGE_WORDS + 1);
+  localparam OCC_W = $clog2(PAGES * PAGE_WORDS + 1);
   localparam BYTES_W = 17;  // quota, skid and hysteresis in bytes
   localparam QUOTA_WORDS_W = BYTES_W - 3;
   localparam COMPARE_W = ((OCC_W > QUOTA_WORDS_W) ? OCC_W : QUOTA_WORDS_W) + 4;
   localparam DESC_COUNT_W = 7;
 
-  // Writes of the two cycles before full is seen are not yet counted, so a stream is
-  // full two words short of its quota.
-  localparam [OCC_W-1:0] FULL_MARGIN = 2;
+  // Writes of the two cycles before the full flags are seen are not yet counted in them, so
+  // each stream has flags for zero, one and two such writes, and the intake picks one.
+  localparam FULL_FLAGS = 3;
+  localparam [OCC_W-1:0] OCC_ONE = 1;
+  localparam [OCC_W-1:0] OCC_TWO = 2;
   // Closed events at which the event XOFF rises and falls. The queue holds 65, which leaves
   // room for the beats that arrive while a source reacts.
   localparam [DESC_COUNT_W-1:0] EVENTS_XOFF_ON = 40;
@@ -55,19 +57,20 @@ module bru_ingress_xoff #(
   input wire [STREAMS*OCC_W-1:0] released_words;
   input wire [STREAMS*DESC_COUNT_W-1:0] closed_count;
   output wire [STREAMS*OCC_W-1:0] occupancy;  // staging words held per stream
-  output wire [STREAMS-1:0] stream_full;
+  output wire [STREAMS*FULL_FLAGS-1:0] stream_full;  // full after 0, 1 or 2 uncounted writes
   output wire [STREAMS-1:0] m_xoff;
 
   // STATE
   reg     [      STREAMS*BYTES_W-1:0] quota_reg;
   reg     [STREAMS*QUOTA_WORDS_W-1:0] quota_words_reg;
   reg     [        STREAMS*OCC_W-1:0] occupancy_reg;
-  reg     [        STREAMS*OCC_W-1:0] margin_reg;  // occupancy plus the full margin
+  reg     [        STREAMS*OCC_W-1:0] margin_one_reg;  // occupancy plus one word
+  reg     [        STREAMS*OCC_W-1:0] margin_two_reg;  // occupancy plus two words
   reg     [      STREAMS*BYTES_W-1:0] rise_reg;
   reg     [      STREAMS*BYTES_W-1:0] fall_reg;
   reg     [              STREAMS-1:0] occupancy_xoff_reg;
   reg     [              STREAMS-1:0] event_xoff_reg;
-  reg     [              STREAMS-1:0] full_reg;
+  reg     [   STREAMS*FULL_FLAGS-1:0] full_reg;
 
   // QUOTA ROW
   // A new quota sets the full flag at once, so a beat in the cycle after the row write sees it.
@@ -96,26 +99,33 @@ module bru_ingress_xoff #(
   reg [COMPARE_W-1:0] held_bytes;
   reg [COMPARE_W-1:0] rise_bytes;
   reg [COMPARE_W-1:0] fall_bytes;
-  reg [COMPARE_W-1:0] margin_words;
+  reg [COMPARE_W-1:0] occupancy_words;
+  reg [COMPARE_W-1:0] margin_one_words;
+  reg [COMPARE_W-1:0] margin_two_words;
   reg [COMPARE_W-1:0] quota_words;
   reg [DESC_COUNT_W-1:0] events;
   reg [STREAMS*OCC_W-1:0] occupancy_next;
-  reg [STREAMS*OCC_W-1:0] margin_next;
+  reg [STREAMS*OCC_W-1:0] margin_one_next;
+  reg [STREAMS*OCC_W-1:0] margin_two_next;
   reg [STREAMS-1:0] occupancy_xoff_next;
   reg [STREAMS-1:0] event_xoff_next;
-  reg [STREAMS-1:0] full_next;
+  reg [STREAMS*FULL_FLAGS-1:0] full_next;
 
   always @* begin
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin
       occupancy_next[stream*OCC_W+:OCC_W] = written_words[stream*OCC_W+:OCC_W] -
           released_words[stream*OCC_W+:OCC_W];
-      // Counts run modulo their width. The margin sum stays below the staging size plus two.
-      margin_next[stream*OCC_W+:OCC_W] = written_words[stream*OCC_W+:OCC_W] -
-          released_words[stream*OCC_W+:OCC_W] + FULL_MARGIN;
+      // Counts run modulo their width. The margin sums stay below the RAM size plus two.
+      margin_one_next[stream*OCC_W+:OCC_W] = written_words[stream*OCC_W+:OCC_W] -
+          released_words[stream*OCC_W+:OCC_W] + OCC_ONE;
+      margin_two_next[stream*OCC_W+:OCC_W] = written_words[stream*OCC_W+:OCC_W] -
+          released_words[stream*OCC_W+:OCC_W] + OCC_TWO;
       held_bytes = {{(COMPARE_W - OCC_W - 3) {1'b0}}, occupancy_reg[stream*OCC_W+:OCC_W], 3'b000};
       rise_bytes = {{(COMPARE_W - BYTES_W) {1'b0}}, rise_reg[stream*BYTES_W+:BYTES_W]};
       fall_bytes = {{(COMPARE_W - BYTES_W) {1'b0}}, fall_reg[stream*BYTES_W+:BYTES_W]};
-      margin_words = {{(COMPARE_W - OCC_W) {1'b0}}, margin_reg[stream*OCC_W+:OCC_W]};
+      occupancy_words = {{(COMPARE_W - OCC_W) {1'b0}}, occupancy_reg[stream*OCC_W+:OCC_W]};
+      margin_one_words = {{(COMPARE_W - OCC_W) {1'b0}}, margin_one_reg[stream*OCC_W+:OCC_W]};
+      margin_two_words = {{(COMPARE_W - OCC_W) {1'b0}}, margin_two_reg[stream*OCC_W+:OCC_W]};
       if (row_write && row_stream == stream[STREAM_W-1:0]) begin
         quota_words = {{(COMPARE_W - QUOTA_WORDS_W) {1'b0}}, row_words};
       end else begin
@@ -138,7 +148,9 @@ module bru_ingress_xoff #(
       end else begin
         event_xoff_next[stream] = event_xoff_reg[stream];
       end
-      full_next[stream] = margin_words >= quota_words;
+      full_next[stream*FULL_FLAGS+0] = occupancy_words >= quota_words;
+      full_next[stream*FULL_FLAGS+1] = margin_one_words >= quota_words;
+      full_next[stream*FULL_FLAGS+2] = margin_two_words >= quota_words;
     end
   end
 
@@ -148,19 +160,21 @@ module bru_ingress_xoff #(
       quota_reg <= {(STREAMS * BYTES_W) {1'b0}};
       quota_words_reg <= {(STREAMS * QUOTA_WORDS_W) {1'b0}};
       occupancy_reg <= {(STREAMS * OCC_W) {1'b0}};
-      margin_reg <= {STREAMS{FULL_MARGIN}};
+      margin_one_reg <= {STREAMS{OCC_ONE}};
+      margin_two_reg <= {STREAMS{OCC_TWO}};
       rise_reg <= {(STREAMS * BYTES_W) {1'b0}};
       fall_reg <= {(STREAMS * BYTES_W) {1'b0}};
       occupancy_xoff_reg <= {STREAMS{1'b1}};
       event_xoff_reg <= {STREAMS{1'b0}};
-      full_reg <= {STREAMS{1'b1}};
+      full_reg <= {(STREAMS * FULL_FLAGS) {1'b1}};
     end else begin
       if (row_write) begin
         quota_reg[row_stream*BYTES_W+:BYTES_W] <= row_quota;
         quota_words_reg[row_stream*QUOTA_WORDS_W+:QUOTA_WORDS_W] <= row_words;
       end
       occupancy_reg <= occupancy_next;
-      margin_reg <= margin_next;
+      margin_one_reg <= margin_one_next;
+      margin_two_reg <= margin_two_next;
       rise_reg <= rise_next;
       fall_reg <= fall_next;
       occupancy_xoff_reg <= occupancy_xoff_next;

@@ -237,6 +237,7 @@ module bru_mem_if #(
   wire               record_ready;
   wire [FRAME_W-1:0] record_frame;
   wire               record_last;
+  wire               burst_retry;
 
   bru_mem_if_write_issue #(
       .WORDS   (WBUF_WORDS),
@@ -259,6 +260,7 @@ module bru_mem_if #(
       .record_ready (record_ready),
       .record_frame (record_frame),
       .record_last  (record_last),
+      .burst_retry  (burst_retry),
       .word_read    (word_read),
       .word_address (word_address),
       .word_data    (word_data),
@@ -295,6 +297,7 @@ module bru_mem_if #(
       .m_axi_bvalid       (m_axi_bvalid),
       .m_axi_bready       (m_axi_bready),
       .read_beat          (m_axi_rvalid && m_axi_rready),
+      .burst_retry        (burst_retry),
       .result_frame       (result_frame),
       .result_slot        (result_slot),
       .result_dest        (result_dest),

@@ -20,6 +20,7 @@ module bru_mem_if_write_issue #(
     record_ready,
     record_frame,
     record_last,
+    burst_retry,
     word_read,
     word_address,
     word_data,
@@ -78,6 +79,7 @@ module bru_mem_if_write_issue #(
   input wire record_ready;
   output wire [FRAME_W-1:0] record_frame;
   output wire record_last;
+  output wire burst_retry;
   output wire word_read;
   output wire [ADDRESS_W-1:0] word_address;
   input wire [BRU_DATA_W-1:0] word_data;
@@ -98,6 +100,7 @@ module bru_mem_if_write_issue #(
   // A slot starts on a 2 KB boundary, so only a frame's first burst can meet a 4 KB boundary
   // before 128 beats, and every later burst starts on one.
   reg split_active_reg;
+  reg split_retry_reg;  // the frame is written again after an error
   reg [FRAME_W-1:0] split_frame_reg;
   reg [BRU_AXI_ADDR_W-1:0] split_address_reg;
   reg [FRAME_WORDS_W-1:0] split_offset_reg;
@@ -125,8 +128,10 @@ module bru_mem_if_write_issue #(
   always @(posedge clk) begin
     if (rst) begin
       split_active_reg <= 1'b0;
+      split_retry_reg  <= 1'b0;
     end else if (load) begin
       split_active_reg <= load_retry || load_new;
+      split_retry_reg  <= load_retry;
     end
   end
 
@@ -149,6 +154,7 @@ module bru_mem_if_write_issue #(
   assign record_valid = split_emit;
   assign record_frame = split_frame_reg;
   assign record_last  = split_fits;
+  assign burst_retry  = split_emit && split_retry_reg;
 
   // WRITE ADDRESS
   wire [AW_WIDTH-1:0] aw_head;

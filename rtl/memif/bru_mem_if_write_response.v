@@ -17,6 +17,7 @@ module bru_mem_if_write_response #(
     m_axi_bvalid,
     m_axi_bready,
     read_beat,
+    burst_retry,
     result_frame,
     result_slot,
     result_dest,
@@ -54,7 +55,12 @@ module bru_mem_if_write_response #(
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam NOCOPY_W = BRU_DEST_W + BRU_POS_W + BRU_SLOT_W;
   localparam NOCOPY_DEPTH = 4;
-  localparam RESP_ERROR_BIT = 1;  // SLVERR and DECERR; EXOKAY counts as success
+  localparam NOCOPY_COUNT_W = $clog2(NOCOPY_DEPTH + 1);
+  localparam [NOCOPY_COUNT_W-1:0] NOCOPY_FULL = NOCOPY_DEPTH;
+  // Unexpected responses beyond one a cycle wait here, up to the saturating limit.
+  localparam BACKLOG_W = 8;
+  localparam [BACKLOG_W-1:0] BACKLOG_ZERO = 0;
+  localparam [BACKLOG_W-1:0] BACKLOG_MAX = {BACKLOG_W{1'b1}};
 
   // PORTS
   input wire clk;
@@ -70,6 +76,7 @@ module bru_mem_if_write_response #(
   input wire m_axi_bvalid;
   output wire m_axi_bready;
   input wire read_beat;
+  input wire burst_retry;  // a burst of a frame written again is issued
   output wire [FRAME_W-1:0] result_frame;
   input wire [BRU_SLOT_W-1:0] result_slot;
   input wire [BRU_DEST_W-1:0] result_dest;
@@ -136,20 +143,24 @@ module bru_mem_if_write_response #(
   end
 
   // FRAME RESULT
-  // An error on any burst fails the frame, which is sent again whole after its last response.
-  // The give-up needs room in the no-copy queue; without it the frame is simply tried again.
-  reg  error_seen_reg;
+  // Any response other than OKAY fails the frame, which is sent again whole after its last
+  // response. BREADY is low while the no-copy queue is full, so a give-up always has room.
+  reg error_seen_reg;
+  wire [NOCOPY_COUNT_W-1:0] nocopy_count;
+  // BREADY covers the room, so the queue ready is read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire nocopy_space;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire head_last = record_head[0];
-  wire frame_error = error_seen_reg || m_axi_bresp[RESP_ERROR_BIT];
+  wire frame_error = error_seen_reg || m_axi_bresp != BRU_RESP_OKAY;
   wire frame_end = b_expected && head_last;
   wire frame_ok = frame_end && !frame_error;
   wire at_limit = result_retries == RETRY_LIMIT;
-  wire give_up = frame_end && frame_error && at_limit && nocopy_space;
-  wire retry_now = frame_end && frame_error && !give_up;
+  wire give_up = frame_end && frame_error && at_limit;
+  wire retry_now = frame_end && frame_error && !at_limit;
 
   assign result_frame      = record_head[FRAME_W:1];
-  assign retry_count_valid = retry_now && !at_limit;
+  assign retry_count_valid = retry_now;
   assign done_valid        = frame_ok || give_up;
 
   always @(posedge clk) begin
@@ -180,6 +191,8 @@ module bru_mem_if_write_response #(
   wire [NOCOPY_W-1:0] nocopy_head;
   wire                nocopy_valid;
 
+  // The count, not the registered ready, keeps BREADY high in the first cycle after reset.
+
   bru_fifo #(
       .WIDTH(NOCOPY_W),
       .DEPTH(NOCOPY_DEPTH)
@@ -192,17 +205,26 @@ module bru_mem_if_write_response #(
       .m_valid(nocopy_valid),
       .m_ready(m_nocopy_ready && !rst),
       .m_data (nocopy_head),
-      .count  ()
+      .count  (nocopy_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // EVENT OUTPUTS
-  reg                  write_done_valid_reg;
-  reg                  write_done_nocopy_reg;
+  reg write_done_valid_reg;
+  reg write_done_nocopy_reg;
   reg [BRU_SLOT_W-1:0] write_done_slot_reg;
-  reg                  err_write_reg;
-  reg                  err_unexpected_reg;
-  reg                  stat_write_retry_reg;
+  reg err_write_reg;
+  reg err_unexpected_reg;
+  reg stat_write_retry_reg;
+  reg [BACKLOG_W-1:0] backlog_reg;
+
+  // UNEXPECTED RESPONSES
+  // A B response and an R beat may both be unexpected in one cycle, and each is counted.
+  wire [BACKLOG_W-1:0] unexpected_new = {{(BACKLOG_W - 1) {1'b0}}, b_unexpected} +
+      {{(BACKLOG_W - 1) {1'b0}}, read_beat};
+  wire [BACKLOG_W:0] unexpected_total = {1'b0, backlog_reg} + {1'b0, unexpected_new};
+  wire unexpected_pulse = unexpected_total != {(BACKLOG_W + 1) {1'b0}};
+  wire [BACKLOG_W:0] backlog_left = unexpected_total - {{BACKLOG_W{1'b0}}, unexpected_pulse};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -210,12 +232,14 @@ module bru_mem_if_write_response #(
       err_write_reg        <= 1'b0;
       err_unexpected_reg   <= 1'b0;
       stat_write_retry_reg <= 1'b0;
+      backlog_reg          <= BACKLOG_ZERO;
     end else begin
       write_done_valid_reg <= done_valid;
       err_write_reg        <= give_up;
       // every read beat is unexpected until the read path issues reads
-      err_unexpected_reg   <= b_unexpected || read_beat;
-      stat_write_retry_reg <= retry_now;
+      err_unexpected_reg   <= unexpected_pulse;
+      backlog_reg          <= backlog_left[BACKLOG_W] ? BACKLOG_MAX : backlog_left[BACKLOG_W-1:0];
+      stat_write_retry_reg <= burst_retry;
     end
   end
 
@@ -224,7 +248,7 @@ module bru_mem_if_write_response #(
     write_done_slot_reg   <= result_slot;
   end
 
-  assign m_axi_bready        = !rst;
+  assign m_axi_bready        = !rst && nocopy_count != NOCOPY_FULL;
   assign m_write_done_valid  = write_done_valid_reg && !rst;
   assign m_write_done_slot   = write_done_slot_reg;
   assign m_write_done_nocopy = write_done_nocopy_reg;

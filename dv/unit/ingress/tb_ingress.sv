@@ -65,6 +65,8 @@ module tb_ingress;
   logic         m_stat_disabled_beat;
   logic         m_stat_framing_error;
   logic         m_stat_tuser_error;
+  logic         m_err_quota_overrun;
+  logic         m_err_staging_full;
 
   bru_ingress #(
       .LINK(LINK),
@@ -109,7 +111,9 @@ module tb_ingress;
       .m_stat_truncated    (m_stat_truncated),
       .m_stat_disabled_beat(m_stat_disabled_beat),
       .m_stat_framing_error(m_stat_framing_error),
-      .m_stat_tuser_error  (m_stat_tuser_error)
+      .m_stat_tuser_error  (m_stat_tuser_error),
+      .m_err_quota_overrun (m_err_quota_overrun),
+      .m_err_staging_full  (m_err_staging_full)
   );
 
   // ERRORS
@@ -142,7 +146,7 @@ module tb_ingress;
     bit error;
     bit trunc;  // truncated at a framing error or a disable
     bit may_trunc;  // source ignores XOFF, so any beat-aligned prefix may be kept
-    bit may_vanish;  // source ignores XOFF with the event queue full, so the event may be refused
+    bit may_refuse;  // source ignores XOFF with the event queue full, so the event may be refused
     bit deliver;  // the unit must deliver the event
     bit framing;
     int dest;
@@ -179,6 +183,8 @@ module tb_ingress;
   bit [STREAMS-1:0] honor_xoff = '1;
   bit [STREAMS-1:0] paused = '0;
   int link_idle_percent = 20;
+  int link_gap = 0;  // idle cycles the link keeps after every beat
+  int unsigned last_link_cycle = 0;
   Beat inject_beat;  // beat sent in the next cycle whatever the hold
   int cut_force = -1;  // stream cut next, held until accepted
   bit hold = 1'b1;
@@ -203,16 +209,19 @@ module tb_ingress;
   int unsigned expect_framing = 0;
   int unsigned expect_tuser = 0;
   int unsigned expect_disabled = 0;
+  int unsigned expect_overrun = 0;  // directed truncations at an overrun
   int unsigned seen_events = 0;
   int unsigned seen_trunc = 0;
   int unsigned seen_may_trunc = 0;
-  int unsigned seen_vanished = 0;
+  int unsigned seen_refused = 0;
   int unsigned seen_error = 0;
   int unsigned stat_event = 0;
   int unsigned stat_trunc = 0;
   int unsigned stat_disabled = 0;
   int unsigned stat_framing = 0;
   int unsigned stat_tuser = 0;
+  int unsigned stat_err_quota = 0;
+  int unsigned stat_err_staging = 0;
 
   // EVENT BUILDER
   function automatic Event build_event(int stream, int length, int kind, int bad_beat,
@@ -308,6 +317,7 @@ module tb_ingress;
     s_link_tuser  <= beat.user;
     beats_sent[stream]++;
     last_beat_cycle[stream] = cycle;
+    last_link_cycle = cycle;
     if (!model_enable[stream]) begin
       expect_disabled++;
     end
@@ -353,7 +363,8 @@ module tb_ingress;
           link_candidates.push_back(s);
         end
       end
-      if (link_candidates.size() != 0 && ($urandom % 100) >= link_idle_percent) begin
+      if (link_candidates.size() != 0 && ($urandom % 100) >= link_idle_percent &&
+          cycle - last_link_cycle > link_gap) begin
         link_stream = link_candidates[$urandom%link_candidates.size()];
         send_beat(beat_q[link_stream].pop_front(), link_stream);
       end else begin
@@ -388,17 +399,15 @@ module tb_ingress;
     Event expected;
     int   total = assembled[stream].size();
     bit   prefix_ok;
-    // events refused with the event queue full leave no trace, so they are skipped here
-    while (expected_q[stream].size() > 1 && expected_q[stream][0].may_vanish && !same_bytes(
-        assembled[stream], expected_q[stream][0].kept
-    )) begin
-      void'(expected_q[stream].pop_front());
-      seen_vanished++;
-    end
     expected = expected_q[stream].pop_front();
     seen_events++;
     if (frag.trunc) seen_trunc++;
     if (frag.error) seen_error++;
+    // an event refused on a full event queue still gives one empty truncated frame
+    if (expected.may_refuse && frag.trunc && total == 0 && frag.first && !frag.error) begin
+      seen_refused++;
+      return;
+    end
     if (frag.length == 0 && total != 0 && (total % expected.psize) != 0) begin
       fail($sformatf(
            "stream %0d event %0d: empty last fragment after %0d bytes", stream, expected.id, total
@@ -615,6 +624,8 @@ module tb_ingress;
       stat_disabled += m_stat_disabled_beat;
       stat_framing += m_stat_framing_error;
       stat_tuser += m_stat_tuser_error;
+      stat_err_quota += m_err_quota_overrun;
+      stat_err_staging += m_err_staging_full;
     end
   end
 
@@ -719,12 +730,18 @@ module tb_ingress;
     check_pages();
   endtask
 
-  // Drained, every stream holds exactly the page it writes; any other page is free.
+  // Drained, every stream holds exactly the page it writes; any other page is free. The RAM
+  // has one spare page per stream beyond the staging size.
   task automatic check_pages();
-    int free_pages = PAGES - int'(dut.intake.first_use_reg) + int'(dut.intake.free_list.count);
-    if (free_pages != PAGES - STREAMS) begin
+    int total_pages = PAGES + STREAMS;
+    int free_pages = total_pages - int'(dut.intake.first_use_reg) +
+        int'(dut.intake.free_list.count);
+    if (free_pages != total_pages - STREAMS) begin
       fail($sformatf(
-           "%0d pages free after the traffic drained, expected %0d", free_pages, PAGES - STREAMS));
+           "%0d pages free after the traffic drained, expected %0d",
+           free_pages,
+           total_pages - STREAMS
+           ));
     end
   endtask
 
@@ -735,16 +752,19 @@ module tb_ingress;
     expect_framing = 0;
     expect_tuser = 0;
     expect_disabled = 0;
+    expect_overrun = 0;
     seen_events = 0;
     seen_trunc = 0;
     seen_may_trunc = 0;
-    seen_vanished = 0;
+    seen_refused = 0;
     seen_error = 0;
     stat_event = 0;
     stat_trunc = 0;
     stat_disabled = 0;
     stat_framing = 0;
     stat_tuser = 0;
+    stat_err_quota = 0;
+    stat_err_staging = 0;
   endtask
 
   task automatic case_begin(string name);
@@ -755,31 +775,36 @@ module tb_ingress;
   endtask
 
   task automatic check_counts();
-    if (seen_events + seen_vanished != expect_events) begin
+    if (seen_events != expect_events) begin
       fail($sformatf(
-           "%0d events delivered and %0d refused, %0d expected",
+           "%0d events delivered, %0d refused among them, %0d expected",
            seen_events,
-           seen_vanished,
+           seen_refused,
            expect_events
            ));
     end
     if (stat_event != seen_events) begin
       fail($sformatf("event count %0d, %0d events delivered", stat_event, seen_events));
     end
-    if (seen_trunc != expect_trunc + seen_may_trunc) begin
+    if (seen_trunc != expect_trunc + seen_may_trunc + seen_refused) begin
       fail($sformatf(
-           "truncation flags %0d, expected %0d plus %0d over quota",
+           "truncation flags %0d, expected %0d plus %0d over quota plus %0d refused",
            seen_trunc,
            expect_trunc,
-           seen_may_trunc
+           seen_may_trunc,
+           seen_refused
            ));
     end
-    if (stat_trunc != seen_trunc + seen_vanished) begin
+    if (stat_trunc != seen_trunc) begin
+      fail($sformatf("truncation count %0d, %0d truncation flags", stat_trunc, seen_trunc));
+    end
+    // every truncation at an overrun raises exactly one of the two error events
+    if (stat_err_quota + stat_err_staging != seen_may_trunc + expect_overrun) begin
       fail($sformatf(
-           "truncation count %0d, %0d flags and %0d refused events",
-           stat_trunc,
-           seen_trunc,
-           seen_vanished
+           "%0d quota and %0d staging error events for %0d overrun truncations",
+           stat_err_quota,
+           stat_err_staging,
+           seen_may_trunc + expect_overrun
            ));
     end
     if (stat_framing != expect_framing) begin
@@ -958,6 +983,51 @@ module tb_ingress;
     cut_block[stream] = 1'b0;
     wait_drain();
     if (seen_may_trunc == 0) fail("no event was truncated over quota");
+    // the overrun is a quota overrun, never a full staging RAM
+    if (stat_err_quota == 0 || stat_err_staging != 0) begin
+      fail($sformatf(
+           "%0d quota and %0d staging error events for quota overruns",
+           stat_err_quota,
+           stat_err_staging
+           ));
+    end
+    honor_xoff[stream] = 1'b1;
+    case_end();
+  endtask
+
+  // QUOTA TO THE WORD
+  // A source that ignores XOFF sends one event of 150 words into a stalled consumer with two
+  // idle cycles after every beat. The quota of 1,024 bytes holds exactly 128 words, so the
+  // 129th beat is the first that would take the occupancy above the quota.
+  task automatic case_quota_exact();
+    int   stream = 11;
+    int   quota = 1024;
+    Event over;
+    case_begin("quota_exact");
+    configure_all(3072);
+    write_row(stream, 1'b1, 6, quota);
+    honor_xoff[stream] = 1'b0;
+    cut_block[stream] = 1'b1;
+    link_gap = 2;
+    hold = 1'b0;
+    over = send_event(stream, 150 * 8);
+    over.kept.delete();
+    for (int i = 0; i < quota; i++) over.kept.push_back(over.sent[i]);
+    over.trunc = 1'b1;
+    expect_overrun = 1;
+    wait_sent(stream);
+    settle(20);
+    if (8 * int'(dut.occupancy_words[stream*14+:14]) != quota) begin
+      fail($sformatf(
+           "%0d bytes staged at the overrun, quota %0d",
+           8 * int'(dut.occupancy_words[stream*14+:14]),
+           quota
+           ));
+    end
+    cut_block[stream] = 1'b0;
+    link_gap = 0;
+    wait_drain();
+    if (stat_err_quota != 1) fail($sformatf("%0d quota error events, expected 1", stat_err_quota));
     honor_xoff[stream] = 1'b1;
     case_end();
   endtask
@@ -986,33 +1056,60 @@ module tb_ingress;
   endtask
 
   // EVENT QUEUE FULL
-  // A source that ignores XOFF with the queue full loses whole events, which are counted.
+  // A source that ignores XOFF with the queue full has events refused. Each refused event is
+  // closed as truncated before any byte was staged and still gives one empty frame with the
+  // FIRST, LAST and TRUNC flags, in event order, and every event is counted once.
   task automatic case_event_queue_full();
     int stream = 14;
-    int quiet = 0;
     case_begin("event_queue_full");
     configure_all(8192);
     honor_xoff[stream] = 1'b0;
     cut_block[stream] = 1'b1;
+    link_idle_percent = 0;
     hold = 1'b0;
     for (int i = 0; i < 100; i++) begin
       Event tiny = send_event(stream, $urandom % 17);
-      tiny.may_vanish = 1'b1;
+      tiny.may_refuse = 1'b1;
     end
     wait_sent(stream);
     settle(50);
     cut_block[stream] = 1'b0;
-    while (quiet < 200) begin
-      @(posedge clk);
-      quiet = (m_stream_ready[stream] || frag_q.size() != 0 || assembling[stream]) ? 0 : quiet + 1;
-    end
-    while (expected_q[stream].size() != 0 && expected_q[stream][0].may_vanish) begin
-      void'(expected_q[stream].pop_front());
-      seen_vanished++;
+    // events that start while refused events wait are refused too
+    for (int i = 0; i < 5; i++) begin
+      Event late = send_event(stream, 1 + $urandom % 30);
+      late.may_refuse = 1'b1;
     end
     wait_drain();
-    if (seen_vanished == 0) fail("no event was refused with the queue full");
+    if (seen_refused == 0) fail("no event was refused with the queue full");
+    $display("event_queue_full: %0d of %0d events refused", seen_refused, seen_events);
     honor_xoff[stream] = 1'b1;
+    link_idle_percent  = 10;
+    case_end();
+  endtask
+
+  // STAGING RULE WITH DISABLED STREAMS
+  // One enabled stream takes the whole staging rule (quota plus 512 bytes equals the staging
+  // size) while the other fifteen are disabled. Its source honours XOFF into a stalled
+  // consumer, so nothing may be truncated.
+  task automatic case_staging_rule_disabled_streams();
+    int stream = 3;
+    int quota = PAGES * 256 - 512;
+    case_begin("staging_rule_disabled_streams");
+    for (int s = 0; s < STREAMS; s++) write_row(s, s == stream, 7, s == stream ? quota : 3584);
+    honor_xoff = '1;
+    paused = '0;
+    cut_block = '0;
+    cut_block[stream] = 1'b1;
+    link_idle_percent = 0;
+    hold = 1'b0;
+    for (int i = 0; i < 20; i++) void'(send_event(stream, 4000 + $urandom % 64));
+    for (int i = 0; i < 30000 && !m_xoff[stream]; i++) @(posedge clk);
+    settle(400);
+    if (!m_xoff[stream]) fail("XOFF did not rise below the quota");
+    if (stat_trunc != 0) fail("events truncated within the staging rule");
+    cut_block[stream] = 1'b0;
+    wait_drain();
+    link_idle_percent = 10;
     case_end();
   endtask
 
@@ -1035,6 +1132,7 @@ module tb_ingress;
     cut_block = '0;
     wait_drain();
     if (seen_may_trunc == 0) fail("no event was truncated with the staging full");
+    if (stat_err_staging == 0) fail("no staging-full error event with the staging full");
     case_end();
   endtask
 
@@ -1332,8 +1430,10 @@ its descriptor",
     case_random_traffic("random_traffic_a", 60, 256);
     case_xoff_reaction();
     case_xoff_ignored();
+    case_quota_exact();
     case_event_queue_xoff();
     case_event_queue_full();
+    case_staging_rule_disabled_streams();
     case_staging_full();
     case_errors();
     case_disabled_stream();

@@ -8,6 +8,7 @@ module tb_mem_if;
   localparam int ATTEMPTS = 4;  // first write and three retries
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] EXOKAY = 2'b01;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
 
@@ -184,6 +185,8 @@ module tb_mem_if;
   int unsigned reset_request = 0;
   bit start_after_reset = 1'b0;
   int directed_slot = -1;  // next frame uses this slot when it is free
+  bit error_exokay = 1'b0;  // planned failures answer EXOKAY, which is not OKAY
+  bit force_both_unexpected = 1'b0;  // one B with a bad ID and one R beat in the same cycle
 
   // STATISTICS
   int unsigned cycle = 0;
@@ -284,8 +287,9 @@ module tb_mem_if;
       end
       attempt_error[slot] = 1'b0;
     end
-    b.resp = error ? ($urandom_range(1) ? SLVERR : DECERR) : OKAY;
-    b.due  = cycle + $urandom_range(latency_high, latency_low);
+    if (error && error_exokay && fail_plan.exists(slot)) b.resp = EXOKAY;
+    else b.resp = error ? ($urandom_range(1) ? SLVERR : DECERR) : OKAY;
+    b.due = cycle + $urandom_range(latency_high, latency_low);
     if (b.due < last_due) b.due = last_due;
     last_due = b.due;
     b_queue.push_back(b);
@@ -301,6 +305,9 @@ module tb_mem_if;
       slot = int'((m_axi_awaddr - cfg_dram_base) >> cfg_slot_size_log2);
       if (!in_flight.exists(slot) || !in_flight[slot]) begin
         fail($sformatf("write to slot %0d after its frame ended", slot));
+      end else if (failed_attempts[slot] > 0) begin
+        // every burst of an attempt after a failed one is a burst issued again
+        retries_expected++;
       end
       if (w_queue.size() > 0) w_before_aw++;
       aw_queue.push_back(aw);
@@ -312,15 +319,23 @@ module tb_mem_if;
       w_queue.push_back(w);
       w_beats++;
     end
+    // a B response and an R beat the block did not ask for are counted apart
     if (m_axi_bvalid && m_axi_bready && b_injected) unexpected_expected++;
-    else if (m_axi_rvalid && m_axi_rready) unexpected_expected++;
+    if (m_axi_rvalid && m_axi_rready) unexpected_expected++;
     while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) complete_burst();
 
     // next cycle
     if (!m_axi_bvalid || m_axi_bready) begin
       m_axi_bvalid <= 1'b0;
       b_injected   <= 1'b0;
-      if (b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+      if (force_both_unexpected) begin
+        // one cycle with both responses the block did not ask for
+        force_both_unexpected <= 1'b0;
+        m_axi_bvalid <= 1'b1;
+        m_axi_bid    <= 4'd9;
+        m_axi_bresp  <= OKAY;
+        b_injected   <= 1'b1;
+      end else if (b_queue.size() > 0 && b_queue[0].due <= cycle) begin
         b_t b = b_queue.pop_front();
         m_axi_bvalid <= 1'b1;
         m_axi_bid    <= 4'd0;
@@ -340,13 +355,15 @@ module tb_mem_if;
         b_injected   <= 1'b1;
       end
     end
-    m_axi_rvalid  <= $urandom_range(99) < p_read_beat;
-    m_axi_rid     <= 4'($urandom);
-    m_axi_rdata   <= {8{$urandom}};
-    m_axi_rresp   <= 2'($urandom);
-    m_axi_rlast   <= 1'($urandom);
+    m_axi_rvalid <= $urandom_range(
+        99
+    ) < p_read_beat || (force_both_unexpected && (!m_axi_bvalid || m_axi_bready));
+    m_axi_rid <= 4'($urandom);
+    m_axi_rdata <= {8{$urandom}};
+    m_axi_rresp <= 2'($urandom);
+    m_axi_rlast <= 1'($urandom);
     m_axi_awready <= $urandom_range(99) < p_awready;
-    m_axi_wready  <= $urandom_range(99) < p_wready;
+    m_axi_wready <= $urandom_range(99) < p_wready;
   endtask
 
   // FRAME SOURCE
@@ -453,6 +470,10 @@ module tb_mem_if;
         if (!attempt_ok[slot]) begin
           fail($sformatf("write done for slot %0d before an attempt succeeded", slot));
         end
+        if (failed_attempts[slot] >= ATTEMPTS) begin
+          fail($sformatf("slot %0d written after %0d failed attempts", slot, failed_attempts[slot]
+               ));
+        end
         foreach (frame_words[slot][word]) begin
           logic [34:0] address = 35'((slot_base(slot) >> 5) + word);
           if (!shadow.exists(address) || shadow[address] !== frame_words[slot][word]) begin
@@ -462,8 +483,12 @@ module tb_mem_if;
         end
         frames_done++;
       end else begin
-        if (failed_attempts[slot] < ATTEMPTS) begin
-          fail($sformatf("slot %0d given up after %0d failed attempts", slot, failed_attempts[slot]
+        if (failed_attempts[slot] != ATTEMPTS) begin
+          fail($sformatf(
+               "slot %0d given up after %0d failed attempts, expected %0d",
+               slot,
+               failed_attempts[slot],
+               ATTEMPTS
                ));
         end
         if (!m_err_write) fail("give-up without the write error event");
@@ -471,7 +496,6 @@ module tb_mem_if;
         frames_given_up++;
       end
       if (in_flight.exists(slot) && in_flight[slot]) begin
-        retries_expected += failed_attempts[slot] - (m_write_done_nocopy ? 1 : 0);
         in_flight[slot] = 1'b0;
         slot_pool.push_back(slot);
       end
@@ -508,7 +532,6 @@ module tb_mem_if;
     foreach (in_flight[slot]) begin
       if (in_flight[slot]) begin
         frames_lost_to_reset++;
-        retries_expected += failed_attempts[slot];
         in_flight[slot] = 1'b0;
       end
     end
@@ -619,9 +642,15 @@ module tb_mem_if;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // Bursts of one write of the frame in a 16 KB slot, which starts on a 4 KB boundary.
+  function automatic int frame_bursts(int slot);
+    return (frame_words[slot].size() + 127) / 128;
+  endfunction
+
   task automatic case_write_error_retry();
     int retries_before;
     int given_up_before;
+    int retried_bursts;
     int slot_retried = all_slots[1];
     int slot_failing = all_slots[2];
     phase_name = "write_error_retry";
@@ -633,31 +662,140 @@ module tb_mem_if;
     retries_before = retries_seen;
     given_up_before = frames_given_up;
     // first two attempts fail, the third lands
-    fail_plan[slot_retried] = 2;
+    // the plan is set once the frame has started, so a frame still in flight on the slot
+    // keeps its own outcome
     directed_slot = slot_retried;
     p_start = 100;
     while (directed_slot >= 0) @(posedge clk);
+    fail_plan[slot_retried] = 2;
     p_start = 0;
+    retried_bursts = 2 * frame_bursts(slot_retried);
     settle(20000);
-    if (retries_seen - retries_before != 2) begin
+    if (retries_seen - retries_before != retried_bursts) begin
       fail($sformatf(
-           "slot %0d: %0d retries, expected 2", slot_retried, retries_seen - retries_before));
+           "slot %0d: %0d bursts written again, expected %0d",
+           slot_retried,
+           retries_seen - retries_before,
+           retried_bursts
+           ));
     end
     // every attempt fails: three retries, then no copy
-    fail_plan[slot_failing] = -1;
+    // the plan is set once the frame has started, so a frame still in flight on the slot
+    // keeps its own outcome
     directed_slot = slot_failing;
     p_start = 100;
     while (directed_slot >= 0) @(posedge clk);
+    fail_plan[slot_failing] = -1;
     p_start = 0;
+    retried_bursts += 3 * frame_bursts(slot_failing);
     settle(20000);
     if (frames_given_up - given_up_before != 1) fail("the failing frame was not given up");
-    if (retries_seen - retries_before != 5) begin
-      fail($sformatf("%0d retries in the case, expected 5", retries_seen - retries_before));
+    if (retries_seen - retries_before != retried_bursts) begin
+      fail($sformatf(
+           "%0d bursts written again in the case, expected %0d",
+           retries_seen - retries_before,
+           retried_bursts
+           ));
     end
     fail_plan.delete(slot_failing);
     fail_plan.delete(slot_retried);
     check_counts();
     $display("CASE write_error_retry %s", (failure == "") ? "PASS" : "FAIL");
+  endtask
+
+  // EXOKAY is not OKAY, so the frame is written again.
+  task automatic case_exokay_is_error();
+    int retries_before = retries_seen;
+    int slot = all_slots[3];
+    int expected;
+    phase_name = "exokay_is_error";
+    p_err = 0;
+    p_bad_id = 0;
+    p_read_beat = 0;
+    payload_low = 10;
+    payload_high = 200;
+    error_exokay = 1'b1;
+    // the plan is set once the frame has started, so a frame still in flight on the slot
+    // keeps its own outcome
+    directed_slot = slot;
+    p_start = 100;
+    while (directed_slot >= 0) @(posedge clk);
+    fail_plan[slot] = 1;
+    p_start = 0;
+    expected = frame_bursts(slot);
+    settle(20000);
+    if (retries_seen - retries_before != expected) begin
+      fail($sformatf(
+           "EXOKAY response: %0d bursts written again, expected %0d",
+           retries_seen - retries_before,
+           expected
+           ));
+    end
+    error_exokay = 1'b0;
+    fail_plan.delete(slot);
+    check_counts();
+    $display("CASE exokay_is_error %s", (failure == "") ? "PASS" : "FAIL");
+  endtask
+
+  // Six frames fail every attempt while the no-copy reports are held off. Each is given up
+  // after exactly three retries, and the reports all arrive once they are taken.
+  task automatic case_nocopy_backpressure();
+    int given_up_before = frames_given_up;
+    int retries_before = retries_seen;
+    int expected = 0;
+    phase_name = "nocopy_backpressure";
+    p_err = 0;
+    p_bad_id = 0;
+    p_read_beat = 0;
+    payload_low = 0;
+    payload_high = 40;
+    p_nocopy_ready = 0;
+    for (int index = 4; index < 10; index++) begin
+      int slot = all_slots[index];
+      // the plan is set once the frame has started, so a frame still in flight on the slot
+      // keeps its own outcome
+      directed_slot = slot;
+      p_start = 100;
+      while (directed_slot >= 0) @(posedge clk);
+      fail_plan[slot] = -1;
+      p_start = 0;
+      expected += 3 * frame_bursts(slot);
+    end
+    repeat (4000) @(posedge clk);
+    p_nocopy_ready = 100;
+    settle(40000);
+    if (frames_given_up - given_up_before != 6) begin
+      fail($sformatf("%0d of 6 failing frames given up", frames_given_up - given_up_before));
+    end
+    if (retries_seen - retries_before != expected) begin
+      fail($sformatf(
+           "%0d bursts written again, expected %0d", retries_seen - retries_before, expected));
+    end
+    for (int index = 4; index < 10; index++) fail_plan.delete(all_slots[index]);
+    check_counts();
+    $display("CASE nocopy_backpressure %s", (failure == "") ? "PASS" : "FAIL");
+  endtask
+
+  // A B response with a bad ID and an R beat in one cycle count as two unexpected responses.
+  task automatic case_unexpected_same_cycle();
+    int seen_before;
+    phase_name = "unexpected_same_cycle";
+    p_start = 0;
+    p_bad_id = 0;
+    p_read_beat = 0;
+    settle(20000);
+    seen_before = unexpected_seen;
+    force_both_unexpected = 1'b1;
+    while (force_both_unexpected) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (unexpected_seen - seen_before != 2) begin
+      fail($sformatf(
+           "%0d unexpected-response events for a bad B and an R beat in one cycle",
+           unexpected_seen - seen_before
+           ));
+    end
+    check_counts();
+    $display("CASE unexpected_same_cycle %s", (failure == "") ? "PASS" : "FAIL");
   endtask
 
   initial begin
@@ -699,6 +837,15 @@ module tb_mem_if;
     if (only_case == "write_error_retry") begin
       do_reset(2, 14);
       case_write_error_retry();
+    end else if (only_case == "exokay_is_error") begin
+      do_reset(2, 14);
+      case_exokay_is_error();
+    end else if (only_case == "nocopy_backpressure") begin
+      do_reset(2, 14);
+      case_nocopy_backpressure();
+    end else if (only_case == "unexpected_same_cycle") begin
+      do_reset(2, 14);
+      case_unexpected_same_cycle();
     end else begin
       // PLAIN WRITES WITH BURST SPLITS
       phase_name   = "plain writes";
@@ -743,6 +890,9 @@ module tb_mem_if;
       latency_high = 20;
       do_reset(2, 14);
       case_write_error_retry();
+      case_exokay_is_error();
+      case_nocopy_backpressure();
+      case_unexpected_same_cycle();
 
       // UNEXPECTED RESPONSES
       phase_name = "unexpected responses";

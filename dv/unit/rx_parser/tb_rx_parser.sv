@@ -127,7 +127,7 @@ module tb_rx_parser;
   endfunction
 
   function automatic void put16(ref bytes_t data, input int offset, input logic [15:0] value);
-    data[offset] = value[15:8];
+    data[offset]   = value[15:8];
     data[offset+1] = value[7:0];
   endfunction
 
@@ -142,6 +142,29 @@ module tb_rx_parser;
   function automatic logic [31:0] get32(bytes_t data, int offset);
     return {data[offset], data[offset+1], data[offset+2], data[offset+3]};
   endfunction
+
+  // Builds a well-formed ack for `dest` from the given server address.
+  function automatic bytes_t make_ack_from(int dest, logic [31:0] ip, logic [15:0] udp);
+    bytes_t frame = make_ack(dest);
+    put32(frame, 26, ip);
+    put16(frame, 34, udp);
+    set_ip_checksum(frame);
+    set_udp_checksum(frame);
+    return frame;
+  endfunction
+
+  task automatic write_row(int dest, logic [1:0] port, logic [31:0] ip, logic [15:0] udp);
+    row_port[dest] = port;
+    row_ip[dest]   = ip;
+    row_udp[dest]  = udp;
+    cfg_dest_we <= 1;
+    cfg_dest_index <= 5'(dest);
+    cfg_dest_port <= port;
+    cfg_dest_server_ip <= ip;
+    cfg_dest_server_udp <= udp;
+    @(posedge clk);
+    cfg_dest_we <= 0;
+  endtask
 
   // Builds a well-formed ack from the server of `dest`.
   function automatic bytes_t make_ack(int dest);
@@ -175,8 +198,8 @@ module tb_rx_parser;
     int udp_length = get16(frame, 38);
     logic [15:0] value;
     put16(frame, 40, 0);
-    sum = csum_add(0, frame, 26, 8) + 17 + udp_length;
-    sum = csum_add(sum, frame, 34, udp_length);
+    sum   = csum_add(0, frame, 26, 8) + 17 + udp_length;
+    sum   = csum_add(sum, frame, 34, udp_length);
     value = ~csum_fold(sum);
     put16(frame, 40, value == 0 ? 16'hFFFF : value);
   endfunction
@@ -202,18 +225,25 @@ module tb_rx_parser;
     if (ip_length < 28 || ip_length + 14 > length) return CLASS_JUNK;
     if (csum_fold(csum_add(0, frame, 14, 20)) != 16'hFFFF) return CLASS_BAD_CHECKSUM;
     udp_length = get16(frame, 38);
-    if ((get16(frame, 20) & 16'h3FFF) != 0 || frame[23] != 17 || get32(frame, 30) != cfg_port_ip ||
-        udp_length != ip_length - 20)
+    if ((get16(
+            frame, 20
+        ) & 16'h3FFF) != 0 || frame[23] != 17 || get32(
+            frame, 30
+        ) != cfg_port_ip || udp_length != ip_length - 20)
       return CLASS_JUNK;
     if (get16(frame, 40) != 0) begin
-      udp_sum = csum_fold(csum_add(csum_add(0, frame, 26, 8) + 17 + udp_length, frame, 34, udp_length));
+      udp_sum =
+          csum_fold(csum_add(csum_add(0, frame, 26, 8) + 17 + udp_length, frame, 34, udp_length));
       if (udp_sum != 16'hFFFF) return CLASS_BAD_CHECKSUM;
     end
     if (get16(frame, 36) != cfg_local_udp_port || udp_length != 40 || frame[42] != 8'h12)
       return CLASS_JUNK;
     dest = frame[44];
-    if (dest >= NUM_DESTS || row_port[dest] != PORT || get32(frame, 26) != row_ip[dest] ||
-        get16(frame, 34) != row_udp[dest])
+    if (dest >= NUM_DESTS || row_port[dest] != PORT || get32(
+            frame, 26
+        ) != row_ip[dest] || get16(
+            frame, 34
+        ) != row_udp[dest])
       return CLASS_FILTERED;
     return CLASS_ACK;
   endfunction
@@ -223,7 +253,7 @@ module tb_rx_parser;
     bytes_t frame;
     int dest = $urandom_range(0, NUM_DESTS - 1);
     int kind = $urandom_range(0, 22);
-    user = 0;
+    user  = 0;
     frame = make_ack(dest);
     case (kind)
       0: user = 1;
@@ -302,22 +332,24 @@ module tb_rx_parser;
     int beats = (frame.size() + 7) / 8;
     for (int b = 0; b < beats; b++) begin
       logic [63:0] data = '0;
-      logic [7:0] keep = '0;
+      logic [ 7:0] keep = '0;
       for (int i = 0; i < 8; i++) begin
         if (8 * b + i < frame.size()) begin
           data[8*i+:8] = frame[8*b+i];
           keep[i] = 1'b1;
         end
       end
-      while (gaps && $urandom_range(0, 3) == 0) begin
+      while (gaps && $urandom_range(
+          0, 3
+      ) == 0) begin
         s_mac_rx_tvalid <= 0;
         @(posedge clk);
       end
       s_mac_rx_tvalid <= 1;
-      s_mac_rx_tdata <= data;
-      s_mac_rx_tkeep <= keep;
-      s_mac_rx_tlast <= (b == beats - 1);
-      s_mac_rx_tuser <= (b == beats - 1) ? user : 1'b0;
+      s_mac_rx_tdata  <= data;
+      s_mac_rx_tkeep  <= keep;
+      s_mac_rx_tlast  <= (b == beats - 1);
+      s_mac_rx_tuser  <= (b == beats - 1) ? user : 1'b0;
       @(posedge clk);
     end
   endtask
@@ -336,8 +368,22 @@ module tb_rx_parser;
     if (frame_class == CLASS_ARP) expected_arps.push_back(frame);
   endtask
 
+  // Rows of the model follow the block's reset: port 0, address 0, UDP port 0.
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int d = 0; d < NUM_DESTS; d++) begin
+        row_port[d] = 2'd0;
+        row_ip[d]   = 32'd0;
+        row_udp[d]  = 16'd0;
+      end
+    end
+  end
+
   // MONITORS
   always @(posedge clk) begin
+    if (rst) begin
+      if (m_ack_valid !== 1'b0 || m_arp_valid !== 1'b0) fail("valid output high in reset");
+    end
     if (!rst) begin
       seen_ack += m_stat_ack;
       seen_dropped += m_stat_ack_dropped;
@@ -357,11 +403,30 @@ module tb_rx_parser;
       return;
     end
     frame = expected_acks.pop_front();
-    if (m_ack_dest != frame[44] || m_ack_epoch != frame[45] || m_ack_cum != get32(frame, 46) ||
-        m_ack_trigger != get32(frame, 50) || m_ack_bitmap != {get32(frame, 54), get32(frame, 58)} ||
-        m_ack_echo != get32(frame, 62))
-      fail($sformatf("ack fields: dest %0d cum %h trigger %h, expected dest %0d cum %h trigger %h",
-                     m_ack_dest, m_ack_cum, m_ack_trigger, frame[44], get32(frame, 46), get32(frame, 50)));
+    if (m_ack_dest != frame[44] || m_ack_epoch != frame[45] || m_ack_cum != get32(
+            frame, 46
+        ) || m_ack_trigger != get32(
+            frame, 50
+        ) || m_ack_bitmap != {get32(
+            frame, 54
+        ), get32(
+            frame, 58
+        )} || m_ack_echo != get32(
+            frame, 62
+        ))
+      fail($sformatf(
+           "ack fields: dest %0d cum %h trigger %h, expected dest %0d cum %h trigger %h",
+           m_ack_dest,
+           m_ack_cum,
+           m_ack_trigger,
+           frame[44],
+           get32(
+               frame, 46
+           ),
+           get32(
+               frame, 50
+           )
+           ));
   endtask
 
   task automatic check_arp();
@@ -371,9 +436,10 @@ module tb_rx_parser;
       fail("unexpected ARP frame");
       return;
     end
-    frame = expected_arps.pop_front();
+    frame  = expected_arps.pop_front();
     length = frame.size() > 64 ? 64 : frame.size();
-    if (m_arp_length != length) fail($sformatf("ARP length %0d, expected %0d", m_arp_length, length));
+    if (m_arp_length != length)
+      fail($sformatf("ARP length %0d, expected %0d", m_arp_length, length));
     for (int i = 0; i < length; i++)
       if (m_arp_frame[8*i+:8] != frame[i]) fail($sformatf("ARP byte %0d", i));
     seen_arp++;
@@ -382,8 +448,8 @@ module tb_rx_parser;
   task automatic configure();
     for (int d = 0; d < NUM_DESTS; d++) begin
       row_port[d] = (d % 3 == 0) ? 2'(PORT) : 2'($urandom_range(0, 3));
-      row_ip[d] = 32'h0A01_0000 + 32'(d);
-      row_udp[d] = 16'(16'h4000 + d);
+      row_ip[d]   = 32'h0A01_0000 + 32'(d);
+      row_udp[d]  = 16'(16'h4000 + d);
       cfg_dest_we <= 1;
       cfg_dest_index <= 5'(d);
       cfg_dest_port <= row_port[d];
@@ -402,16 +468,22 @@ module tb_rx_parser;
   task automatic check_counts(string phase);
     int expected_acks_total = expected_count[CLASS_ACK];
     if (seen_ack + seen_dropped != expected_acks_total)
-      fail($sformatf("%s: %0d acks + %0d dropped, expected %0d", phase, seen_ack, seen_dropped,
-                     expected_acks_total));
+      fail($sformatf(
+           "%s: %0d acks + %0d dropped, expected %0d",
+           phase,
+           seen_ack,
+           seen_dropped,
+           expected_acks_total
+           ));
     if (seen_junk != expected_count[CLASS_JUNK])
       fail($sformatf("%s: junk %0d, expected %0d", phase, seen_junk, expected_count[CLASS_JUNK]));
     if (seen_bad != expected_count[CLASS_BAD_CHECKSUM])
-      fail($sformatf("%s: bad checksum %0d, expected %0d", phase, seen_bad,
-                     expected_count[CLASS_BAD_CHECKSUM]));
+      fail($sformatf(
+           "%s: bad checksum %0d, expected %0d", phase, seen_bad, expected_count[CLASS_BAD_CHECKSUM]
+           ));
     if (seen_filtered != expected_count[CLASS_FILTERED])
-      fail($sformatf("%s: filtered %0d, expected %0d", phase, seen_filtered,
-                     expected_count[CLASS_FILTERED]));
+      fail($sformatf(
+           "%s: filtered %0d, expected %0d", phase, seen_filtered, expected_count[CLASS_FILTERED]));
     if (seen_arp != expected_count[CLASS_ARP])
       fail($sformatf("%s: ARP %0d, expected %0d", phase, seen_arp, expected_count[CLASS_ARP]));
     $display("%s: acks %0d dropped %0d junk %0d bad %0d filtered %0d arp %0d", phase, seen_ack,
@@ -456,7 +528,8 @@ module tb_rx_parser;
     drain();
     m_ack_ready <= 1;
     drain();
-    if (seen_dropped != 24) fail($sformatf("dropped %0d acks with a full FIFO, expected 24", seen_dropped));
+    if (seen_dropped != 24)
+      fail($sformatf("dropped %0d acks with a full FIFO, expected 24", seen_dropped));
     check_counts("ack_backpressure");
   endtask
 
@@ -476,7 +549,8 @@ module tb_rx_parser;
     @(posedge clk);
     for (int n = 0; n < 5; n++) send(make_ack(0), 1, 0);
     drain();
-    if (seen_junk != 3) fail($sformatf("junk counted %0d times in the next window, limit 3", seen_junk));
+    if (seen_junk != 3)
+      fail($sformatf("junk counted %0d times in the next window, limit 3", seen_junk));
     cfg_junk_rate <= 16'hFFFF;
     clear_counts();
   endtask
@@ -514,6 +588,84 @@ module tb_rx_parser;
     check_counts("reset_mid_frame");
   endtask
 
+  // ROWS AFTER RESET
+  // Acks from the servers configured before a reset are filtered after it, because every row
+  // is back at its reset value and port 0 is not this port.
+  task automatic rows_after_reset();
+    clear_counts();
+    rst <= 1;
+    repeat (3) @(posedge clk);
+    rst <= 0;
+    @(posedge clk);
+    // rows 0, 3, 6 and so on named this port before the reset
+    for (int n = 0; n < 20; n++) begin
+      int dest = 3 * (n % 10);
+      bytes_t frame = make_ack_from(dest, 32'h0A01_0000 + 32'(dest), 16'(16'h4000 + dest));
+      expect_frame(frame, 0);
+      send(frame, 0, 0);
+    end
+    // an ack from the reset address of a row reaches the FIFO once the row names this port
+    idle();
+    write_row(5, PORT, 32'd0, 16'd0);
+    begin
+      bytes_t frame = make_ack_from(5, 32'd0, 16'd0);
+      expect_frame(frame, 0);
+      send(frame, 0, 0);
+    end
+    drain();
+    if (expected_count[CLASS_FILTERED] != 20 || expected_count[CLASS_ACK] != 1) begin
+      fail("rows_after_reset: the model does not filter the old servers");
+    end
+    check_counts("rows_after_reset");
+    configure();
+  endtask
+
+  // VALID LOW IN RESET
+  // An ack and an ARP frame wait at their outputs when reset rises; both valids fall with it.
+  task automatic outputs_quiet_in_reset();
+    bytes_t arp = make_ack(0);
+    clear_counts();
+    m_ack_ready <= 0;
+    m_arp_ready <= 0;
+    put16(arp, 12, 16'h0806);
+    send(make_ack(0), 0, 0);
+    send(make_ack(3), 0, 0);
+    send(arp, 0, 0);
+    drain();
+    if (!m_ack_valid || !m_arp_valid) fail("outputs_quiet_in_reset: nothing waits at the outputs");
+    rst <= 1;
+    repeat (4) @(posedge clk);
+    m_ack_ready <= 1;
+    m_arp_ready <= 1;
+    rst <= 0;
+    @(posedge clk);
+    drain();
+    clear_counts();
+    configure();
+    $display("outputs_quiet_in_reset: done");
+  endtask
+
+  // LARGE UDP FRAME
+  // A jumbo UDP frame of 0xff bytes with a correct checksum sent to another UDP port is junk.
+  // Its words sum past 2^28 before the fold.
+  task automatic large_udp_frame();
+    bytes_t frame = make_ack(0);
+    int payload = 8900;
+    clear_counts();
+    for (int i = 42; i < 74; i++) frame[i] = 8'hff;
+    for (int i = 74; i < 42 + payload; i++) frame.push_back(8'hff);
+    put16(frame, 16, 16'(20 + 8 + payload));
+    put16(frame, 38, 16'(8 + payload));
+    put16(frame, 36, 16'hffff);
+    set_ip_checksum(frame);
+    set_udp_checksum(frame);
+    expect_frame(frame, 0);
+    if (expected_count[CLASS_JUNK] != 1) fail("large_udp_frame: the model does not call it junk");
+    send(frame, 0, 0);
+    drain();
+    check_counts("large_udp_frame");
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
@@ -533,6 +685,10 @@ module tb_rx_parser;
     junk_rate_limit();
     port_disabled();
     reset_mid_frame();
+    configure();
+    rows_after_reset();
+    outputs_quiet_in_reset();
+    large_udp_frame();
     if (errors == 0) $display("TEST rx_parser PASS");
     else $display("TEST rx_parser FAIL %s", failure);
     $finish;

@@ -48,6 +48,7 @@ module tb_slot_alloc;
   logic [            13:0] m_cancel_slot;
   logic [   NUM_DESTS-1:0] m_dest_room;
   logic [NUM_DESTS*15-1:0] m_dest_occupancy;
+  logic                    m_fill_done;
 
   bru_slot_alloc #(
       .NUM_SLOTS (NUM_SLOTS),
@@ -81,7 +82,8 @@ module tb_slot_alloc;
       .m_cancel_ready    (m_cancel_ready),
       .m_cancel_slot     (m_cancel_slot),
       .m_dest_room       (m_dest_room),
-      .m_dest_occupancy  (m_dest_occupancy)
+      .m_dest_occupancy  (m_dest_occupancy),
+      .m_fill_done       (m_fill_done)
   );
 
   always #5 clk = !clk;
@@ -562,6 +564,10 @@ module tb_slot_alloc;
         first_cycle_requests++;
       end
     end else if (!rst) begin
+      // fill done rises exactly when the fill of eight slots a cycle has ended
+      if (m_fill_done != (since_reset >= FILL_CYCLES)) begin
+        fail($sformatf("fill done %0b %0d cycles after reset", m_fill_done, since_reset));
+      end
       since_reset <= since_reset + 1;
       prune_grace();
       if (m_alloc_rsp_valid) take_response();
