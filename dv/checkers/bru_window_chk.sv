@@ -1,0 +1,266 @@
+// Window, handshake, output-space and release assertions for bru_window.
+module bru_window_chk #(
+    parameter int NUM_DESTS = 32,
+    parameter int NUM_PORTS = 4,
+    parameter int SLOTS = 16384,
+    parameter int COUNT_W = 13
+) (
+    input logic                         clk,
+    input logic                         rst,
+    // destination state
+    input logic [     NUM_DESTS*32-1:0] dest_base,
+    input logic [     NUM_DESTS*32-1:0] dest_next,
+    input logic [NUM_DESTS*COUNT_W-1:0] dest_count,
+    input logic [NUM_DESTS*COUNT_W-1:0] dest_limit,
+    input logic [        NUM_DESTS-1:0] dest_enable,
+    input logic [        NUM_DESTS-1:0] session_start,
+    // reservation
+    input logic                         reserve_ok,
+    input logic [                  4:0] s_reserve_dest,
+    input logic                         s_reserve_ready,
+    // inputs with handshakes
+    input logic                         s_record_valid,
+    input logic                         s_record_ready,
+    input logic [                  4:0] s_record_dest,
+    input logic [                 31:0] s_record_seq,
+    input logic [                 13:0] s_record_slot,
+    input logic [                 13:0] s_record_length,
+    input logic [        NUM_PORTS-1:0] s_ack_valid,
+    input logic [        NUM_PORTS-1:0] s_ack_ready,
+    input logic [      NUM_PORTS*5-1:0] s_ack_dest,
+    input logic [     NUM_PORTS*32-1:0] s_ack_cum,
+    input logic [     NUM_PORTS*32-1:0] s_ack_trigger,
+    input logic [     NUM_PORTS*64-1:0] s_ack_bitmap,
+    input logic                         s_expire_valid,
+    input logic                         s_expire_ready,
+    input logic [                 13:0] s_expire_slot,
+    input logic [                 13:0] s_expire_pos,
+    input logic                         s_nocopy_valid,
+    input logic                         s_nocopy_ready,
+    input logic [                 13:0] s_nocopy_pos,
+    input logic                         s_replay_valid,
+    input logic                         s_replay_ready,
+    input logic [                  4:0] s_replay_dest,
+    // read output
+    input logic                         m_read_valid,
+    input logic                         m_read_ready,
+    input logic [                 13:0] m_read_slot,
+    input logic [                 31:0] m_read_seq,
+    input logic [                 13:0] m_read_pos,
+    // releases
+    input logic [                  3:0] m_release_valid,
+    input logic [             4*14-1:0] m_release_slot,
+    input logic [              4*5-1:0] m_release_dest,
+    // pipeline internals
+    input logic                         issue,
+    input logic                         issue_pop,
+    input logic                         issue_ack_last,
+    input logic                         issue_cont,
+    input logic                         read_room,
+    input logic                         cont_room,
+    input logic                         read_push,
+    input logic                         read_fifo_ready,
+    input logic                         cont_push,
+    input logic                         cont_fifo_ready,
+    input logic                         modify_valid,
+    input logic [                  3:0] modify_release,
+    input logic [             4*34-1:0] modify_entry_word
+);
+
+  localparam int unsigned HALF_SEQ = 32'h8000_0000;
+  localparam int unsigned REGION_MAX = 4096;
+  localparam logic [1:0] STATE_INFLIGHT = 2'd1;
+  localparam logic [1:0] STATE_NOCOPY = 2'd3;
+
+  logic clocked = 1'b0;
+  always_ff @(posedge clk) clocked <= 1'b1;
+
+  // WINDOW INVARIANTS
+  for (genvar d = 0; d < NUM_DESTS; d++) begin : dest
+    logic [31:0] base;
+    logic [31:0] next;
+    logic [31:0] span;
+    logic [COUNT_W-1:0] count;
+    logic [COUNT_W-1:0] limit;
+    assign base  = dest_base[d*32+:32];
+    assign next  = dest_next[d*32+:32];
+    assign span  = next - base;
+    assign count = dest_count[d*COUNT_W+:COUNT_W];
+    assign limit = dest_limit[d*COUNT_W+:COUNT_W];
+
+    window_half_space :
+    assert property (@(posedge clk) disable iff (rst) span < HALF_SEQ)
+    else
+      $error(
+          "bru_window_chk: destination %0d window %0d not below half the sequence space", d, span
+      );
+
+    base_not_past_next :
+    assert property (@(posedge clk) disable iff (rst) span <= REGION_MAX)
+    else $error("bru_window_chk: destination %0d base %h passed next %h", d, base, next);
+
+    count_matches_window :
+    assert property (@(posedge clk) disable iff (rst) span == 32'(count))
+    else $error("bru_window_chk: destination %0d count %0d, window %0d", d, count, span);
+
+    reserve_below_limit :
+    assert property (@(posedge clk) disable iff (rst)
+        reserve_ok && (s_reserve_dest == 5'(d)) |-> count < limit)
+    else $error("bru_window_chk: destination %0d reserved at %0d of limit %0d", d, count, limit);
+
+    window_above_limit_shrinks :
+    assert property (@(posedge clk) disable iff (rst)
+        count > limit && !session_start[d] |=> count <= $past(
+        count
+    ))
+    else $error("bru_window_chk: destination %0d window grew above its limit", d);
+  end
+
+  // HANDSHAKES
+  reset_not_ready :
+  assert property (@(posedge clk) rst |-> !s_reserve_ready && !s_record_ready && s_ack_ready == '0 &&
+      !s_expire_ready && !s_nocopy_ready && !s_replay_ready)
+  else $error("bru_window_chk: input ready while in reset");
+
+  reset_no_read :
+  assert property (@(posedge clk) clocked && $past(rst) |-> !m_read_valid && m_release_valid == '0)
+  else $error("bru_window_chk: output valid right after reset");
+
+  read_hold :
+  assert property (@(posedge clk) disable iff (rst) m_read_valid && !m_read_ready |=>
+      m_read_valid && $stable(
+      m_read_slot
+  ) && $stable(
+      m_read_seq
+  ) && $stable(
+      m_read_pos
+  ))
+  else $error("bru_window_chk: read descriptor changed before m_read_ready");
+
+  record_hold :
+  assert property (@(posedge clk) disable iff (rst) s_record_valid && !s_record_ready |=>
+      s_record_valid && $stable(
+      s_record_dest
+  ) && $stable(
+      s_record_seq
+  ) && $stable(
+      s_record_slot
+  ) && $stable(
+      s_record_length
+  ))
+  else $error("bru_window_chk: record input changed before s_record_ready");
+
+  expire_hold :
+  assert property (@(posedge clk) disable iff (rst) s_expire_valid && !s_expire_ready |=>
+      s_expire_valid && $stable(
+      s_expire_slot
+  ) && $stable(
+      s_expire_pos
+  ))
+  else $error("bru_window_chk: expiry input changed before s_expire_ready");
+
+  nocopy_hold :
+  assert property (@(posedge clk) disable iff (rst) s_nocopy_valid && !s_nocopy_ready |=>
+      s_nocopy_valid && $stable(
+      s_nocopy_pos
+  ))
+  else $error("bru_window_chk: no-copy input changed before s_nocopy_ready");
+
+  replay_hold :
+  assert property (@(posedge clk) disable iff (rst) s_replay_valid && !s_replay_ready |=>
+      s_replay_valid && $stable(
+      s_replay_dest
+  ))
+  else $error("bru_window_chk: replay input changed before s_replay_ready");
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : ack_port
+    ack_hold :
+    assert property (@(posedge clk) disable iff (rst) s_ack_valid[p] && !s_ack_ready[p] |=>
+        s_ack_valid[p] && $stable(
+        s_ack_dest[p*5+:5]
+    ) && $stable(
+        s_ack_cum[p*32+:32]
+    ) && $stable(
+        s_ack_trigger[p*32+:32]
+    ) && $stable(
+        s_ack_bitmap[p*64+:64]
+    ))
+    else $error("bru_window_chk: ack input %0d changed before s_ack_ready", p);
+
+    ack_ready_only_with_valid :
+    assert property (@(posedge clk) disable iff (rst) s_ack_ready[p] |-> s_ack_valid[p])
+    else $error("bru_window_chk: ack ready %0d without valid", p);
+  end
+
+  // OUTPUT SPACE
+  pop_needs_read_space :
+  assert property (@(posedge clk) disable iff (rst) issue && issue_pop |-> read_room)
+  else $error("bru_window_chk: pop issued without read descriptor space");
+
+  ack_needs_continuation_space :
+  assert property (@(posedge clk) disable iff (rst) issue && issue_ack_last && !issue_cont |-> cont_room)
+  else $error("bru_window_chk: last ack operation issued without continuation space");
+
+  read_push_has_space :
+  assert property (@(posedge clk) disable iff (rst) read_push |-> read_fifo_ready)
+  else $error("bru_window_chk: read descriptor pushed into a full FIFO");
+
+  cont_push_has_space :
+  assert property (@(posedge clk) disable iff (rst) cont_push |-> cont_fifo_ready)
+  else $error("bru_window_chk: continuation pushed into a full FIFO");
+
+  // RELEASES
+  // A release comes only from an entry that was in flight or without a copy when it was
+  // modified, and only for a slot recorded and not yet released.
+  for (genvar lane = 0; lane < 4; lane++) begin : release_lane
+    logic [1:0] state;
+    assign state = modify_entry_word[lane*34+:2];
+
+    release_from_held_entry :
+    assert property (@(posedge clk) disable iff (rst) modify_valid && modify_release[lane] |->
+        state == STATE_INFLIGHT || state == STATE_NOCOPY)
+    else $error("bru_window_chk: lane %0d releases an entry in state %0d", lane, state);
+  end
+
+  logic outstanding[SLOTS];
+  logic [4:0] outstanding_dest[SLOTS];
+  logic release_error;
+  logic [13:0] release_error_slot;
+
+  always_ff @(posedge clk) begin
+    release_error <= 1'b0;
+    if (rst) begin
+      for (int s = 0; s < SLOTS; s++) outstanding[s] <= 1'b0;
+    end else begin
+      for (int d = 0; d < NUM_DESTS; d++) begin
+        if (session_start[d]) begin
+          for (int s = 0; s < SLOTS; s++) begin
+            if (outstanding_dest[s] == 5'(d)) outstanding[s] <= 1'b0;
+          end
+        end
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        if (m_release_valid[lane]) begin
+          if (!outstanding[m_release_slot[lane*14+:14]]) begin
+            release_error <= 1'b1;
+            release_error_slot <= m_release_slot[lane*14+:14];
+          end
+          outstanding[m_release_slot[lane*14+:14]] <= 1'b0;
+        end
+      end
+      if (s_record_valid && s_record_ready) begin
+        outstanding[s_record_slot] <= 1'b1;
+        outstanding_dest[s_record_slot] <= s_record_dest;
+      end
+    end
+  end
+
+  release_of_recorded_slot :
+  assert property (@(posedge clk) disable iff (rst) !release_error)
+  else
+    $error(
+        "bru_window_chk: release of slot %0d that is not recorded and unreleased",
+        release_error_slot
+    );
+
+endmodule

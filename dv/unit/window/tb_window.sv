@@ -1,0 +1,1021 @@
+// Window tracker test with directed corner cases and random traffic against a frame-state model.
+module tb_window;
+
+  localparam int NUM_DESTS = 32;
+  localparam int NUM_PORTS = 4;
+  localparam int SLOTS = 16384;
+  localparam logic [1:0] FS_FREE = 2'd0;
+  localparam logic [1:0] FS_INFLIGHT = 2'd1;
+  localparam logic [1:0] FS_ACKED = 2'd2;
+  localparam logic [1:0] FS_NOCOPY = 2'd3;
+  localparam int PENDING_CYCLES = 1000;  // bound on the time an accepted input takes to apply
+  localparam int RECORD_SETTLE = 12;  // acks cover only frames recorded this long ago
+  localparam longint WATCHDOG_CYCLES = 400000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic                    cfg_dest_we = 1'b0;
+  logic [             4:0] cfg_dest_index = '0;
+  logic                    cfg_dest_enable = 1'b0;
+  logic [             1:0] cfg_dest_port = '0;
+  logic [            13:0] cfg_dest_region_base = '0;
+  logic [             3:0] cfg_dest_region_log2 = '0;
+  logic [            12:0] cfg_dest_window_limit = '0;
+  logic [            31:0] cfg_dest_start_seq = '0;
+  logic [             3:0] cfg_dest_retry_limit = '0;
+  logic                    s_reserve_valid = 1'b0;
+  logic                    s_reserve_ready;
+  logic [             4:0] s_reserve_dest = '0;
+  logic                    m_reserve_rsp_valid;
+  logic                    m_reserve_rsp_ok;
+  logic [            31:0] m_reserve_rsp_seq;
+  logic [             7:0] m_reserve_rsp_epoch;
+  logic [            13:0] m_reserve_rsp_pos;
+  logic                    s_record_valid = 1'b0;
+  logic                    s_record_ready;
+  logic [             4:0] s_record_dest = '0;
+  logic [            31:0] s_record_seq = '0;
+  logic [            13:0] s_record_slot = '0;
+  logic [            13:0] s_record_length = '0;
+  logic [   NUM_PORTS-1:0] s_ack_valid = '0;
+  logic [   NUM_PORTS-1:0] s_ack_ready;
+  logic [ NUM_PORTS*5-1:0] s_ack_dest = '0;
+  logic [ NUM_PORTS*8-1:0] s_ack_epoch = '0;
+  logic [NUM_PORTS*32-1:0] s_ack_cum = '0;
+  logic [NUM_PORTS*32-1:0] s_ack_trigger = '0;
+  logic [NUM_PORTS*64-1:0] s_ack_bitmap = '0;
+  logic [NUM_PORTS*32-1:0] s_ack_echo = '0;
+  logic                    s_expire_valid = 1'b0;
+  logic                    s_expire_ready;
+  logic [            13:0] s_expire_slot = '0;
+  logic [             4:0] s_expire_dest = '0;
+  logic [            13:0] s_expire_pos = '0;
+  logic [             7:0] s_expire_epoch = '0;
+  logic                    s_nocopy_valid = 1'b0;
+  logic                    s_nocopy_ready;
+  logic [             4:0] s_nocopy_dest = '0;
+  logic [            13:0] s_nocopy_pos = '0;
+  logic [            13:0] s_nocopy_slot = '0;
+  logic                    s_replay_valid = 1'b0;
+  logic                    s_replay_ready;
+  logic [             4:0] s_replay_dest = '0;
+  logic [   NUM_PORTS-1:0] s_pump_room = '0;
+  logic                    m_read_valid;
+  logic                    m_read_ready = 1'b0;
+  logic [             1:0] m_read_port;
+  logic [            13:0] m_read_slot;
+  logic [             4:0] m_read_dest;
+  logic [            31:0] m_read_seq;
+  logic [            13:0] m_read_length;
+  logic [             7:0] m_read_epoch;
+  logic [            13:0] m_read_pos;
+  logic [             3:0] m_read_retries;
+  logic                    m_read_ref_valid;
+  logic [            13:0] m_read_ref_slot;
+  logic [             3:0] m_release_valid;
+  logic [            55:0] m_release_slot;
+  logic [            19:0] m_release_dest;
+  logic                    m_dead_valid;
+  logic [             4:0] m_dead_dest;
+  logic [             7:0] m_dead_epoch;
+  logic                    m_rtt_valid;
+  logic [             4:0] m_rtt_dest;
+  logic [            31:0] m_rtt_echo;
+  logic [   NUM_DESTS-1:0] m_dest_room;
+  logic [NUM_DESTS*32-1:0] m_dest_base;
+  logic [ NUM_DESTS*8-1:0] m_dest_epoch;
+  logic [   NUM_DESTS-1:0] m_dest_halted;
+  logic                    m_stat_ack;
+  logic                    m_stat_ack_ignored;
+  logic                    m_stat_expire_dropped;
+  logic                    m_err_record;
+
+  bru_window dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .cfg_dest_we          (cfg_dest_we),
+      .cfg_dest_index       (cfg_dest_index),
+      .cfg_dest_enable      (cfg_dest_enable),
+      .cfg_dest_port        (cfg_dest_port),
+      .cfg_dest_region_base (cfg_dest_region_base),
+      .cfg_dest_region_log2 (cfg_dest_region_log2),
+      .cfg_dest_window_limit(cfg_dest_window_limit),
+      .cfg_dest_start_seq   (cfg_dest_start_seq),
+      .cfg_dest_retry_limit (cfg_dest_retry_limit),
+      .s_reserve_valid      (s_reserve_valid),
+      .s_reserve_ready      (s_reserve_ready),
+      .s_reserve_dest       (s_reserve_dest),
+      .m_reserve_rsp_valid  (m_reserve_rsp_valid),
+      .m_reserve_rsp_ok     (m_reserve_rsp_ok),
+      .m_reserve_rsp_seq    (m_reserve_rsp_seq),
+      .m_reserve_rsp_epoch  (m_reserve_rsp_epoch),
+      .m_reserve_rsp_pos    (m_reserve_rsp_pos),
+      .s_record_valid       (s_record_valid),
+      .s_record_ready       (s_record_ready),
+      .s_record_dest        (s_record_dest),
+      .s_record_seq         (s_record_seq),
+      .s_record_slot        (s_record_slot),
+      .s_record_length      (s_record_length),
+      .s_ack_valid          (s_ack_valid),
+      .s_ack_ready          (s_ack_ready),
+      .s_ack_dest           (s_ack_dest),
+      .s_ack_epoch          (s_ack_epoch),
+      .s_ack_cum            (s_ack_cum),
+      .s_ack_trigger        (s_ack_trigger),
+      .s_ack_bitmap         (s_ack_bitmap),
+      .s_ack_echo           (s_ack_echo),
+      .s_expire_valid       (s_expire_valid),
+      .s_expire_ready       (s_expire_ready),
+      .s_expire_slot        (s_expire_slot),
+      .s_expire_dest        (s_expire_dest),
+      .s_expire_pos         (s_expire_pos),
+      .s_expire_epoch       (s_expire_epoch),
+      .s_nocopy_valid       (s_nocopy_valid),
+      .s_nocopy_ready       (s_nocopy_ready),
+      .s_nocopy_dest        (s_nocopy_dest),
+      .s_nocopy_pos         (s_nocopy_pos),
+      .s_nocopy_slot        (s_nocopy_slot),
+      .s_replay_valid       (s_replay_valid),
+      .s_replay_ready       (s_replay_ready),
+      .s_replay_dest        (s_replay_dest),
+      .s_pump_room          (s_pump_room),
+      .m_read_valid         (m_read_valid),
+      .m_read_ready         (m_read_ready),
+      .m_read_port          (m_read_port),
+      .m_read_slot          (m_read_slot),
+      .m_read_dest          (m_read_dest),
+      .m_read_seq           (m_read_seq),
+      .m_read_length        (m_read_length),
+      .m_read_epoch         (m_read_epoch),
+      .m_read_pos           (m_read_pos),
+      .m_read_retries       (m_read_retries),
+      .m_read_ref_valid     (m_read_ref_valid),
+      .m_read_ref_slot      (m_read_ref_slot),
+      .m_release_valid      (m_release_valid),
+      .m_release_slot       (m_release_slot),
+      .m_release_dest       (m_release_dest),
+      .m_dead_valid         (m_dead_valid),
+      .m_dead_dest          (m_dead_dest),
+      .m_dead_epoch         (m_dead_epoch),
+      .m_rtt_valid          (m_rtt_valid),
+      .m_rtt_dest           (m_rtt_dest),
+      .m_rtt_echo           (m_rtt_echo),
+      .m_dest_room          (m_dest_room),
+      .m_dest_base          (m_dest_base),
+      .m_dest_epoch         (m_dest_epoch),
+      .m_dest_halted        (m_dest_halted),
+      .m_stat_ack           (m_stat_ack),
+      .m_stat_ack_ignored   (m_stat_ack_ignored),
+      .m_stat_expire_dropped(m_stat_expire_dropped),
+      .m_err_record         (m_err_record)
+  );
+
+  // TRACE
+  // +trace=N prints the model's view of destination N.
+  int trace_dest = -1;
+
+  // ERRORS
+  int errors = 0;
+  string first_error = "";
+
+  function automatic void fail(string message);
+    errors++;
+    if (first_error == "") first_error = message;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // MODEL
+  // ---------------------------------------------------------------------------------------
+  typedef struct {
+    logic [1:0]  state;
+    logic [31:0] seq;
+    logic [13:0] slot;
+    logic [13:0] length;
+    int          retries;
+    bit          due;
+    longint      record_time;
+    longint      expire_time;
+  } entry_t;
+
+  typedef struct {
+    bit          enabled;
+    bit          cleared;
+    bit          halted;
+    logic [7:0]  epoch;
+    logic [31:0] base;
+    logic [31:0] next;
+    logic [31:0] recorded;          // first sequence number not yet recorded
+    int          limit;
+    int          retry_limit;
+    int          region_base;
+    int          region_log2;
+    int          port;
+    longint      enable_time;
+    longint      halt_time;
+    int          dead_events;
+    int          dead_reports;
+    longint      last_dead_event;
+    longint      last_dead_report;
+    longint      last_ack_time;
+    longint      last_expire_time;
+    longint      last_nocopy_time;
+    bit          replay_hold;
+  } dest_t;
+
+  typedef struct {
+    int          dest;
+    logic [31:0] seq;
+    logic [13:0] slot;
+    logic [13:0] length;
+    int          retries;
+    logic [7:0]  epoch;
+  } pop_t;
+
+  typedef struct {
+    int          dest;
+    logic [31:0] seq;
+    longint      time_taken;
+  } record_note_t;
+
+  typedef struct {
+    int          dest;
+    logic [31:0] base;
+    logic [31:0] cum;
+    logic [31:0] trigger;
+    logic [63:0] bitmap;
+    longint      time_seen;
+  } ack_note_t;
+
+  typedef struct {
+    int          dest;
+    logic [31:0] seq;
+    logic [7:0]  epoch;
+    int          retries;
+    longint      time_seen;
+  } read_note_t;
+
+  dest_t dst[NUM_DESTS];
+  entry_t ent[NUM_DESTS][];
+  int expected_release[int];  // slot to destination
+  pop_t late_pops[$];
+  logic [36:0] rtt_expected[$];  // {dest, echo}
+  logic [13:0] ref_queue[$];
+  int free_slots[$];
+  record_note_t record_notes[$];
+  ack_note_t ack_notes[$];
+  record_note_t nocopy_notes[$];
+  logic [31:0] reserved[NUM_DESTS][$];
+  logic [31:0] reserve_expect[$];
+  logic [31:0] safe_next[NUM_DESTS];
+  read_note_t read_log[$];
+  int ack_expected = 0;
+  int ack_seen = 0;
+  int ignored_expected = 0;
+  int ignored_seen = 0;
+  int dropped_expected = 0;
+  int dropped_seen = 0;
+  int dropped_allowance = 0;  // matched expiries a restart may have made stale
+  longint matched_expiry_time[NUM_DESTS][$];
+  int reads_seen = 0;
+  int releases_seen = 0;
+  int record_errors_seen = 0;
+  int refs_seen = 0;
+  typedef struct {
+    int          dest;
+    logic        ok;
+    logic [31:0] seq;
+    logic [7:0]  epoch;
+    logic [13:0] pos;
+  } reserve_rsp_t;
+  reserve_rsp_t                 reserve_rsp_queue[        $];
+
+  // handshake flags of the current edge, read by the drivers after it
+  bit                           hs_reserve;
+  bit                           hs_record;
+  bit           [NUM_PORTS-1:0] hs_ack;
+  bit                           hs_expire;
+  bit                           hs_nocopy;
+  bit                           hs_replay;
+  longint                       hs_ack_cycle     [NUM_PORTS];
+  longint                       hs_expire_cycle;
+
+  function automatic int region_size(int d);
+    return 1 << dst[d].region_log2;
+  endfunction
+
+  function automatic int offset_of(int d, logic [31:0] seq);
+    return int'(seq & 32'(region_size(d) - 1));
+  endfunction
+
+  function automatic logic [13:0] pos_of(int d, logic [31:0] seq);
+    return 14'(dst[d].region_base + offset_of(d, seq));
+  endfunction
+
+  // x in [low, high] or [low, high) modulo 2^32
+  function automatic bit seq_in(logic [31:0] x, logic [31:0] low, logic [31:0] high, bit closed);
+    logic [31:0] distance = x - low;
+    logic [31:0] span = high - low;
+    return closed ? (distance <= span) : (distance < span);
+  endfunction
+
+  function automatic bit holds(int d, logic [31:0] seq);
+    entry_t e = ent[d][offset_of(d, seq)];
+    return (e.seq == seq) && (e.state == FS_INFLIGHT || e.state == FS_NOCOPY);
+  endfunction
+
+  function automatic void model_reset_dest(int d);
+    dst[d] = '{default: 0};
+    ent[d] = new[64];
+    reserved[d].delete();
+    safe_next[d] = 0;
+  endfunction
+
+  function automatic void model_reset();
+    for (int d = 0; d < NUM_DESTS; d++) model_reset_dest(d);
+    expected_release.delete();
+    late_pops.delete();
+    rtt_expected.delete();
+    ref_queue.delete();
+    record_notes.delete();
+    ack_notes.delete();
+    nocopy_notes.delete();
+    reserve_expect.delete();
+    reserve_rsp_queue.delete();
+    free_slots.delete();
+    for (int s = 0; s < SLOTS; s++) free_slots.push_back(s);
+    free_slots.shuffle();
+    ack_expected = 0;
+    ack_seen = 0;
+    ignored_expected = 0;
+    ignored_seen = 0;
+    dropped_expected = 0;
+    dropped_seen = 0;
+    dropped_allowance = 0;
+    foreach (matched_expiry_time[d]) matched_expiry_time[d].delete();
+  endfunction
+
+  // SESSION START
+  // The frames of the old session are abandoned, and their slots go back to the pool. An
+  // operation of the old session still in the pipeline has no effect after the restart, so
+  // releases still expected for the destination are dropped; one that came anyway would be an
+  // error.
+  function automatic void model_session_start(int d, int port, int region_base, int region_log2,
+                                              int limit, logic [31:0] start, int retry_limit);
+    int stale[$];
+    foreach (matched_expiry_time[d][i]) begin
+      if (matched_expiry_time[d][i] + PENDING_CYCLES > cycle) dropped_allowance++;
+    end
+    matched_expiry_time[d].delete();
+    foreach (expected_release[slot]) if (expected_release[slot] == d) stale.push_back(slot);
+    foreach (stale[i]) begin
+      expected_release.delete(stale[i]);
+      free_slots.push_back(stale[i]);
+    end
+    if (ent[d].size() > 0) begin
+      foreach (ent[d][o]) begin
+        if (ent[d][o].state == FS_INFLIGHT || ent[d][o].state == FS_NOCOPY) begin
+          if (!expected_release.exists(int'(ent[d][o].slot)))
+            free_slots.push_back(int'(ent[d][o].slot));
+        end
+        if (ent[d][o].due) begin
+          late_pops.push_back('{d, ent[d][o].seq, ent[d][o].slot, ent[d][o].length,
+                              ent[d][o].retries, dst[d].epoch});
+        end
+      end
+    end
+    reserved[d].delete();
+    dst[d].enabled = 1;
+    dst[d].cleared = 0;
+    dst[d].halted = 0;
+    dst[d].base = start;
+    dst[d].next = start;
+    dst[d].recorded = start;
+    dst[d].limit = limit;
+    dst[d].retry_limit = retry_limit;
+    dst[d].region_base = region_base;
+    dst[d].region_log2 = region_log2;
+    dst[d].port = port;
+    dst[d].enable_time = cycle;
+    dst[d].dead_events = 0;
+    dst[d].dead_reports = 0;
+    dst[d].last_dead_event = 0;
+    dst[d].last_dead_report = 0;
+    ent[d] = new[1 << region_log2];
+    foreach (ent[d][o]) ent[d][o] = '{FS_FREE, 32'hffff_ffff, 14'd0, 14'd0, 0, 1'b0, 0, 0};
+    safe_next[d] = start;
+  endfunction
+
+  function automatic void expect_release(int d, logic [31:0] seq);
+    entry_t e = ent[d][offset_of(d, seq)];
+    if (expected_release.exists(int'(e.slot))) fail($sformatf("slot %0d expected twice", e.slot));
+    expected_release[int'(e.slot)] = d;
+    if (d == trace_dest) $display("trace %0d: expect release seq %h slot %0d", cycle, seq, e.slot);
+    if (e.due) late_pops.push_back('{d, e.seq, e.slot, e.length, e.retries, dst[d].epoch});
+  endfunction
+
+  // ACK
+  function automatic bit model_ack(int d, logic [7:0] epoch, logic [31:0] cum, logic [31:0] trigger,
+                                   logic [63:0] bitmap, logic [31:0] echo);
+    bit accept = dst[d].enabled && dst[d].cleared && (epoch == dst[d].epoch) && seq_in(
+        cum, dst[d].base, dst[d].next, 1
+    ) && seq_in(
+        trigger, dst[d].base, dst[d].next, 0
+    );
+    if (d == trace_dest) begin
+      $display("trace %0d: ack epoch %0d cum %h trigger %h bitmap %h base %h next %h accept %0d",
+               cycle, epoch, cum, trigger, bitmap, dst[d].base, dst[d].next, accept);
+    end
+    if (!accept) begin
+      ignored_expected++;
+      return 0;
+    end
+    ack_expected++;
+    rtt_expected.push_back({5'(d), echo});
+    for (logic [31:0] s = dst[d].base; s != cum; s++) begin
+      int o = offset_of(d, s);
+      if (holds(d, s)) expect_release(d, s);
+      if (ent[d][o].seq == s) begin
+        ent[d][o].state = FS_FREE;
+        ent[d][o].due   = 0;
+      end
+    end
+    for (int i = 0; i < 64; i++) begin
+      logic [31:0] s = trigger - 32'(i);
+      if (bitmap[i] && seq_in(s, cum, dst[d].next, 0) && holds(d, s)) begin
+        int o = offset_of(d, s);
+        expect_release(d, s);
+        ent[d][o].state = FS_ACKED;
+        ent[d][o].due   = 0;
+      end
+    end
+    dst[d].base = cum;
+    while (dst[d].base != dst[d].next && ent[d][offset_of(
+        d, dst[d].base
+    )].seq == dst[d].base && ent[d][offset_of(
+        d, dst[d].base
+    )].state == FS_ACKED) begin
+      ent[d][offset_of(d, dst[d].base)].state = FS_FREE;
+      dst[d].base++;
+    end
+    return 1;
+  endfunction
+
+  // EXPIRY
+  function automatic void model_expire(int d, logic [13:0] pos, logic [13:0] slot,
+                                       logic [7:0] epoch);
+    int o = int'(pos) - dst[d].region_base;
+    bit match = 0;
+    if (o >= 0 && o < ent[d].size()) ent[d][o].expire_time = cycle;
+    if (dst[d].enabled && dst[d].cleared && o >= 0 && o < ent[d].size()) begin
+      match = (ent[d][o].state == FS_INFLIGHT || ent[d][o].state == FS_NOCOPY) &&
+          (ent[d][o].slot == slot) && (epoch == dst[d].epoch);
+    end
+    if (d == trace_dest)
+      $display(
+          "trace %0d: expire pos %0d slot %0d epoch %0d match %0d", cycle, pos, slot, epoch, match
+      );
+    if (match) matched_expiry_time[d].push_back(cycle);
+    if (!match) begin
+      dropped_expected++;
+    end else if (ent[d][o].state == FS_NOCOPY) begin
+      dst[d].halted = 1;
+      dst[d].halt_time = cycle;
+    end else if (ent[d][o].retries >= dst[d].retry_limit) begin
+      dst[d].dead_events++;
+      dst[d].last_dead_event = cycle;
+    end else begin
+      ent[d][o].retries++;
+      ent[d][o].due = 1;
+    end
+  endfunction
+
+  // NO COPY
+  function automatic void model_nocopy(int d, logic [13:0] pos, logic [13:0] slot);
+    int o = int'(pos) - dst[d].region_base;
+    if (dst[d].enabled && dst[d].cleared && o >= 0 && o < ent[d].size() &&
+        ent[d][o].state == FS_INFLIGHT && ent[d][o].slot == slot) begin
+      ent[d][o].state = FS_NOCOPY;
+      if (ent[d][o].due) begin
+        ent[d][o].due = 0;
+        dst[d].halted = 1;
+        dst[d].halt_time = cycle;
+      end
+    end
+  endfunction
+
+  // REPLAY
+  function automatic void model_replay(int d);
+    for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
+      int o = offset_of(d, s);
+      if (ent[d][o].seq == s && ent[d][o].state == FS_INFLIGHT) begin
+        if (ent[d][o].due) begin
+          late_pops.push_back('{d, s, ent[d][o].slot, ent[d][o].length, ent[d][o].retries,
+                              dst[d].epoch});
+        end
+        ent[d][o].due = 1;
+        ent[d][o].retries = 0;
+      end
+      if (ent[d][o].seq == s && ent[d][o].state == FS_NOCOPY) begin
+        dst[d].halted = 1;
+        dst[d].halt_time = cycle;
+      end
+    end
+    dst[d].epoch++;
+    dst[d].dead_events = dst[d].dead_reports;
+    dst[d].last_dead_event = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // MONITOR
+  // ---------------------------------------------------------------------------------------
+  function automatic void check_read();
+    int d = int'(m_read_dest);
+    int o = int'(m_read_pos) - dst[d].region_base;
+    bit matched = 0;
+    reads_seen++;
+    if (ref_queue.size() == 0) fail("read without a read reference");
+    else begin
+      logic [13:0] ref_slot = ref_queue.pop_front();
+      if (ref_slot != m_read_slot)
+        fail($sformatf("read slot %0d, reference %0d", m_read_slot, ref_slot));
+    end
+    if (int'(m_read_port) != dst[d].port)
+      fail($sformatf("read of destination %0d on port %0d", d, m_read_port));
+    if (o >= 0 && o < ent[d].size()) begin
+      entry_t e = ent[d][o];
+      if (e.due && e.state == FS_INFLIGHT && e.seq == m_read_seq && e.slot == m_read_slot &&
+          e.length == m_read_length && e.retries == int'(m_read_retries) &&
+          m_read_epoch == dst[d].epoch) begin
+        ent[d][o].due = 0;
+        matched = 1;
+      end
+    end
+    if (!matched) begin
+      foreach (late_pops[i]) begin
+        if (!matched && late_pops[i].dest == d && late_pops[i].seq == m_read_seq &&
+            late_pops[i].slot == m_read_slot && late_pops[i].length == m_read_length &&
+            late_pops[i].retries == int'(m_read_retries) && late_pops[i].epoch == m_read_epoch) begin
+          late_pops.delete(i);
+          matched = 1;
+        end
+      end
+    end
+    if (!matched) begin
+      fail($sformatf(
+           "unexpected read dest %0d seq %h slot %0d retries %0d epoch %0d",
+           d,
+           m_read_seq,
+           m_read_slot,
+           m_read_retries,
+           m_read_epoch
+           ));
+    end
+    read_log.push_back('{d, m_read_seq, m_read_epoch, int'(m_read_retries), cycle});
+  endfunction
+
+  function automatic void check_outputs();
+    for (int lane = 0; lane < 4; lane++) begin
+      if (m_release_valid[lane]) begin
+        int slot = int'(m_release_slot[lane*14+:14]);
+        int d = int'(m_release_dest[lane*5+:5]);
+        releases_seen++;
+        if (d == trace_dest) $display("trace %0d: release slot %0d", cycle, slot);
+        if (!expected_release.exists(slot)) begin
+          fail($sformatf("unexpected release of slot %0d dest %0d", slot, d));
+        end else begin
+          if (expected_release[slot] != d)
+            fail($sformatf(
+                 "release of slot %0d for dest %0d, expected %0d", slot, d, expected_release[slot]
+                 ));
+          expected_release.delete(slot);
+          free_slots.push_back(slot);
+        end
+      end
+    end
+    if (m_read_ref_valid) begin
+      ref_queue.push_back(m_read_ref_slot);
+      refs_seen++;
+    end
+    if (m_read_valid && m_read_ready) check_read();
+    if (m_dead_valid) begin
+      int d = int'(m_dead_dest);
+      dst[d].dead_reports++;
+      dst[d].last_dead_report = cycle;
+      if (m_dead_epoch != dst[d].epoch)
+        fail($sformatf(
+             "dead report of dest %0d epoch %0d, current %0d", d, m_dead_epoch, dst[d].epoch));
+      if (dst[d].dead_reports > dst[d].dead_events)
+        fail($sformatf("dead report of dest %0d without a dead expiry", d));
+    end
+    if (m_rtt_valid) begin
+      if (rtt_expected.size() == 0) fail("unexpected RTT sample");
+      else begin
+        logic [36:0] expected = rtt_expected.pop_front();
+        if (expected != {m_rtt_dest, m_rtt_echo})
+          fail($sformatf(
+               "RTT sample dest %0d echo %h, expected %h", m_rtt_dest, m_rtt_echo, expected));
+      end
+    end
+    if (m_stat_ack) ack_seen++;
+    if (m_stat_ack_ignored) ignored_seen++;
+    if (m_stat_expire_dropped) dropped_seen++;
+    if (m_err_record) record_errors_seen++;
+    if (m_reserve_rsp_valid) begin
+      if (reserve_rsp_queue.size() == 0) fail("unexpected reservation response");
+      else begin
+        reserve_rsp_t expected = reserve_rsp_queue.pop_front();
+        if (m_reserve_rsp_ok != expected.ok) begin
+          fail($sformatf(
+               "reservation of dest %0d ok %0d, expected %0d",
+               expected.dest,
+               m_reserve_rsp_ok,
+               expected.ok
+               ));
+        end else if (expected.ok && (m_reserve_rsp_seq != expected.seq || m_reserve_rsp_epoch != expected.epoch ||
+                                     m_reserve_rsp_pos != expected.pos)) begin
+          fail($sformatf(
+               "reservation of dest %0d seq %h epoch %0d pos %0d, expected %h %0d %0d",
+               expected.dest,
+               m_reserve_rsp_seq,
+               m_reserve_rsp_epoch,
+               m_reserve_rsp_pos,
+               expected.seq,
+               expected.epoch,
+               expected.pos
+               ));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_inputs();
+    // destination rows
+    if (cfg_dest_we) begin
+      int d = int'(cfg_dest_index);
+      if (cfg_dest_enable && !dst[d].enabled) begin
+        model_session_start(d, int'(cfg_dest_port), int'(cfg_dest_region_base),
+                            int'(cfg_dest_region_log2), int'(cfg_dest_window_limit),
+                            cfg_dest_start_seq, int'(cfg_dest_retry_limit));
+      end else if (!cfg_dest_enable) begin
+        dst[d].enabled = 0;
+      end
+      dst[d].port = int'(cfg_dest_port);
+      dst[d].limit = int'(cfg_dest_window_limit);
+      dst[d].retry_limit = int'(cfg_dest_retry_limit);
+    end
+
+    // reservation: room follows the published base and halt state, which must never allow
+    // more than the model's own window
+    hs_reserve = s_reserve_valid && s_reserve_ready;
+    if (hs_reserve) begin
+      int d = int'(s_reserve_dest);
+      logic [31:0] published_base = m_dest_base[d*32+:32];
+      bit ok = dst[d].enabled && dst[d].cleared && !m_dest_halted[d] &&
+          ((dst[d].next - published_base) < 32'(dst[d].limit)) && !(cfg_dest_we && cfg_dest_index == 5'(d));
+      if (m_dest_halted[d] && !dst[d].halted) fail($sformatf("dest %0d halted without cause", d));
+      if (ok && ((dst[d].next - dst[d].base) >= 32'(dst[d].limit)))
+        fail($sformatf("dest %0d window room beyond its limit", d));
+      reserve_rsp_queue.push_back('{d, ok, dst[d].next, dst[d].epoch, pos_of(d, dst[d].next)});
+      if (ok) begin
+        reserved[d].push_back(dst[d].next);
+        dst[d].next++;
+      end
+    end
+
+    // record
+    hs_record = s_record_valid && s_record_ready;
+    if (hs_record) begin
+      int d = int'(s_record_dest);
+      int o = offset_of(d, s_record_seq);
+      if (!seq_in(s_record_seq, dst[d].base, dst[d].next, 0))
+        fail("test records outside the window");
+      if (ent[d][o].state != FS_FREE)
+        fail($sformatf("test records dest %0d seq %h over a held entry", d, s_record_seq));
+      ent[d][o] = '{FS_INFLIGHT, s_record_seq, s_record_slot, s_record_length, 0, 1'b0, cycle, 0};
+      if (d == trace_dest)
+        $display("trace %0d: record seq %h slot %0d", cycle, s_record_seq, s_record_slot);
+      dst[d].recorded = s_record_seq + 1;
+      record_notes.push_back('{d, s_record_seq, cycle});
+    end
+
+    // acks, then an expiry of the same cycle
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hs_ack[p] = s_ack_valid[p] && s_ack_ready[p];
+      if (hs_ack[p]) begin
+        int d = int'(s_ack_dest[p*5+:5]);
+        hs_ack_cycle[p] = cycle;
+        dst[d].last_ack_time = cycle;
+        ack_notes.push_back('{d, dst[d].base, s_ack_cum[p*32+:32], s_ack_trigger[p*32+:32],
+                            s_ack_bitmap[p*64+:64], cycle});
+        void'(model_ack(
+            d,
+            s_ack_epoch[p*8+:8],
+            s_ack_cum[p*32+:32],
+            s_ack_trigger[p*32+:32],
+            s_ack_bitmap[p*64+:64],
+            s_ack_echo[p*32+:32]
+        ));
+      end
+    end
+    hs_expire = s_expire_valid && s_expire_ready;
+    if (hs_expire) begin
+      hs_expire_cycle = cycle;
+      dst[int'(s_expire_dest)].last_expire_time = cycle;
+      model_expire(int'(s_expire_dest), s_expire_pos, s_expire_slot, s_expire_epoch);
+    end
+    hs_nocopy = s_nocopy_valid && s_nocopy_ready;
+    if (hs_nocopy) begin
+      int d = int'(s_nocopy_dest);
+      int o = int'(s_nocopy_pos) - dst[int'(s_nocopy_dest)].region_base;
+      dst[d].last_nocopy_time = cycle;
+      if (o >= 0 && o < ent[d].size()) nocopy_notes.push_back('{d, ent[d][o].seq, cycle});
+      model_nocopy(d, s_nocopy_pos, s_nocopy_slot);
+    end
+    hs_replay = s_replay_valid && s_replay_ready;
+    if (hs_replay) model_replay(int'(s_replay_dest));
+  endfunction
+
+  // Frames recorded long enough ago may be acknowledged.
+  function automatic void update_notes();
+    while (record_notes.size() > 0 && record_notes[0].time_taken + RECORD_SETTLE <= cycle) begin
+      record_note_t note = record_notes.pop_front();
+      if (dst[note.dest].enabled && seq_in(
+              note.seq, dst[note.dest].base, dst[note.dest].next, 0
+          )) begin
+        if (seq_in(note.seq, safe_next[note.dest], dst[note.dest].next, 0))
+          safe_next[note.dest] = note.seq + 1;
+      end
+    end
+    while (ack_notes.size() > 0 && ack_notes[0].time_seen + PENDING_CYCLES <= cycle)
+    void'(ack_notes.pop_front());
+    while (nocopy_notes.size() > 0 && nocopy_notes[0].time_taken + PENDING_CYCLES <= cycle)
+    void'(nocopy_notes.pop_front());
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      if (dst[d].enabled && !dst[d].cleared && m_dest_room[d] && cycle > dst[d].enable_time + 2)
+        dst[d].cleared = 1;
+      if (dst[d].enabled && !seq_in(safe_next[d], dst[d].base, dst[d].next, 1))
+        safe_next[d] = dst[d].base;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      model_reset();
+      hs_reserve = 0;
+      hs_record = 0;
+      hs_ack = '0;
+      hs_expire = 0;
+      hs_nocopy = 0;
+      hs_replay = 0;
+    end else begin
+      check_outputs();
+      check_inputs();
+      update_notes();
+    end
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST window FAIL watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // DRIVERS
+  // ---------------------------------------------------------------------------------------
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) step();
+  endtask
+
+  task automatic cfg_write(int d, bit enable, int port, int region_base, int region_log2, int limit,
+                           logic [31:0] start, int retry_limit);
+    cfg_dest_we = 1;
+    cfg_dest_index = 5'(d);
+    cfg_dest_enable = enable;
+    cfg_dest_port = 2'(port);
+    cfg_dest_region_base = 14'(region_base);
+    cfg_dest_region_log2 = 4'(region_log2);
+    cfg_dest_window_limit = 13'(limit);
+    cfg_dest_start_seq = start;
+    cfg_dest_retry_limit = 4'(retry_limit);
+    step();
+    cfg_dest_we = 0;
+  endtask
+
+  // Enables a destination and waits for its region clear.
+  task automatic start_session(int d, int port, int region_base, int region_log2, int limit,
+                               logic [31:0] start, int retry_limit);
+    int waited = 0;
+    if (dst[d].enabled) begin
+      cfg_write(d, 0, port, region_base, region_log2, limit, start, retry_limit);
+      step();
+    end
+    cfg_write(d, 1, port, region_base, region_log2, limit, start, retry_limit);
+    while (!dst[d].cleared && waited < 20000 && !rst) begin
+      step();
+      waited++;
+    end
+    if (!dst[d].cleared && !rst) fail($sformatf("dest %0d region clear did not finish", d));
+  endtask
+
+  task automatic reserve(int d);
+    s_reserve_valid = 1;
+    s_reserve_dest  = 5'(d);
+    do step(); while (!hs_reserve && !rst);
+    s_reserve_valid = 0;
+  endtask
+
+  // Records the oldest reserved frame of a destination.
+  task automatic record_next(int d, int length);
+    logic [31:0] seq;
+    if (reserved[d].size() == 0 || free_slots.size() == 0) return;
+    seq = reserved[d].pop_front();
+    s_record_valid = 1;
+    s_record_dest = 5'(d);
+    s_record_seq = seq;
+    s_record_slot = 14'(free_slots.pop_front());
+    s_record_length = 14'(length);
+    do step(); while (!hs_record && !rst);
+    s_record_valid = 0;
+  endtask
+
+  task automatic fill(int d, int frames);
+    for (int i = 0; i < frames; i++) begin
+      reserve(d);
+      step();
+      record_next(d, 64 + int'($urandom_range(0, 1400)));
+    end
+  endtask
+
+  task automatic ack(int p, int d, logic [7:0] epoch, logic [31:0] cum, logic [31:0] trigger,
+                     logic [63:0] bitmap);
+    s_ack_valid[p] = 1;
+    s_ack_dest[p*5+:5] = 5'(d);
+    s_ack_epoch[p*8+:8] = epoch;
+    s_ack_cum[p*32+:32] = cum;
+    s_ack_trigger[p*32+:32] = trigger;
+    s_ack_bitmap[p*64+:64] = bitmap;
+    s_ack_echo[p*32+:32] = $urandom();
+    do step(); while (!hs_ack[p] && !rst);
+    s_ack_valid[p] = 0;
+  endtask
+
+  task automatic expire(int d, logic [13:0] pos, logic [13:0] slot, logic [7:0] epoch);
+    s_expire_valid = 1;
+    s_expire_dest  = 5'(d);
+    s_expire_pos   = pos;
+    s_expire_slot  = slot;
+    s_expire_epoch = epoch;
+    do step(); while (!hs_expire && !rst);
+    s_expire_valid = 0;
+  endtask
+
+  task automatic expire_frame(int d, logic [31:0] seq);
+    expire(d, pos_of(d, seq), ent[d][offset_of(d, seq)].slot, dst[d].epoch);
+  endtask
+
+  task automatic nocopy(int d, logic [13:0] pos, logic [13:0] slot);
+    s_nocopy_valid = 1;
+    s_nocopy_dest  = 5'(d);
+    s_nocopy_pos   = pos;
+    s_nocopy_slot  = slot;
+    do step(); while (!hs_nocopy && !rst);
+    s_nocopy_valid = 0;
+  endtask
+
+  task automatic replay(int d);
+    s_replay_valid = 1;
+    s_replay_dest  = 5'(d);
+    do step(); while (!hs_replay && !rst);
+    s_replay_valid = 0;
+  endtask
+
+  // RESET
+  // A reservation is presented in the first cycle after reset; it must wait for ready and
+  // then be refused, since every destination is disabled.
+  task automatic do_reset(int cycles);
+    rst = 1;
+    s_reserve_valid = 0;
+    s_record_valid = 0;
+    s_ack_valid = '0;
+    s_expire_valid = 0;
+    s_nocopy_valid = 0;
+    s_replay_valid = 0;
+    cfg_dest_we = 0;
+    wait_cycles(cycles);
+    rst = 0;
+    if (s_reserve_ready) fail("reservation ready in reset");
+    reserve(0);
+    wait_cycles(3);
+  endtask
+
+  function automatic int due_frames(int d);
+    int n = 0;
+    foreach (ent[d][o]) if (ent[d][o].due) n++;
+    return n;
+  endfunction
+
+  // QUIET CHECK
+  // With no input pending, published state must equal the model.
+  task automatic check_quiet(string where);
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      if (!dst[d].enabled) continue;
+      if (m_dest_base[d*32+:32] != dst[d].base)
+        fail($sformatf(
+             "%s: dest %0d base %h, expected %h", where, d, m_dest_base[d*32+:32], dst[d].base));
+      if (m_dest_epoch[d*8+:8] != dst[d].epoch)
+        fail($sformatf(
+             "%s: dest %0d epoch %0d, expected %0d", where, d, m_dest_epoch[d*8+:8], dst[d].epoch));
+      if (m_dest_halted[d] != dst[d].halted)
+        fail($sformatf(
+             "%s: dest %0d halted %0d, expected %0d", where, d, m_dest_halted[d], dst[d].halted));
+      if (m_dest_room[d] != (dst[d].cleared && !dst[d].halted && ((dst[d].next - dst[d].base) < 32'(dst[d].limit)))) begin
+        fail($sformatf("%s: dest %0d room %0d", where, d, m_dest_room[d]));
+      end
+      if (dst[d].dead_events > 0 && dst[d].last_dead_report <= dst[d].last_dead_event) begin
+        fail($sformatf("%s: dest %0d dead expiry never reported", where, d));
+      end
+      if (!dst[d].halted && due_frames(d) != 0 && s_pump_room == '1 && m_read_ready) begin
+        fail($sformatf("%s: dest %0d keeps %0d due frames", where, d, due_frames(d)));
+      end
+    end
+    if (expected_release.size() != 0) begin
+      foreach (expected_release[slot]) begin
+        fail($sformatf(
+             "%s: slot %0d of dest %0d never released", where, slot, expected_release[slot]));
+        break;
+      end
+    end
+    if (rtt_expected.size() != 0)
+      fail($sformatf("%s: %0d RTT samples missing", where, rtt_expected.size()));
+    if (ack_seen != ack_expected)
+      fail($sformatf("%s: %0d acks counted, expected %0d", where, ack_seen, ack_expected));
+    if (ignored_seen != ignored_expected)
+      fail($sformatf("%s: %0d ignored acks, expected %0d", where, ignored_seen, ignored_expected));
+    if (dropped_seen < dropped_expected || dropped_seen > dropped_expected + dropped_allowance) begin
+      fail($sformatf(
+           "%s: %0d dropped expiries, expected %0d to %0d",
+           where,
+           dropped_seen,
+           dropped_expected,
+           dropped_expected + dropped_allowance
+           ));
+    end
+    if (ref_queue.size() != 0)
+      fail($sformatf("%s: %0d read references without a read", where, ref_queue.size()));
+    if (record_errors_seen != 0)
+      fail($sformatf("%s: %0d records dropped", where, record_errors_seen));
+  endtask
+
+  // Lets every pop and read drain with full room, then checks.
+  task automatic settle(string where, int cycles);
+    s_pump_room  = '1;
+    m_read_ready = 1;
+    wait_cycles(cycles);
+    check_quiet(where);
+  endtask
+
+  function automatic void report_case(string name, int errors_before);
+    if (errors == errors_before) $display("CASE %s PASS", name);
+    else $display("CASE %s FAIL (%0d errors)", name, errors - errors_before);
+  endfunction
+
+  `include "window_cases.svh"
+  `include "window_random.svh"
+
+  // ---------------------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------------------
+  initial begin
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("trace=%d", trace_dest));
+    void'($urandom(seed));
+    $display("window test seed %0d", seed);
+    model_reset();
+    do_reset(8);
+
+    case_back_to_back_expiry_one_group();
+    case_ack_straddles_wrap();
+    case_ack_and_expiry_same_cycle();
+    case_ack_while_read_in_flight();
+    case_replay_full_window();
+    case_restart_under_traffic();
+    random_traffic(seed);
+
+    if (errors == 0) $display("TEST window PASS");
+    else $display("TEST window FAIL %s", first_error);
+    $finish;
+  end
+
+endmodule
