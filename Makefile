@@ -10,9 +10,9 @@ JOBS ?= 2
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint lint-verilator lint-slang test elab model clean $(addprefix test-,$(UNIT_TESTS))
+.PHONY: all lint lint-verilator lint-slang test elab mutants model synth synth-units clean $(addprefix test-,$(UNIT_TESTS))
 
-all: lint test elab
+all: lint test elab mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -36,9 +36,24 @@ test-%:
 elab:
 	scripts/elab.sh $(RTL_F) bru_top
 
+# MUTANTS
+# Deliberate test bugs from dv/mutants/table.tsv, each on a copy of the tree.
+mutants:
+	scripts/run_mutants.sh
+
 # PROTOCOL MODELS (outside CI)
 model:
 	$(MAKE) -C model RUMUR=$(RUMUR)
+
+# SYNTHESIS AND TIMING (ASAP7, outside CI; needs FLOW_HOME)
+SYN_UNITS := bru_ingress bru_splicer bru_slot_alloc bru_mem_if bru_window \
+  bru_egress_sched bru_pkt_builder bru_rx_parser bru_ctrl
+
+synth:
+	BUILD=$(BUILD) syn/synth_unit.sh bru_top
+
+synth-units:
+	status=0; for unit in $(SYN_UNITS); do BUILD=$(BUILD) syn/synth_unit.sh $$unit || status=1; done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -20,16 +20,41 @@ module bru_ram_1r1w #(
   reg [WIDTH-1:0] memory[0:DEPTH-1];
   reg [WIDTH-1:0] read_data_reg;
 
-  // Both ports use nonblocking updates, so a read of the address being written sees the old word.
-  always @(posedge clk) begin
-    if (write_enable) begin
-      memory[write_address] <= write_data;
-    end
-    if (read_enable) begin
-      read_data_reg <= memory[read_address];
-    end
-  end
+  // MACRO SELECT
+`ifdef BRU_ASAP7_MACROS
+  localparam MACRO_MIN_BITS = 4096;
+  localparam USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
+`else
+  localparam USE_MACRO = 0;
+`endif
 
-  assign read_data = read_data_reg;
+  generate
+    if (USE_MACRO) begin : g_macro
+      bru_ram_macro #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) macro (
+          .clk          (clk),
+          .write_enable (write_enable),
+          .write_address(write_address),
+          .write_data   (write_data),
+          .read_enable  (read_enable),
+          .read_address (read_address),
+          .read_data    (read_data)
+      );
+    end else begin : g_array
+      // Both ports use nonblocking updates, so a read of the address being written sees the old word.
+      always @(posedge clk) begin
+        if (write_enable) begin
+          memory[write_address] <= write_data;
+        end
+        if (read_enable) begin
+          read_data_reg <= memory[read_address];
+        end
+      end
+
+      assign read_data = read_data_reg;
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,699 @@
+// SCOREBOARD
+// Checks every transmitted frame's headers at the MAC, every frame a server
+// releases against the reference model (bytes exactly once, per-stream
+// order), and, through the DRAM address map, slot use: no slot is written
+// while its frame is unacknowledged or read, no slot is read before its write
+// completed, no destination holds more slots than its quota or sends beyond
+// its window. Acks count from the cycle the block took them in whole.
+class bru_slot_st;
+  bit        has_frame;
+  int        dest;
+  bit [31:0] seq;
+  bit [ 7:0] epoch;
+  int        session;
+  int        length;
+  int        stream;
+  bit [31:0] event_no;
+  bit [31:0] offset;
+  bit [ 7:0] flags;
+  bit [15:0] csum;
+  bit        ok[int];
+  bit        ok_after[int];
+  bit        complete;
+  bit        failed;
+  int        reads_out;
+endclass
+
+class bru_scoreboard extends bru_delivery_sink;
+  bru_cfg cfg;
+  bru_ref_model ref_model;
+  bru_dram_model dram;
+  bru_mac_model macs[4];
+
+  // KNOBS
+  bit check_time = 1;
+  int time_slack_us = 3;
+  longint time_origin = 0;  // cycle the microsecond counter started
+  int cycles_per_us = 533;
+  bit check_slots = 1;
+
+  // PORT STATE
+  bit [15:0] ip_id_last[4];
+  bit ip_id_valid[4];
+  longint tx_frames[4];
+  longint tx_data[4];
+  longint tx_data_bytes[4];
+  longint tx_retx[4];
+  longint tx_payload[4];
+  longint tx_arp[4];
+  longint rel_frames[4];
+  longint rel_bytes[4];
+  longint acks_in[4];
+  bit port_enabled[4];  // a disabled port drops what it receives
+
+  // DESTINATION STATE
+  bit cum_valid[32];
+  bit [31:0] cum[32];
+  bit sacked[32][bit [31:0]];
+  int session[32];
+  int unacked[32][bit [31:0]];  // seq to slot
+  int max_occupancy[32];
+  longint dest_bytes[32];
+  longint dest_frames[32];
+  int open_scan[64];
+  bit [31:0] last_started[int];  // stream * 32 + dest
+
+  bru_slot_st slots[int];
+  longint slot_frames = 0;
+  longint slot_checked = 0;
+
+  function new(bru_cfg cfg, bru_ref_model ref_model, bru_dram_model dram);
+    this.cfg = cfg;
+    this.ref_model = ref_model;
+    this.dram = dram;
+    clear();
+  endfunction
+
+  // Reset of the block ends every session and frees every slot
+  function void clear();
+    foreach (ip_id_valid[p]) begin
+      ip_id_valid[p] = 1;  // the first identification after reset is 0
+      ip_id_last[p] = 16'hffff;
+      tx_frames[p] = 0;
+      tx_data[p] = 0;
+      tx_data_bytes[p] = 0;
+      tx_retx[p] = 0;
+      tx_payload[p] = 0;
+      tx_arp[p] = 0;
+      rel_frames[p] = 0;
+      rel_bytes[p] = 0;
+      acks_in[p] = 0;
+      port_enabled[p] = 0;
+    end
+    foreach (cum_valid[d]) begin
+      cum_valid[d] = 0;
+      sacked[d].delete();
+      unacked[d].delete();
+      session[d]++;
+      max_occupancy[d] = 0;
+      dest_bytes[d] = 0;
+      dest_frames[d] = 0;
+    end
+    foreach (open_scan[s]) open_scan[s] = 0;
+    last_started.delete();
+    slots.delete();
+  endfunction
+
+  // A destination's session starts: the server's cumulative point is known
+  function void start_session(int d);
+    session[d]++;
+    cum_valid[d] = 1;
+    cum[d] = cfg.dests[d].init_seq;
+    sacked[d].delete();
+    unacked[d].delete();
+  endfunction
+
+  // A disabled destination releases its frames without acks
+  function void end_session(int d);
+    session[d]++;
+    cum_valid[d] = 0;
+    sacked[d].delete();
+    unacked[d].delete();
+  endfunction
+
+  function bit acked(int d, bit [31:0] seq, int sess);
+    if (sess != session[d]) return 1;
+    if (cum_valid[d] && bru_seq_lt(seq, cum[d])) return 1;
+    return sacked[d].exists(seq);
+  endfunction
+
+  // TRANSMIT SIDE
+  function void frame_tx(int port, ref bytes_t f);
+    bru_pkt p = new();
+    bru_data_hdr h = new();
+    string who = $sformatf("port %0d TX", port);
+    int d;
+    tx_frames[port]++;
+    if (!p.parse(f)) begin
+      bru_log::error($sformatf("%s: %s", who, p.error));
+      return;
+    end
+    if (p.eth_src != cfg.ports[port].mac)
+      bru_log::error($sformatf(
+                     "%s: source MAC %012h, port MAC %012h", who, p.eth_src, cfg.ports[port].mac));
+    if (p.is_arp) begin
+      tx_arp[port]++;
+      if (f.size() != 60) bru_log::error($sformatf("%s: ARP frame of %0d bytes", who, f.size()));
+      if (p.arp_sha != cfg.ports[port].mac || p.arp_spa != cfg.ports[port].ip)
+        bru_log::error($sformatf("%s: ARP sender %012h %s", who, p.arp_sha, bru_ip_str(p.arp_spa)));
+      return;
+    end
+    if (ip_id_valid[port] && p.ip_id != 16'(ip_id_last[port] + 1))
+      bru_log::error($sformatf(
+                     "%s: IPv4 identification %04h after %04h", who, p.ip_id, ip_id_last[port]));
+    ip_id_valid[port] = 1;
+    ip_id_last[port]  = p.ip_id;
+    if (!p.ip_csum_ok)
+      bru_log::error($sformatf("%s: bad IPv4 header checksum %04h", who, p.ip_csum));
+    if (p.ip_tos != 0 || p.ip_flags != 3'b010 || p.ip_frag != 0 || p.ip_ttl != 64 || p.ip_proto != 17)
+      bru_log::error($sformatf(
+                     "%s: IPv4 tos %02h flags %0b offset %0d ttl %0d protocol %0d",
+                     who,
+                     p.ip_tos,
+                     p.ip_flags,
+                     p.ip_frag,
+                     p.ip_ttl,
+                     p.ip_proto
+                     ));
+    if (p.ip_src != cfg.ports[port].ip)
+      bru_log::error($sformatf("%s: source IP %s", who, bru_ip_str(p.ip_src)));
+    if (!p.is_udp) return;
+    if (!p.udp_csum_ok) bru_log::error($sformatf("%s: bad UDP checksum %04h", who, p.udp_csum));
+    if (p.udp_src != cfg.local_udp)
+      bru_log::error($sformatf("%s: UDP source port %0d", who, p.udp_src));
+    if (p.payload_len < BRU_HDR_BYTES) begin
+      bru_log::error($sformatf("%s: UDP payload of %0d bytes", who, p.payload_len));
+      return;
+    end
+    h.unpack(f, PAYLOAD_OFF);
+    d = h.dest;
+    if (h.version != BRU_VERSION || h.ftype != BRU_TYPE_DATA)
+      bru_log::error($sformatf("%s: header version %0d type %0d", who, h.version, h.ftype));
+    if (d >= 32) begin
+      bru_log::error($sformatf("%s: destination %0d", who, d));
+      return;
+    end
+    if (cfg.dests[d].port != port)
+      bru_log::error($sformatf(
+                     "%s: frame of destination %0d, which is on port %0d", who, d, cfg.dests[d].port
+                     ));
+    if (p.eth_dst != cfg.dests[d].server_mac || p.ip_dst != cfg.dests[d].server_ip ||
+        p.udp_dst != cfg.dests[d].server_udp)
+      bru_log::error($sformatf(
+                     "%s: destination %0d sent to %012h %s:%0d",
+                     who,
+                     d,
+                     p.eth_dst,
+                     bru_ip_str(
+                         p.ip_dst
+                     ),
+                     p.udp_dst
+                     ));
+    if (h.length != p.payload_len - BRU_HDR_BYTES)
+      bru_log::error($sformatf(
+                     "%s: header length %0d, UDP payload %0d", who, h.length, p.payload_len));
+    if (h.stream >= 64) bru_log::error($sformatf("%s: stream %0d", who, h.stream));
+    if ((h.seq - h.base) >= cfg.dests[d].window)
+      bru_log::error($sformatf("%s: %s outside the window %0d", who, h.sprint(), cfg.dests[d].window
+                     ));
+    if (cum_valid[d] && bru_seq_lt(cum[d], h.base))
+      bru_log::error($sformatf("%s: base %0h beyond the acknowledged point %0h", who, h.base, cum[d]
+                     ));
+    if (check_time) begin
+      longint start = macs[port] != null ? macs[port].frame_start : bru_cycle();
+      longint now_us = (start - time_origin) / cycles_per_us;
+      longint dt = now_us - longint'(h.time_us);
+      if (dt < -1 || dt > time_slack_us)
+        bru_log::error(
+            $sformatf("%s: time stamp %0d us, block time is about %0d us", who, h.time_us, now_us));
+    end
+    tx_data[port]++;
+    tx_data_bytes[port] += f.size();
+    tx_payload[port] += h.length;
+    if (h.flags[BRU_FLAG_RETX]) tx_retx[port]++;
+  endfunction
+
+  // Acks the block took in
+  // Acks the block took in whole. acks_in counts those that pass the receive
+  // checks and so reach the ack FIFO; only acks of the current session move
+  // the acknowledged point.
+  function void frame_rx(int port, ref bytes_t f, input bit bad);
+    bru_pkt p = new();
+    bru_ack a = new();
+    int d;
+    if (!port_enabled[port] || bad || !p.parse(f) || !p.is_udp || !p.ip_csum_ok) return;
+    if (!p.udp_csum_ok && p.udp_csum != 0) return;  // zero is not computed
+    if (p.eth_dst != cfg.ports[port].mac || p.ip_dst != cfg.ports[port].ip) return;
+    if (p.ip_flags[0] || p.ip_frag != 0) return;
+    if (p.udp_dst != cfg.local_udp || p.payload_len != BRU_ACK_BYTES) return;
+    if (f[PAYLOAD_OFF] != {BRU_VERSION, BRU_TYPE_ACK}) return;
+    a.unpack(f, PAYLOAD_OFF);
+    d = a.dest;
+    if (d >= 32 || cfg.dests[d].port != port) return;
+    if (p.ip_src != cfg.dests[d].server_ip || p.udp_src != cfg.dests[d].server_udp) return;
+    acks_in[port]++;
+    if (!cum_valid[d] || a.epoch != cfg.dests[d].epoch) return;
+    if (bru_seq_lt(cum[d], a.cum)) begin
+      bit [31:0] s = cum[d];
+      while (s != a.cum && s - cum[d] < 65536) begin
+        if (sacked[d].exists(s)) sacked[d].delete(s);
+        if (unacked[d].exists(s)) unacked[d].delete(s);
+        s++;
+      end
+      cum[d] = a.cum;
+    end
+    for (int i = 0; i < 64; i++)
+    if (a.bitmap[i]) begin
+      bit [31:0] s = a.trigger - i;
+      if (!bru_seq_lt(s, cum[d])) begin
+        sacked[d][s] = 1;
+        if (unacked[d].exists(s)) unacked[d].delete(s);
+      end
+    end
+  endfunction
+
+  // RELEASED FRAMES
+  function bit check_payload(bru_exp e, bru_data_hdr h, ref bytes_t f, input string who);
+    int at = PAYLOAD_OFF + BRU_HDR_BYTES;
+    for (int i = 0; i < h.length; i++) begin
+      int k = h.offset + i;
+      if (k >= e.ev.length) begin
+        bru_log::error($sformatf("%s: payload runs past the event end at byte %0d", who, k));
+        return 0;
+      end
+      if (f[at+i] != e.ev.data(k)) begin
+        bru_log::error($sformatf(
+                       "%s: payload byte %0d of the event is %02h, expected %02h",
+                       who,
+                       k,
+                       f[at+i],
+                       e.ev.data(
+                           k
+                       )
+                       ));
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function bit has_value(ref int q[$], input int v);
+    foreach (q[i]) if (q[i] == v) return 1;
+    return 0;
+  endfunction
+
+  function void start_event(int d, bru_exp e, string who);
+    int s = e.ev.stream;
+    int key = s * 32 + d;
+    e.started  = 1;
+    e.got_dest = d;
+    if (!has_value(e.dests, d))
+      bru_log::error($sformatf(
+                     "%s: %s reached destination %0d, expected %p", who, e.sprint(), d, e.dests));
+    if (last_started.exists(key) && !bru_seq_lt(last_started[key], e.event_no))
+      bru_log::error(
+          $sformatf(
+          "%s: event %0d after event %0d of the same stream", who, e.event_no, last_started[key]));
+    last_started[key] = e.event_no;
+    // earlier events that could only go to this destination must be in
+    while (open_scan[s] < ref_model.order[s].size() && ref_model.order[s][open_scan[s]].done)
+    open_scan[s]++;
+    for (int i = open_scan[s]; i < ref_model.order[s].size(); i++) begin
+      bru_exp o = ref_model.order[s][i];
+      if (o == e) break;
+      if (!o.started && o.dests.size() == 1 && o.dests[0] == d && !o.may_trunc)
+        bru_log::error(
+            $sformatf(
+            "%s: %s delivered before event %0d of the same stream", who, e.sprint(), o.event_no));
+    end
+  endfunction
+
+  virtual function void frame_copy(int dest, bru_data_hdr hdr, ref bytes_t f, input bit dup);
+    bru_exp e;
+    if (!dup) return;
+    e = ref_model.lookup(hdr.stream, hdr.event_no);
+    if (e == null) begin
+      bru_log::error($sformatf("server %0d: duplicate of an unknown event: %s", dest, hdr.sprint()
+                     ));
+      return;
+    end
+    void'(check_payload(e, hdr, f, $sformatf("server %0d duplicate %s", dest, hdr.sprint())));
+  endfunction
+
+  virtual function void frame_release(int d, bru_data_hdr h, ref bytes_t f);
+    bru_exp e;
+    string who = $sformatf("server %0d seq %0h", d, h.seq);
+    int len = h.length;
+    int rem;
+    int port = cfg.dests[d].port;
+    bit first = h.flags[BRU_FLAG_FIRST];
+    bit last = h.flags[BRU_FLAG_LAST];
+    bit trunc = h.flags[BRU_FLAG_TRUNC];
+    bit err = h.flags[BRU_FLAG_ERROR];
+    rel_frames[port]++;
+    rel_bytes[port] += len;
+    dest_bytes[d] += len;
+    dest_frames[d]++;
+    e = ref_model.lookup(h.stream, h.event_no);
+    if (e == null) begin
+      bru_log::error($sformatf("%s: frame of an event never sent: %s", who, h.sprint()));
+      return;
+    end
+    if (e.done) begin
+      bru_log::error($sformatf("%s: %s already complete, got %s", who, e.sprint(), h.sprint()));
+      return;
+    end
+    if (!e.started) begin
+      if (h.offset != 0) begin
+        bru_log::error($sformatf("%s: %s starts at offset %0d", who, e.sprint(), h.offset));
+        return;
+      end
+      start_event(d, e, who);
+    end else begin
+      if (d != e.got_dest)
+        bru_log::error($sformatf(
+                       "%s: %s split over destinations %0d and %0d", who, e.sprint(), e.got_dest, d
+                       ));
+      if (h.offset != e.next_off) begin
+        bru_log::error(
+            $sformatf(
+            "%s: %s fragment at offset %0d, expected %0d", who, e.sprint(), h.offset, e.next_off));
+        return;
+      end
+    end
+    rem = e.ev.length - h.offset;
+    if (first != (h.offset == 0))
+      bru_log::error($sformatf("%s: FIRST flag %0d at offset %0d", who, first, h.offset));
+    if (trunc && !e.may_trunc)
+      bru_log::error($sformatf("%s: %s truncated, its source honoured XOFF", who, e.sprint()));
+    if (!last) begin
+      if (e.psize == 0) begin
+        if (!has_value(e.psizes, len))
+          bru_log::error(
+              $sformatf(
+              "%s: %s fragment of %0d bytes, payload size %p", who, e.sprint(), len, e.psizes));
+        e.psize = len;
+      end else if (len != e.psize)
+        bru_log::error(
+            $sformatf(
+            "%s: %s fragment of %0d bytes, payload size %0d", who, e.sprint(), len, e.psize));
+      if (len >= rem)
+        bru_log::error(
+            $sformatf(
+            "%s: %s fragment at %0d holds the rest but is not LAST", who, e.sprint(), h.offset));
+    end else begin
+      if (trunc ? len > rem : len != rem)
+        bru_log::error(
+            $sformatf(
+            "%s: %s last fragment of %0d bytes at offset %0d", who, e.sprint(), len, h.offset));
+      if (e.psize == 0) begin
+        bit fits = 0;
+        foreach (e.psizes[i]) if (len <= e.psizes[i]) fits = 1;
+        if (!fits)
+          bru_log::error($sformatf("%s: %s single fragment of %0d bytes", who, e.sprint(), len));
+      end else if (len > e.psize)
+        bru_log::error($sformatf(
+                       "%s: %s last fragment longer than the payload size", who, e.sprint()));
+    end
+    if (!trunc && err != (last && e.ev.tuser_error))
+      bru_log::error($sformatf("%s: %s ERROR flag %0d on %s", who, e.sprint(), err, h.sprint()));
+    void'(check_payload(e, h, f, who));
+    e.next_off += len;
+    e.frames++;
+    if (last) begin
+      e.done = 1;
+      e.truncated = trunc;
+    end
+  endfunction
+
+  // DRAM SLOTS
+  function int slot_of(longint addr);
+    if (addr < cfg.dram_base || addr >= cfg.slots_end()) return -1;
+    return int'((addr - cfg.dram_base) >> cfg.slot_log2);
+  endfunction
+
+  function bru_slot_st slot_state(int n);
+    if (!slots.exists(n)) slots[n] = new();
+    return slots[n];
+  endfunction
+
+  function void aw_issue(longint addr, int len, int id);
+    int n = slot_of(addr);
+    bru_slot_st st;
+    if (n < 0 || !check_slots) return;
+    st = slot_state(n);
+    if (st.reads_out > 0)
+      bru_log::error($sformatf(
+                     "DRAM slot %0d written while %0d reads of it are outstanding", n, st.reads_out
+                     ));
+    if (st.has_frame && st.complete && !st.failed && !acked(st.dest, st.seq, st.session))
+      bru_log::error($sformatf(
+                     "DRAM slot %0d written while its frame (dest %0d seq %0h) is unacknowledged",
+                     n,
+                     st.dest,
+                     st.seq
+                     ));
+  endfunction
+
+  function void write_done(longint addr, int len, int id, ref bit [255:0] data[$],
+                           ref bit [31:0] strb[$], input bit [1:0] resp, input longint t_aw);
+    int n = slot_of(addr);
+    int w0;
+    bru_slot_st st;
+    if (id != 0) bru_log::error($sformatf("DRAM write with AWID %0d", id));
+    foreach (strb[i])
+    if (strb[i] != '1)
+      bru_log::error($sformatf("DRAM write beat %0d at %0h with strobes %08h", i, addr, strb[i]));
+    if (n < 0 || !check_slots) return;
+    st = slot_state(n);
+    w0 = int'((addr - cfg.slot_addr(n)) >> 5);
+    if (resp != 2'b00) begin
+      st.failed = 1;
+      for (int i = 0; i <= len; i++) begin
+        if (st.ok.exists(w0 + i)) st.ok.delete(w0 + i);
+        if (st.ok_after.exists(w0 + i)) st.ok_after.delete(w0 + i);
+      end
+      if (st.complete) st.complete = 0;
+      return;
+    end
+    for (int i = 0; i <= len; i++)
+    if (st.complete) st.ok_after[w0+i] = 1;
+    else st.ok[w0+i] = 1;
+    if (w0 == 0) new_meta(n, st, data[0], len);
+    try_complete(n, st);
+  endfunction
+
+  function void new_meta(int n, bru_slot_st st, bit [255:0] m, int len);
+    bit [31:0] seq = m[BRU_META_SEQ_LSB+:32];
+    bit [7:0] epoch = m[BRU_META_EPOCH_LSB+:8];
+    int d = m[BRU_META_DEST_LSB+:BRU_DEST_W];
+    bit same = st.has_frame && st.dest == d && st.seq == seq && st.epoch == epoch && st.session == session[d];
+    if (m[BRU_META_SLOT_LSB+:BRU_SLOT_W] != n[BRU_SLOT_W-1:0])
+      bru_log::error($sformatf(
+                     "DRAM slot %0d metadata names slot %0d", n, m[BRU_META_SLOT_LSB+:BRU_SLOT_W]));
+    if (d < 32 && m[BRU_META_POS_LSB+:BRU_POS_W] != 14'(cfg.dests[d].region_base + (seq & ((1 << cfg.dests[d].region_log2) - 1))))
+      bru_log::error($sformatf(
+                     "DRAM slot %0d metadata position %0d for dest %0d seq %0h",
+                     n,
+                     m[BRU_META_POS_LSB+:BRU_POS_W],
+                     d,
+                     seq
+                     ));
+    if (m[BRU_META_FLAGS_LSB+BRU_FLAG_RETX])
+      bru_log::error($sformatf("DRAM slot %0d metadata with RETX set", n));
+    if (m[BRU_META_RETRIES_LSB+:8] != 0 || m[255:200] != 0 || m[191:190] != 0 || m[175:174] != 0 || m[BRU_META_DEST_LSB+5+:3] != 0 ||
+        m[BRU_META_STREAM_LSB+6+:2] != 0 || m[BRU_META_LENGTH_LSB+14+:2] != 0)
+      bru_log::error($sformatf("DRAM slot %0d metadata has bits set outside its fields: %064h", n, m
+                     ));
+    if (!same) begin
+      if (st.has_frame && st.complete) st.ok = st.ok_after;
+      else begin
+        st.ok.delete();
+        for (int i = 0; i <= len; i++) st.ok[i] = 1;
+      end
+      st.ok_after.delete();
+      st.has_frame = 1;
+      st.complete = 0;
+      st.dest = d;
+      st.seq = seq;
+      st.epoch = epoch;
+      st.session = session[d];
+      st.stream = m[BRU_META_STREAM_LSB+:BRU_STREAM_W];
+      st.flags = m[BRU_META_FLAGS_LSB+:8];
+      st.length = m[BRU_META_LENGTH_LSB+:BRU_LEN_W];
+      st.csum = m[BRU_META_CSUM_LSB+:16];
+      st.event_no = m[BRU_META_EVENT_LSB+:32];
+      st.offset = m[BRU_META_OFFSET_LSB+:32];
+      slot_frames++;
+      if (d < 32) begin
+        if (!cfg.dests[d].enable)
+          bru_log::error($sformatf("DRAM slot %0d holds a frame of disabled destination %0d", n, d
+                         ));
+        if (cum_valid[d] && (seq - cum[d]) >= cfg.dests[d].window && !bru_seq_lt(seq, cum[d]))
+          bru_log::error(
+              $sformatf(
+              "DRAM slot %0d: dest %0d seq %0h beyond the window from %0h", n, d, seq, cum[d]));
+        if (!acked(d, seq, st.session)) unacked[d][seq] = n;
+        if (unacked[d].size() > max_occupancy[d]) max_occupancy[d] = unacked[d].size();
+        if (unacked[d].size() > cfg.dests[d].quota)
+          bru_log::error($sformatf(
+                         "destination %0d holds %0d unacknowledged slots, quota %0d",
+                         d,
+                         unacked[d].size(),
+                         cfg.dests[d].quota
+                         ));
+      end else bru_log::error($sformatf("DRAM slot %0d metadata destination %0d", n, d));
+    end
+  endfunction
+
+  function void try_complete(int n, bru_slot_st st);
+    int words;
+    if (!st.has_frame || st.complete) return;
+    words = 1 + (st.length + 31) / 32;
+    for (int w = 0; w < words; w++) if (!st.ok.exists(w)) return;
+    st.complete = 1;
+    st.failed   = 0;
+    st.ok_after.delete();
+    verify_copy(n, st);
+  endfunction
+
+  // The stored frame against the event it came from
+  function void verify_copy(int n, bru_slot_st st);
+    bru_exp e = ref_model.lookup(st.stream, st.event_no);
+    longint base = cfg.slot_addr(n) + 32;
+    bit [31:0] sum = 0;
+    bit [255:0] w;
+    slot_checked++;
+    if (e == null) begin
+      bru_log::error($sformatf(
+                     "DRAM slot %0d: frame of an event never sent (stream %0d event %0d)",
+                     n,
+                     st.stream,
+                     st.event_no
+                     ));
+      return;
+    end
+    if (st.offset + st.length > e.ev.length) begin
+      bru_log::error(
+          $sformatf(
+          "DRAM slot %0d: %0d bytes at offset %0d of %s", n, st.length, st.offset, e.sprint()));
+      return;
+    end
+    for (int k = 0; k < st.length; k++) begin
+      byte unsigned b;
+      if (k % 32 == 0) w = dram.read_word(base + k);
+      b = w[8*(k%32)+:8];
+      if (b != e.ev.data(st.offset + k)) begin
+        bru_log::error($sformatf(
+                       "DRAM slot %0d: byte %0d of %s is %02h, expected %02h",
+                       n,
+                       st.offset + k,
+                       e.sprint(),
+                       b,
+                       e.ev.data(
+                           st.offset + k
+                       )
+                       ));
+        return;
+      end
+      sum += k[0] ? {24'd0, b} : {16'd0, b, 8'd0};
+    end
+    if (st.length % 32 != 0) begin
+      w = dram.read_word(base + (st.length & ~31));
+      for (int k = st.length % 32; k < 32; k++)
+      if (w[8*k+:8] != 0) begin
+        bru_log::error($sformatf("DRAM slot %0d: byte %0d past the payload is not zero", n, k));
+        break;
+      end
+    end
+    if (bru_fold(sum) != st.csum)
+      bru_log::error($sformatf(
+                     "DRAM slot %0d: payload sum %04h, metadata %04h", n, bru_fold(sum), st.csum));
+  endfunction
+
+  function void ar_issue(longint addr, int len, int id);
+    int n = slot_of(addr);
+    bru_slot_st st;
+    if (n < 0 || !check_slots) return;
+    st = slot_state(n);
+    if (!st.complete)
+      bru_log::error($sformatf("DRAM slot %0d read before its frame was written", n));
+    st.reads_out++;
+  endfunction
+
+  function void read_done(longint addr, int len, int id, bit [1:0] resp);
+    int n = slot_of(addr);
+    bru_slot_st st;
+    if (n < 0 || !check_slots) return;
+    st = slot_state(n);
+    st.reads_out--;
+  endfunction
+
+  // END OF TEST
+  function int unacked_total();
+    int t = 0;
+    foreach (unacked[d]) t += unacked[d].size();
+    return t;
+  endfunction
+
+  function void print_unacked();
+    foreach (unacked[d])
+    if (unacked[d].size() != 0) begin
+      bit [31:0] first;
+      void'(unacked[d].first(first));
+      $display("destination %0d: %0d frames unacknowledged from seq %0h, acknowledged up to %0h",
+               d, unacked[d].size(), first, cum[d]);
+    end
+  endfunction
+
+  function bit all_delivered();
+    foreach (ref_model.order[s])
+    foreach (ref_model.order[s][i]) begin
+      bru_exp e = ref_model.order[s][i];
+      if (e.ev.complete && !e.dropped && !e.done && !(e.may_trunc && !e.started)) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void final_check();
+    int missing = 0;
+    foreach (ref_model.order[s])
+    foreach (ref_model.order[s][i]) begin
+      bru_exp e = ref_model.order[s][i];
+      if (e.dropped || e.done) continue;
+      if (e.ev.aborted) continue;
+      if (e.may_trunc && !e.started) continue;
+      missing++;
+      if (missing <= 5)
+        bru_log::error(
+            $sformatf(
+            "%s not delivered (%0d of %0d bytes seen)", e.sprint(), e.next_off, e.ev.length));
+    end
+    if (missing > 5) bru_log::error($sformatf("%0d events not delivered in all", missing));
+  endfunction
+endclass
+
+// Adapters from the MAC and DRAM models to the scoreboard
+class bru_sb_mac_tap extends bru_frame_sink;
+  bru_scoreboard sb;
+  function new(bru_scoreboard sb);
+    this.sb = sb;
+  endfunction
+  virtual function void frame_tx(int port, ref bytes_t f);
+    sb.frame_tx(port, f);
+  endfunction
+  virtual function void frame_rx(int port, ref bytes_t f, input bit bad);
+    sb.frame_rx(port, f, bad);
+  endfunction
+endclass
+
+class bru_sb_dram_tap extends bru_dram_observer;
+  bru_scoreboard sb;
+  function new(bru_scoreboard sb);
+    this.sb = sb;
+  endfunction
+  virtual function void aw_issue(longint addr, int len, int id);
+    sb.aw_issue(addr, len, id);
+  endfunction
+  virtual function void write_done(longint addr, int len, int id, ref bit [255:0] data[$],
+                                   ref bit [31:0] strb[$], input bit [1:0] resp,
+                                   input longint t_aw);
+    sb.write_done(addr, len, id, data, strb, resp, t_aw);
+  endfunction
+  virtual function void ar_issue(longint addr, int len, int id);
+    sb.ar_issue(addr, len, id);
+  endfunction
+  virtual function void read_done(longint addr, int len, int id, bit [1:0] resp);
+    sb.read_done(addr, len, id, resp);
+  endfunction
+endclass

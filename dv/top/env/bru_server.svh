@@ -1,0 +1,252 @@
+// SERVER MODEL
+// One server per destination. It checks and reassembles the frames of its
+// destination, releases them in sequence order, drops duplicates and answers
+// each frame (or every ack_every frames) with a cumulative point, the
+// trigger sequence number, the 64-bit selective bitmap anchored at the
+// trigger and the echoed timestamp.
+typedef class bru_network;
+
+class bru_rx_frame;
+  bru_data_hdr hdr;
+  bytes_t      f;
+endclass
+
+virtual class bru_delivery_sink;
+  // Every copy that reaches a server, before duplicate removal
+  pure virtual function void frame_copy(int dest, bru_data_hdr hdr, ref bytes_t f, input bit dup);
+  // Frames in sequence order, each sequence number once
+  pure virtual function void frame_release(int dest, bru_data_hdr hdr, ref bytes_t f);
+endclass
+
+class bru_server;
+  int dest;
+  bru_cfg cfg;
+  bru_network net;
+  bru_delivery_sink sink;
+  bit [47:0] mac;
+  bit [31:0] ip;
+  bit [15:0] udp;
+
+  // KNOBS
+  bit silent = 0;
+  int ack_every = 1;
+  int ack_delay_min = 0;  // cycles before the ack leaves the server
+  int ack_delay_max = 0;
+  int ack_loss_ppm = 0;
+  int window_check = 1;
+
+  // STATE
+  bit active = 0;
+  bit epoch_seen = 0;
+  bit [31:0] cum;
+  bit [7:0] epoch;
+  bru_rx_frame pending[bit [31:0]];
+  bit [63:0] sig[bit [31:0]];  // fields of released frames, for duplicates
+  bit [31:0] sig_order[$];
+  bit [31:0] highest;
+  bit [15:0] ip_id = 0;
+  int since_ack = 0;
+  bytes_t last_ack;  // kept for tests that replay it
+
+  // COUNTERS
+  longint frames = 0;
+  longint dups = 0;
+  longint dropped_bad = 0;
+  longint acks = 0;
+  longint released = 0;
+  longint released_bytes = 0;
+
+  function new(int dest, bru_cfg cfg);
+    this.dest = dest;
+    this.cfg  = cfg;
+    mac       = cfg.dests[dest].server_mac;
+    ip        = cfg.dests[dest].server_ip;
+    udp       = cfg.dests[dest].server_udp;
+  endfunction
+
+  // A session starts at the destination's first sequence number
+  function void start_session();
+    active     = 1;
+    epoch_seen = 0;
+    cum        = cfg.dests[dest].init_seq;
+    highest    = cum - 1;
+    epoch      = cfg.dests[dest].epoch;
+    mac        = cfg.dests[dest].server_mac;
+    ip         = cfg.dests[dest].server_ip;
+    udp        = cfg.dests[dest].server_udp;
+    pending.delete();
+    sig.delete();
+    sig_order.delete();
+    since_ack = 0;
+  endfunction
+
+  function void stop_session();
+    active = 0;
+    pending.delete();
+  endfunction
+
+  function bit received(bit [31:0] seq);
+    if (bru_seq_lt(seq, cum)) return 1;
+    return pending.exists(seq);
+  endfunction
+
+  function bit [63:0] signature(bru_data_hdr h);
+    return {h.stream, h.event_no[23:0], h.offset[23:0], h.flags & 8'hef};
+  endfunction
+
+  function void remember(bru_data_hdr h);
+    sig[h.seq] = signature(h);
+    sig_order.push_back(h.seq);
+    if (sig_order.size() > 16384) sig.delete(sig_order.pop_front());
+  endfunction
+
+  // Frame from the network; corrupted is set when the network damaged it
+  function void receive(ref bytes_t f, input bit corrupted);
+    bru_pkt p = new();
+    bru_data_hdr h = new();
+    bit dup;
+    if (!p.parse(f) || !p.is_udp || !p.ip_csum_ok || !p.udp_csum_ok) begin
+      dropped_bad++;
+      if (!corrupted)
+        bru_log::error($sformatf(
+                       "server %0d: frame dropped (%s%s%s)",
+                       dest,
+                       p.error,
+                       p.ip_csum_ok ? "" : " bad IPv4 checksum",
+                       p.udp_csum_ok ? "" : " bad UDP checksum"
+                       ));
+      return;
+    end
+    if (p.payload_len < BRU_HDR_BYTES) begin
+      bru_log::error($sformatf("server %0d: UDP payload of %0d bytes", dest, p.payload_len));
+      return;
+    end
+    h.unpack(f, PAYLOAD_OFF);
+    if (!active) begin
+      bru_log::error($sformatf("server %0d: frame outside a session: %s", dest, h.sprint()));
+      return;
+    end
+    frames++;
+    // The first frame of a new epoch sets the cumulative point
+    if (!epoch_seen || h.epoch != epoch) begin
+      if (h.epoch != cfg.dests[dest].epoch)
+        bru_log::error(
+            $sformatf(
+            "server %0d: epoch %0d, session epoch %0d", dest, h.epoch, cfg.dests[dest].epoch));
+      else if (!epoch_seen && h.base != cfg.dests[dest].init_seq)
+        bru_log::error($sformatf(
+                       "server %0d: first frame of the session has base %0h, START_SEQ %0h",
+                       dest,
+                       h.base,
+                       cfg.dests[dest].init_seq
+                       ));
+      epoch_seen = 1;
+      epoch = h.epoch;
+      cum = h.base;
+      highest = cum - 1;
+      pending.delete();
+    end
+    if (h.version != BRU_VERSION || h.ftype != BRU_TYPE_DATA)
+      bru_log::error($sformatf("server %0d: version %0d type %0d", dest, h.version, h.ftype));
+    if (h.dest != dest) bru_log::error($sformatf("server %0d: frame for dest %0d", dest, h.dest));
+    if (h.length != p.payload_len - BRU_HDR_BYTES)
+      bru_log::error($sformatf(
+                     "server %0d: header length %0d, UDP carries %0d",
+                     dest,
+                     h.length,
+                     p.payload_len - BRU_HDR_BYTES
+                     ));
+    if (h.reserved != 0)
+      bru_log::error($sformatf("server %0d: reserved word %08h", dest, h.reserved));
+    if (h.retries != 0 && !h.flags[BRU_FLAG_RETX])
+      bru_log::error($sformatf(
+                     "server %0d: retries %0d without RETX: %s", dest, h.retries, h.sprint()));
+    // base is at most the server's cumulative point and within the window
+    if (bru_seq_lt(h.seq, h.base))
+      bru_log::error($sformatf("server %0d: seq before base: %s", dest, h.sprint()));
+    if (bru_seq_lt(cum, h.base))
+      bru_log::error($sformatf(
+                     "server %0d: base %0h beyond the cumulative point %0h", dest, h.base, cum));
+    if (window_check && (h.seq - h.base) >= cfg.dests[dest].window)
+      bru_log::error($sformatf(
+                     "server %0d: seq %0h base %0h exceeds the window %0d",
+                     dest,
+                     h.seq,
+                     h.base,
+                     cfg.dests[dest].window
+                     ));
+    if (window_check && !bru_seq_lt(h.seq, cum) && (h.seq - cum) >= cfg.dests[dest].window)
+      bru_log::error($sformatf(
+                     "server %0d: seq %0h beyond cum %0h by more than the window", dest, h.seq, cum
+                     ));
+
+    dup = received(h.seq);
+    if (dup) begin
+      dups++;
+      if (pending.exists(h.seq)) begin
+        if (signature(pending[h.seq].hdr) != signature(h))
+          bru_log::error($sformatf(
+                         "server %0d: two frames share seq %0h: %s / %s",
+                         dest,
+                         h.seq,
+                         pending[h.seq].hdr.sprint(),
+                         h.sprint()
+                         ));
+      end else if (sig.exists(h.seq) && sig[h.seq] != signature(h))
+        bru_log::error(
+            $sformatf(
+            "server %0d: copy of seq %0h differs from the first: %s", dest, h.seq, h.sprint()));
+    end
+    if (sink != null) sink.frame_copy(dest, h, f, dup);
+    if (!dup) begin
+      bru_rx_frame r = new();
+      r.hdr = h;
+      r.f = f;
+      pending[h.seq] = r;
+      if (bru_seq_lt(highest, h.seq)) highest = h.seq;
+      while (pending.exists(
+          cum
+      )) begin
+        bru_rx_frame q = pending[cum];
+        pending.delete(cum);
+        remember(q.hdr);
+        released++;
+        released_bytes += q.hdr.length;
+        if (sink != null) sink.frame_release(dest, q.hdr, q.f);
+        cum++;
+      end
+    end
+    since_ack++;
+    if (!silent && (since_ack >= ack_every || dup || pending.size() != 0)) begin
+      since_ack = 0;
+      send_ack(h);
+    end
+  endfunction
+
+  function bru_ack make_ack(bru_data_hdr h);
+    bru_ack a = new();
+    a.version = BRU_VERSION;
+    a.ftype   = BRU_TYPE_ACK;
+    a.flags   = 0;
+    a.dest    = 8'(dest);
+    a.epoch   = h.epoch;
+    a.cum     = cum;
+    a.trigger = h.seq;
+    a.echo    = h.time_us;
+    for (int i = 0; i < 64; i++) a.bitmap[i] = received(h.seq - i);
+    return a;
+  endfunction
+
+  function void send_ack(bru_data_hdr h);
+    bru_ack a = make_ack(h);
+    bytes_t pl;
+    bytes_t f;
+    int p = cfg.dests[dest].port;
+    if (bru_chance(ack_loss_ppm)) return;
+    a.pack(pl);
+    f = bru_build_udp(cfg.ports[p].mac, mac, ip, cfg.ports[p].ip, ip_id++, udp, cfg.local_udp, pl);
+    acks++;
+    last_ack = f;
+    net.send_reverse(f, bru_urange(ack_delay_min, ack_delay_max));
+  endfunction
+endclass
