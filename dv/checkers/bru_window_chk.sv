@@ -1,4 +1,4 @@
-// Window, handshake, output-space and release assertions for bru_window.
+// Window, handshake, output-space, release, state and statistics assertions for bru_window.
 module bru_window_chk #(
     parameter int NUM_DESTS = 32,
     parameter int NUM_PORTS = 4,
@@ -14,6 +14,9 @@ module bru_window_chk #(
     input logic [NUM_DESTS*COUNT_W-1:0] dest_limit,
     input logic [        NUM_DESTS-1:0] dest_enable,
     input logic [        NUM_DESTS-1:0] session_start,
+    input logic [      NUM_DESTS*3-1:0] m_dest_state,
+    input logic [     NUM_DESTS*32-1:0] m_dest_base,
+    input logic [     NUM_DESTS*32-1:0] m_dest_next,
     // reservation
     input logic                         reserve_ok,
     input logic [                  4:0] s_reserve_dest,
@@ -51,6 +54,11 @@ module bru_window_chk #(
     input logic [                  3:0] m_release_valid,
     input logic [             4*14-1:0] m_release_slot,
     input logic [              4*5-1:0] m_release_dest,
+    // statistics
+    input logic                         m_stat_ack,
+    input logic                         m_stat_ack_ignored,
+    input logic                         m_stat_expire_dropped,
+    input logic                         m_stat_expiry,
     // pipeline internals
     input logic                         issue,
     input logic                         issue_pop,
@@ -64,13 +72,17 @@ module bru_window_chk #(
     input logic                         cont_fifo_ready,
     input logic                         modify_valid,
     input logic [                  3:0] modify_release,
-    input logic [             4*34-1:0] modify_entry_word
+    input logic [             4*34-1:0] modify_entry_word,
+    input logic                         modify_pop_hit,
+    input logic                         modify_pop_held
 );
 
   localparam int unsigned HALF_SEQ = 32'h8000_0000;
   localparam int unsigned REGION_MAX = 4096;
-  localparam logic [1:0] STATE_INFLIGHT = 2'd1;
-  localparam logic [1:0] STATE_NOCOPY = 2'd3;
+  localparam logic [1:0] ENTRY_FREE = 2'd0;
+  localparam logic [2:0] DEST_DISABLED = 3'd0;
+  localparam logic [2:0] DEST_ACTIVE = 3'd1;
+  localparam logic [2:0] DEST_STANDBY = 3'd3;
 
   logic clocked = 1'b0;
   always_ff @(posedge clk) clocked <= 1'b1;
@@ -102,6 +114,19 @@ module bru_window_chk #(
     count_matches_window :
     assert property (@(posedge clk) disable iff (rst) span == 32'(count))
     else $error("bru_window_chk: destination %0d count %0d, window %0d", d, count, span);
+
+    logic [2:0] state;
+    assign state = m_dest_state[d*3+:3];
+
+    reserve_in_session :
+    assert property (@(posedge clk) disable iff (rst)
+        reserve_ok && (s_reserve_dest == 5'(d)) |-> state == DEST_ACTIVE || state == DEST_STANDBY)
+    else $error("bru_window_chk: destination %0d reserved in state %0d", d, state);
+
+    disabled_window_empty :
+    assert property (@(posedge clk) disable iff (rst)
+        state == DEST_DISABLED |-> m_dest_base[d*32+:32] == m_dest_next[d*32+:32])
+    else $error("bru_window_chk: DISABLED destination %0d has a window", d);
 
     reserve_below_limit :
     assert property (@(posedge clk) disable iff (rst)
@@ -209,17 +234,42 @@ module bru_window_chk #(
   assert property (@(posedge clk) disable iff (rst) cont_push |-> cont_fifo_ready)
   else $error("bru_window_chk: continuation pushed into a full FIFO");
 
+  // STATISTICS
+  // One destination name serves the ack and dropped-expiry pulses, so they never coincide.
+  stat_one_event :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {m_stat_ack, m_stat_ack_ignored, m_stat_expire_dropped}
+  ))
+  else $error("bru_window_chk: two events share m_stat_dest");
+
+  stat_expiry_or_dropped :
+  assert property (@(posedge clk) disable iff (rst) !(m_stat_expiry && m_stat_expire_dropped))
+  else $error("bru_window_chk: expiry counted and dropped in one cycle");
+
+  // POP HOLDS
+  pop_not_held :
+  assert property (@(posedge clk) disable iff (rst) modify_valid && modify_pop_hit |-> !modify_pop_held)
+  else $error("bru_window_chk: pop of a held destination");
+
   // RELEASES
-  // A release comes only from an entry that was in flight or without a copy when it was
-  // modified, and only for a slot recorded and not yet released.
+  // A release comes only from an entry that owned its slot when it was modified (in flight,
+  // without a copy or selectively acknowledged), never for a DISABLED destination, and only for
+  // a slot recorded and not yet released.
   for (genvar lane = 0; lane < 4; lane++) begin : release_lane
     logic [1:0] state;
+    logic [4:0] owner;
     assign state = modify_entry_word[lane*34+:2];
+    assign owner = m_release_dest[lane*5+:5];
 
     release_from_held_entry :
     assert property (@(posedge clk) disable iff (rst) modify_valid && modify_release[lane] |->
-        state == STATE_INFLIGHT || state == STATE_NOCOPY)
-    else $error("bru_window_chk: lane %0d releases an entry in state %0d", lane, state);
+        state != ENTRY_FREE)
+    else $error("bru_window_chk: lane %0d releases a free entry", lane);
+
+    release_in_session :
+    assert property (@(posedge clk) disable iff (rst) m_release_valid[lane] |->
+        m_dest_state[owner*3+:3] != DEST_DISABLED)
+    else $error("bru_window_chk: lane %0d releases for DISABLED destination %0d", lane, owner);
   end
 
   logic outstanding[SLOTS];

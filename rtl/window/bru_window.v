@@ -48,6 +48,7 @@ module bru_window (
     s_replay_ready,
     s_replay_dest,
     s_pump_room,
+    s_dest_hold,
     m_read_valid,
     m_read_ready,
     m_read_port,
@@ -73,15 +74,21 @@ module bru_window (
     m_dest_base,
     m_dest_epoch,
     m_dest_halted,
+    m_dest_state,
+    m_dest_next,
     m_stat_ack,
     m_stat_ack_ignored,
     m_stat_expire_dropped,
+    m_stat_dest,
+    m_stat_expiry,
+    m_stat_expiry_dest,
     m_err_record
 );
 
   // The shared definitions are included whole, and most of them are not used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "bru_defs.vh"
+  `include "bru_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // SIZES
@@ -94,6 +101,7 @@ module bru_window (
   localparam GEN_W = 2;
   localparam LOG2_W = 4;
   localparam COUNT_W = 13;  // frames in a window, up to 4,096
+  localparam STATE_W = BRU_DEST_STATE_W;
   localparam [GEN_W-1:0] GEN_ONE = 1;
   localparam [BRU_EPOCH_W-1:0] EPOCH_ONE = 1;
   localparam [BRU_SEQ_W-1:0] SEQ_ONE = 1;
@@ -155,6 +163,7 @@ module bru_window (
   input wire [BRU_DEST_W-1:0] s_replay_dest;
   // RETRANSMISSION READS
   input wire [NUM_PORTS-1:0] s_pump_room;
+  input wire [NUM_DESTS-1:0] s_dest_hold;
   output wire m_read_valid;
   input wire m_read_ready;
   output wire [BRU_PORT_W-1:0] m_read_port;
@@ -183,10 +192,15 @@ module bru_window (
   output wire [NUM_DESTS*BRU_SEQ_W-1:0] m_dest_base;
   output wire [NUM_DESTS*BRU_EPOCH_W-1:0] m_dest_epoch;
   output wire [NUM_DESTS-1:0] m_dest_halted;
+  output wire [NUM_DESTS*STATE_W-1:0] m_dest_state;
+  output wire [NUM_DESTS*BRU_SEQ_W-1:0] m_dest_next;
   // STATISTICS
   output wire m_stat_ack;
   output wire m_stat_ack_ignored;
   output wire m_stat_expire_dropped;
+  output wire [BRU_DEST_W-1:0] m_stat_dest;
+  output wire m_stat_expiry;
+  output wire [BRU_DEST_W-1:0] m_stat_expiry_dest;
   output wire m_err_record;
 
   // RUN FLAG
@@ -220,8 +234,24 @@ module bru_window (
   wire [NUM_DESTS-1:0] dest_dead_pending;
   wire [NUM_DESTS-1:0] dest_due_any;
   wire [NUM_DESTS-1:0] dest_clearing;
+  wire [NUM_DESTS-1:0] dest_draining;
+  wire [NUM_DESTS-1:0] dest_standby;
+  wire [NUM_DESTS-1:0] dest_record_pending;
+  wire [NUM_DESTS-1:0] dest_pop_hold;
+
+  // POP HOLDS
+  reg  [NUM_DESTS-1:0] hold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_reg <= {NUM_DESTS{1'b0}};
+    end else begin
+      hold_reg <= s_dest_hold;
+    end
+  end
 
   // SESSIONS
+  // An enable while the destination drains is refused by the control unit and ignored here.
   reg [NUM_DESTS-1:0] cfg_hit;
   reg [NUM_DESTS-1:0] session_start;
   reg [NUM_DESTS-1:0] session_stop;
@@ -230,7 +260,7 @@ module bru_window (
   always @* begin
     for (i = 0; i < NUM_DESTS; i = i + 1) begin
       cfg_hit[i] = cfg_dest_we && (cfg_dest_index == i[BRU_DEST_W-1:0]);
-      session_start[i] = cfg_hit[i] && cfg_dest_enable && !dest_enable[i];
+      session_start[i] = cfg_hit[i] && cfg_dest_enable && !dest_enable[i] && !dest_draining[i];
       session_stop[i] = cfg_hit[i] && !cfg_dest_enable && dest_enable[i];
     end
   end
@@ -245,8 +275,8 @@ module bru_window (
   wire [BRU_POS_W-1:0] reserve_mask = ~({BRU_POS_W{1'b1}} << reserve_log2);
   wire reserve_take = run && s_reserve_valid;
   wire reserve_ok = reserve_take && dest_enable[s_reserve_dest] && !dest_halted[s_reserve_dest] &&
-      !dest_clearing[s_reserve_dest] && (reserve_count < reserve_limit) &&
-      !cfg_hit[s_reserve_dest];
+      !dest_replaying[s_reserve_dest] && !dest_clearing[s_reserve_dest] &&
+      (reserve_count < reserve_limit) && !cfg_hit[s_reserve_dest];
   wire [BRU_SEQ_W-1:0] reserve_next_plus = reserve_next + SEQ_ONE;
 
   assign s_reserve_ready = run;
@@ -273,11 +303,14 @@ module bru_window (
   wire [ BRU_DEST_W-1:0] reject_dest;
   wire                   ack_done_valid;
   wire [ BRU_DEST_W-1:0] ack_done_dest;
-  wire                   mark_done_valid;
+  wire                   sweep_done_valid;
+  wire                   stat_hold;
   wire                   replay_accept_valid;
   wire [ BRU_DEST_W-1:0] replay_accept_dest;
   wire                   replay_finish_valid;
   wire [ BRU_DEST_W-1:0] replay_finish_dest;
+  wire                   drain_finish_valid;
+  wire [ BRU_DEST_W-1:0] drain_finish_dest;
   wire                   update_valid;
   wire [ BRU_DEST_W-1:0] update_dest;
   wire                   update_base_write;
@@ -312,6 +345,7 @@ module bru_window (
       reg [GEN_W-1:0] gen_reg;
       reg halted_reg;
       reg replaying_reg;
+      reg standby_reg;
       reg busy_reg;
       reg dead_pending_reg;
 
@@ -326,8 +360,9 @@ module bru_window (
           {{(COUNT_W - 3) {1'b0}}, update_due_removed} : COUNT_ZERO;
       wire replay_accepted = replay_accept_valid && (replay_accept_dest == INDEX);
       wire replay_finished = replay_finish_valid && (replay_finish_dest == INDEX);
+      wire drain_finished = drain_finish_valid && (drain_finish_dest == INDEX);
       wire dead_reported = dead_grant_valid && dead_grant[d];
-      wire dead_found = updated && update_dead && (update_epoch == epoch_reg);
+      wire dead_found = updated && update_dead && (update_epoch == epoch_reg) && enable_reg;
 
       // CONTROL STATE
       always @(posedge clk) begin
@@ -346,6 +381,7 @@ module bru_window (
           gen_reg          <= {GEN_W{1'b0}};
           halted_reg       <= 1'b0;
           replaying_reg    <= 1'b0;
+          standby_reg      <= 1'b0;
           busy_reg         <= 1'b0;
           dead_pending_reg <= 1'b0;
         end else begin
@@ -380,6 +416,7 @@ module bru_window (
           end else begin
             if (replay_finished) begin
               replaying_reg <= 1'b0;
+              standby_reg   <= 1'b1;
             end
             if (dead_found) begin
               dead_pending_reg <= 1'b1;
@@ -390,7 +427,7 @@ module bru_window (
 
           // row writes
           if (cfg_hit[d]) begin
-            enable_reg      <= cfg_dest_enable;
+            enable_reg      <= cfg_dest_enable && !dest_draining[d];
             port_reg        <= cfg_dest_port;
             limit_reg       <= cfg_dest_window_limit;
             retry_limit_reg <= cfg_dest_retry_limit;
@@ -402,10 +439,24 @@ module bru_window (
             next_reg         <= cfg_dest_start_seq;
             count_reg        <= COUNT_ZERO;
             due_count_reg    <= COUNT_ZERO;
+            epoch_reg        <= epoch_reg + EPOCH_ONE;
             gen_reg          <= gen_reg + GEN_ONE;
             halted_reg       <= 1'b0;
             replaying_reg    <= 1'b0;
+            standby_reg      <= 1'b0;
             dead_pending_reg <= 1'b0;
+          end
+
+          // session end
+          // No report is raised for an ended session, and the drain leaves an empty window.
+          if (session_stop[d]) begin
+            dead_pending_reg <= 1'b0;
+          end
+          if (drain_finished) begin
+            base_reg      <= next_reg;
+            count_reg     <= COUNT_ZERO;
+            due_count_reg <= COUNT_ZERO;
+            halted_reg    <= 1'b0;
           end
         end
       end
@@ -423,6 +474,7 @@ module bru_window (
       assign dest_gen[d*GEN_W+:GEN_W] = gen_reg;
       assign dest_halted[d] = halted_reg;
       assign dest_replaying[d] = replaying_reg;
+      assign dest_standby[d] = standby_reg;
       assign dest_busy[d] = busy_reg;
       assign dest_dead_pending[d] = dead_pending_reg;
       assign dest_due_any[d] = due_count_reg != COUNT_ZERO;
@@ -435,15 +487,44 @@ module bru_window (
       m_dest_room <= {NUM_DESTS{1'b0}};
     end else begin
       for (i = 0; i < NUM_DESTS; i = i + 1) begin
-        m_dest_room[i] <= dest_enable[i] && !dest_halted[i] && !dest_clearing[i] &&
-            (dest_count[i*COUNT_W+:COUNT_W] < dest_limit[i*COUNT_W+:COUNT_W]);
+        m_dest_room[i] <= dest_enable[i] && !dest_halted[i] && !dest_replaying[i] &&
+            !dest_clearing[i] && (dest_count[i*COUNT_W+:COUNT_W] < dest_limit[i*COUNT_W+:COUNT_W]);
       end
     end
   end
 
+  // DESTINATION STATES
+  // The tracker has no input for a dead report accepted with a standby, so a destination reads
+  // DEAD only while its replay mark runs and STANDBY after the mark.
+  reg [NUM_DESTS*STATE_W-1:0] state_code;
+
+  always @* begin
+    for (i = 0; i < NUM_DESTS; i = i + 1) begin
+      if (dest_draining[i]) begin
+        state_code[i*STATE_W+:STATE_W] = BRU_DEST_STATE_DRAINING;
+      end else if (!dest_enable[i]) begin
+        state_code[i*STATE_W+:STATE_W] = BRU_DEST_STATE_DISABLED;
+      end else if (dest_halted[i]) begin
+        state_code[i*STATE_W+:STATE_W] = BRU_DEST_STATE_HALTED;
+      end else if (dest_replaying[i]) begin
+        state_code[i*STATE_W+:STATE_W] = BRU_DEST_STATE_DEAD;
+      end else if (dest_standby[i]) begin
+        state_code[i*STATE_W+:STATE_W] = BRU_DEST_STATE_STANDBY;
+      end else begin
+        state_code[i*STATE_W+:STATE_W] = BRU_DEST_STATE_ACTIVE;
+      end
+    end
+  end
+
+  // Pops wait while a destination is not ACTIVE or STANDBY, while it is being cleared and while
+  // the top level holds it.
+  assign dest_pop_hold = ~dest_enable | dest_halted | dest_replaying | dest_clearing | hold_reg;
+
   assign m_dest_base   = dest_base;
+  assign m_dest_next   = dest_next;
   assign m_dest_epoch  = dest_epoch;
   assign m_dest_halted = dest_halted;
+  assign m_dest_state  = state_code;
 
   // DEAD REPORTS
   // Reports wait while the destination's replay mark runs.
@@ -473,6 +554,7 @@ module bru_window (
   end
 
   // ACK FRONT END
+  wire [BRU_DEST_W-1:0] stat_ack_dest;
   wire [           5:0] ack_order_taken;
   wire                  ack_order_take;
   wire [           5:0] ack_order_done;
@@ -510,6 +592,7 @@ module bru_window (
       .dest_gen          (dest_gen),
       .dest_region_base  (dest_region_base),
       .dest_region_log2  (dest_region_log2),
+      .stat_hold         (stat_hold),
       .busy_set_valid    (busy_set_valid),
       .busy_set_dest     (busy_set_dest),
       .reject_valid      (reject_valid),
@@ -533,7 +616,8 @@ module bru_window (
       .m_rtt_dest        (m_rtt_dest),
       .m_rtt_echo        (m_rtt_echo),
       .m_stat_ack        (m_stat_ack),
-      .m_stat_ack_ignored(m_stat_ack_ignored)
+      .m_stat_ack_ignored(m_stat_ack_ignored),
+      .m_stat_ack_dest   (stat_ack_dest)
   );
 
   // RECORD, EXPIRY AND NO-COPY INTAKE
@@ -621,13 +705,15 @@ module bru_window (
       .nocopy_op_word  (nocopy_op_word),
       .nocopy_op_entry (nocopy_op_entry),
       .nocopy_op_slot  (nocopy_op_slot),
+      .dest_record_pending(dest_record_pending),
       .m_err_record    (m_err_record)
   );
 
-  // REGION CLEAR AND REPLAY MARK
+  // REGION CLEAR, REPLAY MARK AND DRAIN
   wire                  sweep_op_valid;
   wire                  sweep_op_ready;
   wire                  sweep_op_mark;
+  wire                  sweep_op_drain;
   wire [BRU_DEST_W-1:0] sweep_op_dest;
   wire [     GEN_W-1:0] sweep_op_gen;
   wire [    WORD_W-1:0] sweep_op_word;
@@ -648,15 +734,21 @@ module bru_window (
       .dest_gen           (dest_gen),
       .dest_region_base   (dest_region_base),
       .dest_region_log2   (dest_region_log2),
-      .mark_done_valid    (mark_done_valid),
+      .dest_busy          (dest_busy),
+      .dest_record_pending(dest_record_pending),
+      .sweep_done_valid   (sweep_done_valid),
       .replay_accept_valid(replay_accept_valid),
       .replay_accept_dest (replay_accept_dest),
       .replay_finish_valid(replay_finish_valid),
       .replay_finish_dest (replay_finish_dest),
+      .drain_finish_valid (drain_finish_valid),
+      .drain_finish_dest  (drain_finish_dest),
       .dest_clearing      (dest_clearing),
+      .dest_draining      (dest_draining),
       .sweep_op_valid     (sweep_op_valid),
       .sweep_op_ready     (sweep_op_ready),
       .sweep_op_mark      (sweep_op_mark),
+      .sweep_op_drain     (sweep_op_drain),
       .sweep_op_dest      (sweep_op_dest),
       .sweep_op_gen       (sweep_op_gen),
       .sweep_op_word      (sweep_op_word),
@@ -687,10 +779,7 @@ module bru_window (
       .rst                (rst),
       .run                (run),
       .s_pump_room        (s_pump_room),
-      .dest_enable        (dest_enable),
-      .dest_clearing      (dest_clearing),
-      .dest_replaying     (dest_replaying),
-      .dest_halted        (dest_halted),
+      .dest_pop_hold      (dest_pop_hold),
       .dest_port          (dest_port),
       .dest_due_any       (dest_due_any),
       .dest_base          (dest_base),
@@ -716,6 +805,8 @@ module bru_window (
   );
 
   // FRAME-STATE PIPELINE
+  wire [BRU_DEST_W-1:0] stat_expire_dest;
+
   bru_window_pipe pipe (
       .clk                  (clk),
       .rst                  (rst),
@@ -734,6 +825,7 @@ module bru_window (
       .sweep_op_valid       (sweep_op_valid),
       .sweep_op_ready       (sweep_op_ready),
       .sweep_op_mark        (sweep_op_mark),
+      .sweep_op_drain       (sweep_op_drain),
       .sweep_op_dest        (sweep_op_dest),
       .sweep_op_gen         (sweep_op_gen),
       .sweep_op_word        (sweep_op_word),
@@ -777,7 +869,7 @@ module bru_window (
       .dest_gen             (dest_gen),
       .dest_epoch           (dest_epoch),
       .dest_retry_limit     (dest_retry_limit),
-      .dest_replaying       (dest_replaying),
+      .dest_pop_hold        (dest_pop_hold),
       .dest_base            (dest_base),
       .dest_count           (dest_count),
       .dest_region_base     (dest_region_base),
@@ -794,7 +886,8 @@ module bru_window (
       .update_due_removed   (update_due_removed),
       .ack_done_valid       (ack_done_valid),
       .ack_done_dest        (ack_done_dest),
-      .mark_done_valid      (mark_done_valid),
+      .sweep_done_valid     (sweep_done_valid),
+      .stat_hold            (stat_hold),
       .pump_miss_valid      (pump_miss_valid),
       .pump_redirect_valid  (pump_redirect_valid),
       .pump_event_port      (pump_event_port),
@@ -817,7 +910,14 @@ module bru_window (
       .m_read_retries       (m_read_retries),
       .m_read_ref_valid     (m_read_ref_valid),
       .m_read_ref_slot      (m_read_ref_slot),
-      .m_stat_expire_dropped(m_stat_expire_dropped)
+      .m_stat_expire_dropped(m_stat_expire_dropped),
+      .m_stat_expire_dest   (stat_expire_dest),
+      .m_stat_expiry        (m_stat_expiry),
+      .m_stat_expiry_dest   (m_stat_expiry_dest)
   );
+
+  // STATISTICS DESTINATION
+  // An ack decision never shares a cycle with an expiry leaving the pipeline (stat_hold).
+  assign m_stat_dest = m_stat_expire_dropped ? stat_expire_dest : stat_ack_dest;
 
 endmodule

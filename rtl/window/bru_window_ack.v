@@ -20,6 +20,7 @@ module bru_window_ack (
     dest_gen,
     dest_region_base,
     dest_region_log2,
+    stat_hold,
     busy_set_valid,
     busy_set_dest,
     reject_valid,
@@ -43,7 +44,8 @@ module bru_window_ack (
     m_rtt_dest,
     m_rtt_echo,
     m_stat_ack,
-    m_stat_ack_ignored
+    m_stat_ack_ignored,
+    m_stat_ack_dest
 );
 
   // The shared definitions are included whole, and most of them are not used here.
@@ -92,6 +94,7 @@ module bru_window_ack (
   input wire [NUM_DESTS*GEN_W-1:0] dest_gen;
   input wire [NUM_DESTS*BRU_POS_W-1:0] dest_region_base;
   input wire [NUM_DESTS*LOG2_W-1:0] dest_region_log2;
+  input wire stat_hold;
   // ACK OWNERSHIP
   output wire busy_set_valid;
   output wire [BRU_DEST_W-1:0] busy_set_dest;
@@ -120,6 +123,7 @@ module bru_window_ack (
   output reg [BRU_TIME_W-1:0] m_rtt_echo;
   output reg m_stat_ack;
   output reg m_stat_ack_ignored;
+  output reg [BRU_DEST_W-1:0] m_stat_ack_dest;
 
   // INPUT ARBITER
   // One ack per destination is open at a time, from acceptance until its last word operation
@@ -207,7 +211,8 @@ module bru_window_ack (
 
   wire                    expander_free;
   // An ignored ack also waits for the expander, so acks finish in the order they were taken.
-  wire                    a3_advance = a3_valid && expander_free;
+  // A decision also waits out an expiry whose statistics pulse would come in the same cycle.
+  wire                    a3_advance = a3_valid && expander_free && !stat_hold;
   wire                    a2_advance = a2_valid && (!a3_valid || a3_advance);
   wire                    a1_advance = a1_valid && (!a2_valid || a2_advance);
   wire                    a0_advance = a0_valid && (!a1_valid || a1_advance);
@@ -297,7 +302,7 @@ module bru_window_ack (
     end
   end
 
-  assign reject_valid = a3_valid && !a3_accept && expander_free;
+  assign reject_valid = a3_advance && !a3_accept;
   assign reject_dest  = a3_dest;
 
   // EXPANSION BOUNDS
@@ -337,7 +342,7 @@ module bru_window_ack (
   wire e_last = !e_select && (e_step == e_cum_last);
   wire e_accept = e_active && ack_op_ready;
   assign expander_free = !e_active || (e_accept && e_last);
-  wire load = a3_valid && a3_accept && expander_free;
+  wire load = a3_advance && a3_accept;
   wire [WORD_W-1:0] load_word_mask = ~({WORD_W{1'b1}} << (a3_region_log2 - LOG2_WORD));
 
   always @(posedge clk) begin
@@ -450,8 +455,9 @@ module bru_window_ack (
   end
 
   always @(posedge clk) begin
-    m_rtt_dest <= a3_dest;
-    m_rtt_echo <= a3_echo;
+    m_rtt_dest      <= a3_dest;
+    m_rtt_echo      <= a3_echo;
+    m_stat_ack_dest <= a3_dest;
   end
 
 endmodule

@@ -56,6 +56,7 @@ module bru_window_intake (
     nocopy_op_word,
     nocopy_op_entry,
     nocopy_op_slot,
+    dest_record_pending,
     m_err_record
 );
 
@@ -137,6 +138,7 @@ module bru_window_intake (
   output wire [WORD_W-1:0] nocopy_op_word;
   output wire [1:0] nocopy_op_entry;
   output wire [BRU_SLOT_W-1:0] nocopy_op_slot;
+  output reg [NUM_DESTS-1:0] dest_record_pending;
   output reg m_err_record;
 
   // RECORD
@@ -255,6 +257,20 @@ module bru_window_intake (
       k3_gen    <= k2_gen;
       k3_word   <= k2_pos[BRU_POS_W-1:2];
       k3_entry  <= k2_pos[1:0];
+    end
+  end
+
+  // PENDING RECORDS
+  // Destinations with a record that is still on its way to the pipeline and was or may be
+  // found live. A stage ahead of the snapshot counts whatever its destination.
+  integer d;
+
+  always @* begin
+    for (d = 0; d < NUM_DESTS; d = d + 1) begin
+      dest_record_pending[d] = (k0_valid && (k0_dest == d[BRU_DEST_W-1:0])) ||
+          (k1_valid && k1_live && (k1_dest == d[BRU_DEST_W-1:0])) ||
+          (k2_valid && k2_live && (k2_dest == d[BRU_DEST_W-1:0])) ||
+          (k3_valid && k3_keep && (k3_dest == d[BRU_DEST_W-1:0]));
     end
   end
 

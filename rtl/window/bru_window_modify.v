@@ -6,6 +6,7 @@ module bru_window_modify (
     op_nocopy,
     op_pop,
     op_mark,
+    op_drain,
     op_ack_select,
     op_ack_cumulative,
     op_live,
@@ -19,7 +20,7 @@ module bru_window_modify (
     op_pop_found,
     dest_epoch,
     dest_retry_limit,
-    dest_replaying,
+    dest_pop_hold,
     entry_word,
     due_word,
     entry_word_new,
@@ -61,6 +62,7 @@ module bru_window_modify (
   input wire op_nocopy;
   input wire op_pop;
   input wire op_mark;
+  input wire op_drain;
   input wire op_ack_select;
   input wire op_ack_cumulative;
   input wire op_live;
@@ -75,7 +77,7 @@ module bru_window_modify (
   // DESTINATION STATE
   input wire [BRU_EPOCH_W-1:0] dest_epoch;
   input wire [BRU_RETRY_W-1:0] dest_retry_limit;
-  input wire dest_replaying;
+  input wire dest_pop_hold;
   // CURRENT WORDS
   input wire [ENTRY_W*4-1:0] entry_word;
   input wire [BRU_BITMAP_W-1:0] due_word;
@@ -191,16 +193,19 @@ module bru_window_modify (
     end
 
     // POP
-    // The bit was chosen stages earlier, so an ack in between may have cleared it and the pop is skipped.
-    if (op_pop && op_live && op_pop_found && due_old[op_entry] && !dest_replaying) begin
+    // The bit was chosen stages earlier, so an ack in between may have cleared it and the pop is
+    // skipped. A pop of a destination held since its choice is skipped too and keeps the due bit.
+    if (op_pop && op_live && op_pop_found && due_old[op_entry] && !dest_pop_hold) begin
       pop_hit = 1'b1;
       due_new = due_old & ~entry_select;
     end
 
     // REPLAY MARK
+    // The standby has received none of the frames, so acknowledged ones are sent again too.
     if (op_mark && op_live) begin
       for (j = 0; j < ENTRIES; j = j + 1) begin
-        if (op_mask[j] && (state[j] == BRU_FS_INFLIGHT)) begin
+        if (op_mask[j] && ((state[j] == BRU_FS_INFLIGHT) || (state[j] == BRU_FS_ACKED))) begin
+          state_new[j] = BRU_FS_INFLIGHT;
           retries_new[j] = {BRU_RETRY_W{1'b0}};
           due_new[j] = 1'b1;
         end
@@ -211,10 +216,10 @@ module bru_window_modify (
     end
 
     // SELECTIVE ACK
+    // The entry keeps its slot, so a failover can still replay the frame.
     if (op_ack_select && op_live) begin
       for (j = 0; j < ENTRIES; j = j + 1) begin
         if (op_mask[j] && holding[j]) begin
-          release_mask[j] = 1'b1;
           state_new[j] = BRU_FS_ACKED;
           due_new[j] = 1'b0;
         end
@@ -223,13 +228,10 @@ module bru_window_modify (
 
     // CUMULATIVE ACK AND BASE ADVANCE
     // Base runs from op_start over cumulative entries and entries acknowledged earlier, and every
-    // entry it passes is freed.
+    // entry it passes is freed and releases its slot.
     if (op_ack_cumulative && op_live) begin
       for (j = 0; j < ENTRIES; j = j + 1) begin
         passable[j] = op_mask[j] || (state[j] == BRU_FS_ACKED);
-        if (op_mask[j] && holding[j]) begin
-          release_mask[j] = 1'b1;
-        end
         if (op_mask[j]) begin
           due_new[j] = 1'b0;
         end
@@ -237,6 +239,7 @@ module bru_window_modify (
       for (j = 0; j < ENTRIES; j = j + 1) begin
         if (j >= op_start) begin
           if (run_open && passable[j]) begin
+            release_mask[j] = state[j] != BRU_FS_FREE;
             state_new[j] = BRU_FS_FREE;
             run_end = j[2:0] + 3'd1;
           end else begin
@@ -246,6 +249,18 @@ module bru_window_modify (
       end
       advance = run_end - {1'b0, op_start};
       base_write = run_end != {1'b0, op_start};
+    end
+
+    // DRAIN
+    // An ended session frees its whole window, and every entry that holds a slot releases it.
+    if (op_drain && op_live) begin
+      for (j = 0; j < ENTRIES; j = j + 1) begin
+        if (op_mask[j]) begin
+          release_mask[j] = state[j] != BRU_FS_FREE;
+          state_new[j] = BRU_FS_FREE;
+          due_new[j] = 1'b0;
+        end
+      end
     end
 
     // WORD ASSEMBLY

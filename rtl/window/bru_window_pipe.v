@@ -17,6 +17,7 @@ module bru_window_pipe (
     sweep_op_valid,
     sweep_op_ready,
     sweep_op_mark,
+    sweep_op_drain,
     sweep_op_dest,
     sweep_op_gen,
     sweep_op_word,
@@ -60,7 +61,7 @@ module bru_window_pipe (
     dest_gen,
     dest_epoch,
     dest_retry_limit,
-    dest_replaying,
+    dest_pop_hold,
     dest_base,
     dest_count,
     dest_region_base,
@@ -77,7 +78,8 @@ module bru_window_pipe (
     update_due_removed,
     ack_done_valid,
     ack_done_dest,
-    mark_done_valid,
+    sweep_done_valid,
+    stat_hold,
     pump_miss_valid,
     pump_redirect_valid,
     pump_event_port,
@@ -100,7 +102,10 @@ module bru_window_pipe (
     m_read_retries,
     m_read_ref_valid,
     m_read_ref_slot,
-    m_stat_expire_dropped
+    m_stat_expire_dropped,
+    m_stat_expire_dest,
+    m_stat_expiry,
+    m_stat_expiry_dest
 );
 
   // The shared definitions are included whole, and most of them are not used here.
@@ -139,7 +144,8 @@ module bru_window_pipe (
   localparam KIND_MARK = 5;
   localparam KIND_ACK_SELECT = 6;
   localparam KIND_ACK_CUMULATIVE = 7;
-  localparam KINDS = 8;
+  localparam KIND_DRAIN = 8;
+  localparam KINDS = 9;
 
   // OPERATION LAYOUT
   localparam OP_KIND_LSB = 0;
@@ -199,10 +205,11 @@ module bru_window_pipe (
   input wire [BRU_SEQ_W-3:0] ack_op_seq_word;
   input wire [BRU_SEQ_W-1:0] ack_op_seq_next;
   input wire [WORD_W-1:0] ack_op_next_word;
-  // REGION CLEAR AND REPLAY MARK OPERATIONS
+  // REGION CLEAR, REPLAY MARK AND DRAIN OPERATIONS
   input wire sweep_op_valid;
   output wire sweep_op_ready;
   input wire sweep_op_mark;
+  input wire sweep_op_drain;
   input wire [BRU_DEST_W-1:0] sweep_op_dest;
   input wire [GEN_W-1:0] sweep_op_gen;
   input wire [WORD_W-1:0] sweep_op_word;
@@ -251,7 +258,7 @@ module bru_window_pipe (
   input wire [NUM_DESTS*GEN_W-1:0] dest_gen;
   input wire [NUM_DESTS*BRU_EPOCH_W-1:0] dest_epoch;
   input wire [NUM_DESTS*BRU_RETRY_W-1:0] dest_retry_limit;
-  input wire [NUM_DESTS-1:0] dest_replaying;
+  input wire [NUM_DESTS-1:0] dest_pop_hold;
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] dest_base;
   input wire [NUM_DESTS*COUNT_W-1:0] dest_count;
   input wire [NUM_DESTS*BRU_POS_W-1:0] dest_region_base;
@@ -269,7 +276,8 @@ module bru_window_pipe (
   output wire [2:0] update_due_removed;
   output wire ack_done_valid;
   output wire [BRU_DEST_W-1:0] ack_done_dest;
-  output wire mark_done_valid;
+  output wire sweep_done_valid;
+  output wire stat_hold;
   // PUMP EVENTS
   output wire pump_miss_valid;
   output wire pump_redirect_valid;
@@ -296,6 +304,9 @@ module bru_window_pipe (
   output wire m_read_ref_valid;
   output wire [BRU_SLOT_W-1:0] m_read_ref_slot;
   output wire m_stat_expire_dropped;
+  output wire [BRU_DEST_W-1:0] m_stat_expire_dest;
+  output wire m_stat_expiry;
+  output wire [BRU_DEST_W-1:0] m_stat_expiry_dest;
 
   // REGION MASK
   function [BRU_POS_W-1:0] region_mask;
@@ -460,7 +471,8 @@ module bru_window_pipe (
       issue_op[OP_NEXT_WORD_LSB+:WORD_W] = ack_op_next_word;
     end else if (take_sweep) begin
       issue_op[OP_KIND_LSB+KIND_MARK] = sweep_op_mark;
-      issue_op[OP_KIND_LSB+KIND_CLEAR] = !sweep_op_mark;
+      issue_op[OP_KIND_LSB+KIND_DRAIN] = sweep_op_drain;
+      issue_op[OP_KIND_LSB+KIND_CLEAR] = !sweep_op_mark && !sweep_op_drain;
       issue_op[OP_DEST_LSB+:BRU_DEST_W] = sweep_op_dest;
       issue_op[OP_GEN_LSB+:GEN_W] = sweep_op_gen;
       issue_op[OP_LIVE_LSB] = 1'b1;
@@ -685,6 +697,7 @@ module bru_window_pipe (
       .op_nocopy        (r4_kind[KIND_NOCOPY]),
       .op_pop           (r4_kind[KIND_POP]),
       .op_mark          (r4_kind[KIND_MARK]),
+      .op_drain         (r4_kind[KIND_DRAIN]),
       .op_ack_select    (r4_kind[KIND_ACK_SELECT]),
       .op_ack_cumulative(r4_kind[KIND_ACK_CUMULATIVE]),
       .op_live          (m_live),
@@ -698,7 +711,7 @@ module bru_window_pipe (
       .op_pop_found     (r4_pop_found),
       .dest_epoch       (m_dest_epoch),
       .dest_retry_limit (m_dest_retry_limit),
-      .dest_replaying   (dest_replaying[r4_dest]),
+      .dest_pop_hold    (dest_pop_hold[r4_dest]),
       .entry_word       (entry_r4),
       .due_word         (due_r4),
       .entry_word_new   (m_entry_word),
@@ -740,7 +753,7 @@ module bru_window_pipe (
     r5_release        <= m_release;
     r5_release_slot   <= m_release_slot_lanes;
     r5_pop_hit        <= m_pop_hit;
-    r5_redirect       <= r4_redirect;
+    r5_redirect       <= r4_redirect && !dest_pop_hold[r4_dest];
     r5_port           <= r4_op[OP_PORT_LSB+:BRU_PORT_W];
     r5_pop_slot       <= m_pop_slot;
     r5_pop_length     <= m_pop_length;
@@ -912,6 +925,9 @@ module bru_window_pipe (
   assign m_read_ref_valid = read_push;
   assign m_read_ref_slot = r5_pop_slot;
   assign m_stat_expire_dropped = r5_valid && r5_kind[KIND_EXPIRE] && (r5_expire_dropped || !w_live);
+  assign m_stat_expire_dest = r5_dest;
+  assign m_stat_expiry = r5_valid && r5_kind[KIND_EXPIRE] && !r5_expire_dropped && w_live;
+  assign m_stat_expiry_dest = r5_dest;
 
   assign update_valid = r5_valid && !r5_kind[KIND_CLEAR] && w_live;
   assign update_dest = r5_dest;
@@ -925,7 +941,10 @@ module bru_window_pipe (
   assign update_due_removed = r5_due_removed;
   assign ack_done_valid = w_ack_last && !w_continue;
   assign ack_done_dest = r5_dest;
-  assign mark_done_valid = r5_valid && r5_kind[KIND_MARK] && r5_last;
+  assign sweep_done_valid = r5_valid && (r5_kind[KIND_MARK] || r5_kind[KIND_DRAIN]) && r5_last;
+  // An expiry in the modify stage reaches the statistics outputs in the next cycle, and an ack
+  // decision waits for it so that m_stat_dest names a single destination.
+  assign stat_hold = r4_valid && r4_kind[KIND_EXPIRE];
   assign pump_miss_valid = r5_valid && r5_kind[KIND_POP] && !(w_live && (r5_pop_hit || r5_redirect));
   assign pump_redirect_valid = r5_valid && r5_kind[KIND_POP] && w_live && !r5_pop_hit &&
       r5_redirect;

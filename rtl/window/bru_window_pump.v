@@ -4,10 +4,7 @@ module bru_window_pump (
     rst,
     run,
     s_pump_room,
-    dest_enable,
-    dest_clearing,
-    dest_replaying,
-    dest_halted,
+    dest_pop_hold,
     dest_port,
     dest_due_any,
     dest_base,
@@ -52,10 +49,7 @@ module bru_window_pump (
   input wire run;
   input wire [NUM_PORTS-1:0] s_pump_room;
   // DESTINATION STATE
-  input wire [NUM_DESTS-1:0] dest_enable;
-  input wire [NUM_DESTS-1:0] dest_clearing;
-  input wire [NUM_DESTS-1:0] dest_replaying;
-  input wire [NUM_DESTS-1:0] dest_halted;
+  input wire [NUM_DESTS-1:0] dest_pop_hold;
   input wire [NUM_DESTS*BRU_PORT_W-1:0] dest_port;
   input wire [NUM_DESTS-1:0] dest_due_any;
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] dest_base;
@@ -117,8 +111,7 @@ module bru_window_pump (
   always @* begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       for (d = 0; d < NUM_DESTS; d = d + 1) begin
-        candidate[p][d] = dest_enable[d] && !dest_clearing[d] && !dest_replaying[d] &&
-            !dest_halted[d] && dest_due_any[d] &&
+        candidate[p][d] = !dest_pop_hold[d] && dest_due_any[d] &&
             (dest_port[d*BRU_PORT_W+:BRU_PORT_W] == p[BRU_PORT_W-1:0]);
       end
       port_request[p] = redirect_reg[p] || (!busy_reg[p] && s_pump_room[p] && dest_grant_valid[p]);

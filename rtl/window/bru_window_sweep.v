@@ -1,4 +1,4 @@
-// Region clear at session start and replay marking after failover, one word per cycle.
+// Region clear at session start, replay marking after failover and the drain of an ended session.
 module bru_window_sweep (
     clk,
     rst,
@@ -13,15 +13,21 @@ module bru_window_sweep (
     dest_gen,
     dest_region_base,
     dest_region_log2,
-    mark_done_valid,
+    dest_busy,
+    dest_record_pending,
+    sweep_done_valid,
     replay_accept_valid,
     replay_accept_dest,
     replay_finish_valid,
     replay_finish_dest,
+    drain_finish_valid,
+    drain_finish_dest,
     dest_clearing,
+    dest_draining,
     sweep_op_valid,
     sweep_op_ready,
     sweep_op_mark,
+    sweep_op_drain,
     sweep_op_dest,
     sweep_op_gen,
     sweep_op_word,
@@ -48,10 +54,10 @@ module bru_window_sweep (
   localparam [WORD_W-1:0] WORD_ONE = 1;
   localparam [LOG2_W-1:0] LOG2_WORD = 2;  // entries per word, log2
 
-  // MARK STATES
-  localparam MARK_IDLE = 2'd0;
-  localparam MARK_ACTIVE = 2'd1;
-  localparam MARK_WAIT = 2'd2;
+  // WALK STATES
+  localparam WALK_IDLE = 2'd0;
+  localparam WALK_ACTIVE = 2'd1;
+  localparam WALK_WAIT = 2'd2;
 
   input wire clk;
   input wire rst;
@@ -69,17 +75,23 @@ module bru_window_sweep (
   input wire [NUM_DESTS*GEN_W-1:0] dest_gen;
   input wire [NUM_DESTS*BRU_POS_W-1:0] dest_region_base;
   input wire [NUM_DESTS*LOG2_W-1:0] dest_region_log2;
-  input wire mark_done_valid;
+  input wire [NUM_DESTS-1:0] dest_busy;
+  input wire [NUM_DESTS-1:0] dest_record_pending;
+  input wire sweep_done_valid;
   // EVENTS
   output wire replay_accept_valid;
   output wire [BRU_DEST_W-1:0] replay_accept_dest;
   output wire replay_finish_valid;
   output wire [BRU_DEST_W-1:0] replay_finish_dest;
+  output wire drain_finish_valid;
+  output wire [BRU_DEST_W-1:0] drain_finish_dest;
   output wire [NUM_DESTS-1:0] dest_clearing;
+  output wire [NUM_DESTS-1:0] dest_draining;
   // WORD OPERATIONS
   output wire sweep_op_valid;
   input wire sweep_op_ready;
   output wire sweep_op_mark;
+  output wire sweep_op_drain;
   output wire [BRU_DEST_W-1:0] sweep_op_dest;
   output wire [GEN_W-1:0] sweep_op_gen;
   output wire [WORD_W-1:0] sweep_op_word;
@@ -149,57 +161,97 @@ module bru_window_sweep (
   assign dest_clearing = pending_reg |
       (clear_active ? ({{(NUM_DESTS - 1) {1'b0}}, 1'b1} << clear_dest) : {NUM_DESTS{1'b0}});
 
-  // REPLAY MARK
-  // The mark covers [base, next) as it stood when the epoch changed. The sequencer stays busy
-  // until its last word has been written, so replay_finish always belongs to this mark.
-  reg [1:0] mark_state;
-  reg [BRU_DEST_W-1:0] mark_dest;
-  reg [GEN_W-1:0] mark_gen;
-  reg [1:0] mark_base_entry;
-  reg [WORD_W-1:0] mark_base_word;
-  reg [WORD_W-1:0] mark_region_word;
-  reg [WORD_W-1:0] mark_word_mask;
-  reg [SPAN_W-1:0] mark_span_end;
-  reg [STEP_W-1:0] mark_step;
-  reg mark_empty;
+  // DRAIN REQUESTS
+  // A destination whose session ended waits in drain_pending_reg. It becomes ready once no ack
+  // accepted before the end is open and no record taken before the end is still on its way,
+  // so no operation of the ended session can follow its drain. One ready destination is picked
+  // a cycle ahead of its load.
+  reg [NUM_DESTS-1:0] drain_pending_reg;
+  reg [NUM_DESTS-1:0] drain_ready_reg;
+  reg drain_pick_valid;
+  reg [BRU_DEST_W-1:0] drain_pick_dest;
+  reg drain_pick_any;
+  reg [BRU_DEST_W-1:0] drain_pick_first;
+  wire [NUM_DESTS-1:0] drain_eligible = drain_ready_reg & drain_pending_reg;
 
-  wire [BRU_POS_W-1:0] accept_base = dest_base[s_replay_dest*BRU_SEQ_W+:BRU_POS_W];
-  wire [COUNT_W-1:0] accept_count = dest_count[s_replay_dest*COUNT_W+:COUNT_W];
-  wire [LOG2_W-1:0] accept_log2 = dest_region_log2[s_replay_dest*LOG2_W+:LOG2_W];
-  wire [WORD_W-1:0] accept_region_word = dest_region_base[s_replay_dest*BRU_POS_W+2+:WORD_W];
+  always @* begin
+    drain_pick_first = {BRU_DEST_W{1'b0}};
+    drain_pick_any   = 1'b0;
+    for (d = NUM_DESTS - 1; d >= 0; d = d - 1) begin
+      if (drain_eligible[d]) begin
+        drain_pick_first = d[BRU_DEST_W-1:0];
+        drain_pick_any   = 1'b1;
+      end
+    end
+  end
+
+  // WALK SEQUENCER
+  // A walk is a replay mark or a drain. It covers [base, next) as latched when it loads, and
+  // the sequencer stays busy until its last word has been written, so a finish always belongs
+  // to the walk that is loaded.
+  reg [1:0] walk_state;
+  reg walk_drain;
+  reg [BRU_DEST_W-1:0] walk_dest;
+  reg [GEN_W-1:0] walk_gen;
+  reg [1:0] walk_base_entry;
+  reg [WORD_W-1:0] walk_base_word;
+  reg [WORD_W-1:0] walk_region_word;
+  reg [WORD_W-1:0] walk_word_mask;
+  reg [SPAN_W-1:0] walk_span_end;
+  reg [STEP_W-1:0] walk_step;
+  reg walk_empty;
+
+  wire walk_idle = (walk_state == WALK_IDLE) && !walk_empty;
+  wire drain_load = run && walk_idle && drain_pick_valid && drain_pending_reg[drain_pick_dest];
+  wire replay_take = run && s_replay_valid && walk_idle && !drain_load;
+  wire walk_load = drain_load || replay_take;
+  wire [BRU_DEST_W-1:0] load_dest = drain_load ? drain_pick_dest : s_replay_dest;
+  wire [NUM_DESTS-1:0] drain_select = drain_load ?
+      ({{(NUM_DESTS - 1) {1'b0}}, 1'b1} << drain_pick_dest) : {NUM_DESTS{1'b0}};
+
+  wire [BRU_POS_W-1:0] accept_base = dest_base[load_dest*BRU_SEQ_W+:BRU_POS_W];
+  wire [COUNT_W-1:0] accept_count = dest_count[load_dest*COUNT_W+:COUNT_W];
+  wire [LOG2_W-1:0] accept_log2 = dest_region_log2[load_dest*LOG2_W+:LOG2_W];
+  wire [WORD_W-1:0] accept_region_word = dest_region_base[load_dest*BRU_POS_W+2+:WORD_W];
   wire [WORD_W-1:0] accept_word_mask = ~({WORD_W{1'b1}} << (accept_log2 - LOG2_WORD));
-  wire replay_take = run && s_replay_valid && (mark_state == MARK_IDLE) && !mark_empty;
-  wire mark_issue = (mark_state == MARK_ACTIVE) && !clear_active && sweep_op_ready;
+  wire accept_empty = accept_count == {COUNT_W{1'b0}};
+  wire walk_issue = (walk_state == WALK_ACTIVE) && !clear_active && sweep_op_ready;
   // The last entry's offset becomes a word step, so its two entry bits are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SPAN_W-1:0] mark_span_last = mark_span_end - SPAN_ONE;
+  wire [SPAN_W-1:0] walk_span_last = walk_span_end - SPAN_ONE;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire mark_last = mark_step == mark_span_last[SPAN_W-1:2];
+  wire walk_last = walk_step == walk_span_last[SPAN_W-1:2];
 
-  assign s_replay_ready = run && (mark_state == MARK_IDLE) && !mark_empty;
+  assign s_replay_ready = run && walk_idle && !drain_load;
   assign replay_accept_valid = replay_take;
   assign replay_accept_dest = s_replay_dest;
 
   always @(posedge clk) begin
     if (rst) begin
-      mark_state <= MARK_IDLE;
-      mark_empty <= 1'b0;
+      drain_pending_reg <= {NUM_DESTS{1'b0}};
+      drain_ready_reg   <= {NUM_DESTS{1'b0}};
+      drain_pick_valid  <= 1'b0;
+      walk_state        <= WALK_IDLE;
+      walk_empty        <= 1'b0;
     end else begin
-      mark_empty <= replay_take && (accept_count == {COUNT_W{1'b0}});
-      case (mark_state)
-        MARK_IDLE: begin
-          if (replay_take && (accept_count != {COUNT_W{1'b0}})) begin
-            mark_state <= MARK_ACTIVE;
+      drain_pending_reg <= (drain_pending_reg & ~drain_select) | session_stop;
+      drain_ready_reg   <= ~dest_busy & ~dest_record_pending;
+      drain_pick_valid  <= drain_pick_any && !drain_load;
+      walk_empty        <= walk_load && accept_empty;
+      case (walk_state)
+        WALK_IDLE: begin
+          if (walk_load && !accept_empty) begin
+            walk_state <= WALK_ACTIVE;
           end
         end
-        MARK_ACTIVE: begin
-          if (mark_issue && mark_last) begin
-            mark_state <= MARK_WAIT;
+        WALK_ACTIVE: begin
+          if (walk_issue && walk_last) begin
+            walk_state <= WALK_WAIT;
           end
         end
         default: begin
-          if (mark_done_valid) begin
-            mark_state <= MARK_IDLE;
+          if (sweep_done_valid) begin
+            walk_state <= WALK_IDLE;
           end
         end
       endcase
@@ -207,42 +259,52 @@ module bru_window_sweep (
   end
 
   always @(posedge clk) begin
-    if (replay_take) begin
-      mark_dest        <= s_replay_dest;
-      mark_gen         <= dest_gen[s_replay_dest*GEN_W+:GEN_W];
-      mark_base_entry  <= accept_base[1:0];
-      mark_base_word   <= accept_base[BRU_POS_W-1:2] & accept_word_mask;
-      mark_region_word <= accept_region_word & ~accept_word_mask;
-      mark_word_mask   <= accept_word_mask;
-      mark_span_end    <= accept_count + {{(SPAN_W - 2) {1'b0}}, accept_base[1:0]};
-      mark_step        <= STEP_ZERO;
-    end else if (mark_issue) begin
-      mark_step <= mark_step + STEP_ONE;
+    drain_pick_dest <= drain_pick_first;
+    if (walk_load) begin
+      walk_drain       <= drain_load;
+      walk_dest        <= load_dest;
+      walk_gen         <= dest_gen[load_dest*GEN_W+:GEN_W];
+      walk_base_entry  <= accept_base[1:0];
+      walk_base_word   <= accept_base[BRU_POS_W-1:2] & accept_word_mask;
+      walk_region_word <= accept_region_word & ~accept_word_mask;
+      walk_word_mask   <= accept_word_mask;
+      walk_span_end    <= accept_count + {{(SPAN_W - 2) {1'b0}}, accept_base[1:0]};
+      walk_step        <= STEP_ZERO;
+    end else if (walk_issue) begin
+      walk_step <= walk_step + STEP_ONE;
     end
   end
 
-  assign replay_finish_valid = mark_empty || ((mark_state == MARK_WAIT) && mark_done_valid);
-  assign replay_finish_dest  = mark_dest;
+  wire walk_finish = walk_empty || ((walk_state == WALK_WAIT) && sweep_done_valid);
+
+  assign replay_finish_valid = walk_finish && !walk_drain;
+  assign replay_finish_dest  = walk_dest;
+  assign drain_finish_valid  = walk_finish && walk_drain;
+  assign drain_finish_dest   = walk_dest;
+  assign dest_draining       = drain_pending_reg |
+      ((walk_drain && (walk_state != WALK_IDLE || walk_empty)) ?
+      ({{(NUM_DESTS - 1) {1'b0}}, 1'b1} << walk_dest) : {NUM_DESTS{1'b0}});
 
   // WORD OPERATION
-  wire [WORD_W-1:0] mark_step_word = (mark_base_word + {{(WORD_W - STEP_W) {1'b0}}, mark_step}) &
-      mark_word_mask;
+  wire [WORD_W-1:0] walk_step_word = (walk_base_word + {{(WORD_W - STEP_W) {1'b0}}, walk_step}) &
+      walk_word_mask;
   reg [SPAN_W-1:0] entry_span;
   integer j;
 
   always @* begin
     for (j = 0; j < 4; j = j + 1) begin
-      entry_span = {mark_step, j[1:0]};
+      entry_span = {walk_step, j[1:0]};
       sweep_op_mask[j] = clear_active ? 1'b1 :
-          (entry_span >= {{(SPAN_W - 2) {1'b0}}, mark_base_entry}) && (entry_span < mark_span_end);
+          (entry_span >= {{(SPAN_W - 2) {1'b0}}, walk_base_entry}) && (entry_span < walk_span_end);
     end
   end
 
-  assign sweep_op_valid = clear_active || (mark_state == MARK_ACTIVE);
-  assign sweep_op_mark  = !clear_active;
-  assign sweep_op_dest  = clear_active ? clear_dest : mark_dest;
-  assign sweep_op_gen   = clear_active ? clear_gen : mark_gen;
-  assign sweep_op_word  = clear_active ? clear_word : (mark_region_word | mark_step_word);
-  assign sweep_op_last  = clear_active ? clear_last : mark_last;
+  assign sweep_op_valid = clear_active || (walk_state == WALK_ACTIVE);
+  assign sweep_op_mark  = !clear_active && !walk_drain;
+  assign sweep_op_drain = !clear_active && walk_drain;
+  assign sweep_op_dest  = clear_active ? clear_dest : walk_dest;
+  assign sweep_op_gen   = clear_active ? clear_gen : walk_gen;
+  assign sweep_op_word  = clear_active ? clear_word : (walk_region_word | walk_step_word);
+  assign sweep_op_last  = clear_active ? clear_last : walk_last;
 
 endmodule

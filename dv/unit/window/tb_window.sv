@@ -8,6 +8,14 @@ module tb_window;
   localparam logic [1:0] FS_INFLIGHT = 2'd1;
   localparam logic [1:0] FS_ACKED = 2'd2;
   localparam logic [1:0] FS_NOCOPY = 2'd3;
+  // destination states (DEST_STATE)
+  localparam logic [2:0] ST_DISABLED = 3'd0;
+  localparam logic [2:0] ST_ACTIVE = 3'd1;
+  localparam logic [2:0] ST_DEAD = 3'd2;
+  localparam logic [2:0] ST_STANDBY = 3'd3;
+  localparam logic [2:0] ST_HALTED = 3'd4;
+  localparam logic [2:0] ST_DRAINING = 3'd5;
+  localparam int DRAIN_LATENCY = 24;  // cycles a drain may take beyond one per word
   localparam int PENDING_CYCLES = 1000;  // bound on the time an accepted input takes to apply
   localparam int RECORD_SETTLE = 12;  // acks cover only frames recorded this long ago
   localparam longint WATCHDOG_CYCLES = 400000;
@@ -66,6 +74,7 @@ module tb_window;
   logic                    s_replay_ready;
   logic [             4:0] s_replay_dest = '0;
   logic [   NUM_PORTS-1:0] s_pump_room = '0;
+  logic [   NUM_DESTS-1:0] s_dest_hold = '0;
   logic                    m_read_valid;
   logic                    m_read_ready = 1'b0;
   logic [             1:0] m_read_port;
@@ -91,9 +100,14 @@ module tb_window;
   logic [NUM_DESTS*32-1:0] m_dest_base;
   logic [ NUM_DESTS*8-1:0] m_dest_epoch;
   logic [   NUM_DESTS-1:0] m_dest_halted;
+  logic [ NUM_DESTS*3-1:0] m_dest_state;
+  logic [NUM_DESTS*32-1:0] m_dest_next;
   logic                    m_stat_ack;
   logic                    m_stat_ack_ignored;
   logic                    m_stat_expire_dropped;
+  logic [             4:0] m_stat_dest;
+  logic                    m_stat_expiry;
+  logic [             4:0] m_stat_expiry_dest;
   logic                    m_err_record;
 
   bru_window dut (
@@ -145,6 +159,7 @@ module tb_window;
       .s_replay_ready       (s_replay_ready),
       .s_replay_dest        (s_replay_dest),
       .s_pump_room          (s_pump_room),
+      .s_dest_hold          (s_dest_hold),
       .m_read_valid         (m_read_valid),
       .m_read_ready         (m_read_ready),
       .m_read_port          (m_read_port),
@@ -170,9 +185,14 @@ module tb_window;
       .m_dest_base          (m_dest_base),
       .m_dest_epoch         (m_dest_epoch),
       .m_dest_halted        (m_dest_halted),
+      .m_dest_state         (m_dest_state),
+      .m_dest_next          (m_dest_next),
       .m_stat_ack           (m_stat_ack),
       .m_stat_ack_ignored   (m_stat_ack_ignored),
       .m_stat_expire_dropped(m_stat_expire_dropped),
+      .m_stat_dest          (m_stat_dest),
+      .m_stat_expiry        (m_stat_expiry),
+      .m_stat_expiry_dest   (m_stat_expiry_dest),
       .m_err_record         (m_err_record)
   );
 
@@ -206,8 +226,14 @@ module tb_window;
 
   typedef struct {
     bit          enabled;
+    bit          draining;
     bit          cleared;
     bit          halted;
+    bit          standby;           // a replay was taken in this session
+    bit          replay_open;       // the replay mark may still run (DEAD allowed)
+    longint      drain_time;
+    int          drain_words;
+    int          drain_cycles;
     logic [7:0]  epoch;
     logic [31:0] base;
     logic [31:0] next;
@@ -281,7 +307,21 @@ module tb_window;
   int ignored_seen = 0;
   int dropped_expected = 0;
   int dropped_seen = 0;
-  int dropped_allowance = 0;  // matched expiries a restart may have made stale
+  int dropped_allowance = 0;  // matched expiries a session end may have made stale
+  // per-destination statistics, expected and seen
+  int dest_acks_expected[NUM_DESTS];
+  int dest_acks_seen[NUM_DESTS];
+  int dest_ignored_expected[NUM_DESTS];
+  int dest_ignored_seen[NUM_DESTS];
+  int dest_expiries_expected[NUM_DESTS];
+  int dest_expiries_seen[NUM_DESTS];
+  int dest_dropped_expected[NUM_DESTS];
+  int dest_dropped_seen[NUM_DESTS];
+  int dest_allowance[NUM_DESTS];
+  int slot_owner[SLOTS];
+  logic [NUM_DESTS-1:0] hold_history[3];
+  int drains_done = 0;
+  int longest_drain = 0;
   longint matched_expiry_time[NUM_DESTS][$];
   int reads_seen = 0;
   int releases_seen = 0;
@@ -330,9 +370,20 @@ module tb_window;
     return (e.seq == seq) && (e.state == FS_INFLIGHT || e.state == FS_NOCOPY);
   endfunction
 
+  // The entry still owns its slot: in flight, without a copy or selectively acknowledged.
+  function automatic bit holds_slot(int d, logic [31:0] seq);
+    entry_t e = ent[d][offset_of(d, seq)];
+    return (e.seq == seq) && (e.state != FS_FREE);
+  endfunction
+
+  function automatic logic [2:0] state_of(int d);
+    return m_dest_state[d*3+:3];
+  endfunction
+
   function automatic void model_reset_dest(int d);
     dst[d] = '{default: 0};
     ent[d] = new[64];
+    foreach (ent[d][o]) ent[d][o] = '{FS_FREE, 32'hffff_ffff, 14'd0, 14'd0, 0, 1'b0, 0, 0};
     reserved[d].delete();
     safe_next[d] = 0;
   endfunction
@@ -351,6 +402,7 @@ module tb_window;
     free_slots.delete();
     for (int s = 0; s < SLOTS; s++) free_slots.push_back(s);
     free_slots.shuffle();
+    foreach (slot_owner[s]) slot_owner[s] = -1;
     ack_expected = 0;
     ack_seen = 0;
     ignored_expected = 0;
@@ -359,41 +411,45 @@ module tb_window;
     dropped_seen = 0;
     dropped_allowance = 0;
     foreach (matched_expiry_time[d]) matched_expiry_time[d].delete();
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      dest_acks_expected[d] = 0;
+      dest_acks_seen[d] = 0;
+      dest_ignored_expected[d] = 0;
+      dest_ignored_seen[d] = 0;
+      dest_expiries_expected[d] = 0;
+      dest_expiries_seen[d] = 0;
+      dest_dropped_expected[d] = 0;
+      dest_dropped_seen[d] = 0;
+      dest_allowance[d] = 0;
+    end
+    foreach (hold_history[i]) hold_history[i] = '0;
   endfunction
 
   // SESSION START
-  // The frames of the old session are abandoned, and their slots go back to the pool. An
-  // operation of the old session still in the pipeline has no effect after the restart, so
-  // releases still expected for the destination are dropped; one that came anyway would be an
-  // error.
+  // A session starts only on a DISABLED destination, whose drain has released every slot, and
+  // it takes the next epoch.
   function automatic void model_session_start(int d, int port, int region_base, int region_log2,
                                               int limit, logic [31:0] start, int retry_limit);
-    int stale[$];
-    foreach (matched_expiry_time[d][i]) begin
-      if (matched_expiry_time[d][i] + PENDING_CYCLES > cycle) dropped_allowance++;
+    foreach (expected_release[slot]) begin
+      if (expected_release[slot] == d) begin
+        fail($sformatf("dest %0d starts a session with slot %0d unreleased", d, slot));
+        break;
+      end
     end
-    matched_expiry_time[d].delete();
-    foreach (expected_release[slot]) if (expected_release[slot] == d) stale.push_back(slot);
-    foreach (stale[i]) begin
-      expected_release.delete(stale[i]);
-      free_slots.push_back(stale[i]);
-    end
-    if (ent[d].size() > 0) begin
-      foreach (ent[d][o]) begin
-        if (ent[d][o].state == FS_INFLIGHT || ent[d][o].state == FS_NOCOPY) begin
-          if (!expected_release.exists(int'(ent[d][o].slot)))
-            free_slots.push_back(int'(ent[d][o].slot));
-        end
-        if (ent[d][o].due) begin
-          late_pops.push_back('{d, ent[d][o].seq, ent[d][o].slot, ent[d][o].length,
-                              ent[d][o].retries, dst[d].epoch});
-        end
+    foreach (ent[d][o]) begin
+      if (ent[d][o].state != FS_FREE) begin
+        fail($sformatf("dest %0d starts a session with entry %0d held", d, o));
+        break;
       end
     end
     reserved[d].delete();
     dst[d].enabled = 1;
+    dst[d].draining = 0;
     dst[d].cleared = 0;
     dst[d].halted = 0;
+    dst[d].standby = 0;
+    dst[d].replay_open = 0;
+    dst[d].epoch++;
     dst[d].base = start;
     dst[d].next = start;
     dst[d].recorded = start;
@@ -410,6 +466,61 @@ module tb_window;
     ent[d] = new[1 << region_log2];
     foreach (ent[d][o]) ent[d][o] = '{FS_FREE, 32'hffff_ffff, 14'd0, 14'd0, 0, 1'b0, 0, 0};
     safe_next[d] = start;
+  endfunction
+
+  // SESSION END
+  // Acks are ignored from now on, and every entry of [base, next) that owns a slot releases
+  // it. A pop that passed its check before the end may still come.
+  function automatic void model_session_stop(int d);
+    foreach (matched_expiry_time[d][i]) begin
+      if (matched_expiry_time[d][i] + PENDING_CYCLES > cycle) begin
+        dropped_allowance++;
+        dest_allowance[d]++;
+      end
+    end
+    matched_expiry_time[d].delete();
+    dst[d].enabled = 0;
+    dst[d].draining = 1;
+    dst[d].drain_time = cycle;
+    dst[d].drain_words = 0;
+    if (d == trace_dest) $display("trace %0d: session end base %h next %h", cycle, dst[d].base,
+                                  dst[d].next);
+    for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
+      int o = offset_of(d, s);
+      if (holds_slot(d, s)) expect_release(d, s);
+      if (ent[d][o].seq == s) begin
+        ent[d][o].state = FS_FREE;
+        ent[d][o].due   = 0;
+      end
+      if (s == dst[d].base || s[1:0] == 2'd0) dst[d].drain_words++;
+    end
+    reserved[d].delete();
+  endfunction
+
+  // The tracker shows DISABLED once the drain has released everything.
+  function automatic void model_drain_done(int d);
+    int duration = int'(cycle - dst[d].drain_time);
+    foreach (expected_release[slot]) begin
+      if (expected_release[slot] == d) begin
+        fail($sformatf("dest %0d DISABLED with slot %0d unreleased", d, slot));
+        break;
+      end
+    end
+    if (m_dest_base[d*32+:32] != dst[d].next || m_dest_next[d*32+:32] != dst[d].next)
+      fail($sformatf(
+           "dest %0d DISABLED with base %h next %h, expected both %h",
+           d,
+           m_dest_base[d*32+:32],
+           m_dest_next[d*32+:32],
+           dst[d].next
+           ));
+    dst[d].drain_cycles = duration;
+    if (duration > longest_drain) longest_drain = duration;
+    drains_done++;
+    dst[d].draining = 0;
+    dst[d].halted = 0;
+    dst[d].base = dst[d].next;
+    safe_next[d] = dst[d].next;
   endfunction
 
   function automatic void expect_release(int d, logic [31:0] seq);
@@ -434,24 +545,31 @@ module tb_window;
     end
     if (!accept) begin
       ignored_expected++;
+      dest_ignored_expected[d]++;
       return 0;
     end
     ack_expected++;
+    dest_acks_expected[d]++;
     rtt_expected.push_back({5'(d), echo});
-    for (logic [31:0] s = dst[d].base; s != cum; s++) begin
-      int o = offset_of(d, s);
-      if (holds(d, s)) expect_release(d, s);
-      if (ent[d][o].seq == s) begin
-        ent[d][o].state = FS_FREE;
-        ent[d][o].due   = 0;
-      end
-    end
+    // selective bits first: the entry is acknowledged and keeps its slot
     for (int i = 0; i < 64; i++) begin
       logic [31:0] s = trigger - 32'(i);
       if (bitmap[i] && seq_in(s, cum, dst[d].next, 0) && holds(d, s)) begin
         int o = offset_of(d, s);
-        expect_release(d, s);
+        // a pop of the due frame may already be on its way
+        if (ent[d][o].due)
+          late_pops.push_back('{d, s, ent[d][o].slot, ent[d][o].length, ent[d][o].retries,
+                              dst[d].epoch});
         ent[d][o].state = FS_ACKED;
+        ent[d][o].due   = 0;
+      end
+    end
+    // base passes [base, cum) and then acknowledged entries, releasing every slot it passes
+    for (logic [31:0] s = dst[d].base; s != cum; s++) begin
+      int o = offset_of(d, s);
+      if (holds_slot(d, s)) expect_release(d, s);
+      if (ent[d][o].seq == s) begin
+        ent[d][o].state = FS_FREE;
         ent[d][o].due   = 0;
       end
     end
@@ -461,6 +579,7 @@ module tb_window;
     )].seq == dst[d].base && ent[d][offset_of(
         d, dst[d].base
     )].state == FS_ACKED) begin
+      expect_release(d, dst[d].base);
       ent[d][offset_of(d, dst[d].base)].state = FS_FREE;
       dst[d].base++;
     end
@@ -481,9 +600,13 @@ module tb_window;
       $display(
           "trace %0d: expire pos %0d slot %0d epoch %0d match %0d", cycle, pos, slot, epoch, match
       );
-    if (match) matched_expiry_time[d].push_back(cycle);
+    if (match) begin
+      matched_expiry_time[d].push_back(cycle);
+      dest_expiries_expected[d]++;
+    end
     if (!match) begin
       dropped_expected++;
+      dest_dropped_expected[d]++;
     end else if (ent[d][o].state == FS_NOCOPY) begin
       dst[d].halted = 1;
       dst[d].halt_time = cycle;
@@ -511,14 +634,23 @@ module tb_window;
   endfunction
 
   // REPLAY
+  // Every entry of [base, next) in flight or acknowledged is sent again to the standby.
   function automatic void model_replay(int d);
+    if (!dst[d].enabled) begin
+      dst[d].epoch++;
+      return;
+    end
+    dst[d].standby = 1;
+    dst[d].replay_open = 1;
     for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
       int o = offset_of(d, s);
-      if (ent[d][o].seq == s && ent[d][o].state == FS_INFLIGHT) begin
+      if (ent[d][o].seq == s && (ent[d][o].state == FS_INFLIGHT || ent[d][o].state == FS_ACKED))
+          begin
         if (ent[d][o].due) begin
           late_pops.push_back('{d, s, ent[d][o].slot, ent[d][o].length, ent[d][o].retries,
                               dst[d].epoch});
         end
+        ent[d][o].state = FS_INFLIGHT;
         ent[d][o].due = 1;
         ent[d][o].retries = 0;
       end
@@ -580,6 +712,39 @@ module tb_window;
     read_log.push_back('{d, m_read_seq, m_read_epoch, int'(m_read_retries), cycle});
   endfunction
 
+  // DESTINATION STATES
+  // DISABLED and DRAINING follow the commits exactly. A session shows ACTIVE until its first
+  // replay, DEAD only while a replay mark may run, STANDBY after it, and HALTED only with a
+  // cause; when each of these shows up exactly is checked at quiet points.
+  function automatic void check_states();
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      logic [2:0] state = state_of(d);
+      if (m_dest_next[d*32+:32] != dst[d].next)
+        fail($sformatf("dest %0d next %h, expected %h", d, m_dest_next[d*32+:32], dst[d].next));
+      if (dst[d].draining) begin
+        if (state == ST_DISABLED) model_drain_done(d);
+        else if (state != ST_DRAINING)
+          fail($sformatf("dest %0d state %0d while draining", d, state));
+      end else if (!dst[d].enabled) begin
+        if (state != ST_DISABLED) fail($sformatf("dest %0d state %0d, expected DISABLED", d, state));
+        if (m_dest_base[d*32+:32] != m_dest_next[d*32+:32])
+          fail($sformatf("DISABLED dest %0d with base %h next %h", d, m_dest_base[d*32+:32],
+                         m_dest_next[d*32+:32]));
+      end else begin
+        case (state)
+          ST_ACTIVE: if (dst[d].standby) fail($sformatf("dest %0d ACTIVE after a replay", d));
+          ST_DEAD: if (!dst[d].replay_open) fail($sformatf("dest %0d DEAD without a replay", d));
+          ST_STANDBY: begin
+            if (!dst[d].standby) fail($sformatf("dest %0d STANDBY without a replay", d));
+            dst[d].replay_open = 0;
+          end
+          ST_HALTED: if (!dst[d].halted) fail($sformatf("dest %0d HALTED without cause", d));
+          default: fail($sformatf("dest %0d state %0d in a session", d, state));
+        endcase
+      end
+    end
+  endfunction
+
   function automatic void check_outputs();
     for (int lane = 0; lane < 4; lane++) begin
       if (m_release_valid[lane]) begin
@@ -600,8 +765,15 @@ module tb_window;
       end
     end
     if (m_read_ref_valid) begin
+      int owner = slot_owner[int'(m_read_ref_slot)];
       ref_queue.push_back(m_read_ref_slot);
       refs_seen++;
+      // A pop checks its hold in the pipeline, so one taken under a hold that has stood for
+      // three cycles is an error.
+      if (owner >= 0 && hold_history[0][owner] && hold_history[1][owner] && hold_history[2][owner])
+        fail($sformatf("pop of slot %0d of held dest %0d", m_read_ref_slot, owner));
+      if (owner >= 0 && !dst[owner].enabled && cycle > dst[owner].drain_time + 2)
+        fail($sformatf("pop of slot %0d of dest %0d without a session", m_read_ref_slot, owner));
     end
     if (m_read_valid && m_read_ready) check_read();
     if (m_dead_valid) begin
@@ -623,9 +795,25 @@ module tb_window;
                "RTT sample dest %0d echo %h, expected %h", m_rtt_dest, m_rtt_echo, expected));
       end
     end
-    if (m_stat_ack) ack_seen++;
-    if (m_stat_ack_ignored) ignored_seen++;
-    if (m_stat_expire_dropped) dropped_seen++;
+    if (m_stat_ack) begin
+      ack_seen++;
+      dest_acks_seen[m_stat_dest]++;
+      if (!m_rtt_valid || m_rtt_dest != m_stat_dest)
+        fail($sformatf("ack counted for dest %0d without its RTT sample", m_stat_dest));
+    end
+    if (m_stat_ack_ignored) begin
+      ignored_seen++;
+      dest_ignored_seen[m_stat_dest]++;
+    end
+    if (m_stat_expire_dropped) begin
+      dropped_seen++;
+      dest_dropped_seen[m_stat_dest]++;
+    end
+    if (m_stat_expiry) dest_expiries_seen[m_stat_expiry_dest]++;
+    if (int'(m_stat_ack) + int'(m_stat_ack_ignored) + int'(m_stat_expire_dropped) > 1)
+      fail("two events share m_stat_dest in one cycle");
+    if (m_stat_expiry && m_stat_expire_dropped) fail("expiry counted and dropped in one cycle");
+    check_states();
     if (m_err_record) record_errors_seen++;
     if (m_reserve_rsp_valid) begin
       if (reserve_rsp_queue.size() == 0) fail("unexpected reservation response");
@@ -659,12 +847,12 @@ module tb_window;
     // destination rows
     if (cfg_dest_we) begin
       int d = int'(cfg_dest_index);
-      if (cfg_dest_enable && !dst[d].enabled) begin
+      if (cfg_dest_enable && !dst[d].enabled && !dst[d].draining) begin
         model_session_start(d, int'(cfg_dest_port), int'(cfg_dest_region_base),
                             int'(cfg_dest_region_log2), int'(cfg_dest_window_limit),
                             cfg_dest_start_seq, int'(cfg_dest_retry_limit));
-      end else if (!cfg_dest_enable) begin
-        dst[d].enabled = 0;
+      end else if (!cfg_dest_enable && dst[d].enabled) begin
+        model_session_stop(d);
       end
       dst[d].port = int'(cfg_dest_port);
       dst[d].limit = int'(cfg_dest_window_limit);
@@ -677,7 +865,7 @@ module tb_window;
     if (hs_reserve) begin
       int d = int'(s_reserve_dest);
       logic [31:0] published_base = m_dest_base[d*32+:32];
-      bit ok = dst[d].enabled && dst[d].cleared && !m_dest_halted[d] &&
+      bit ok = dst[d].enabled && dst[d].cleared && !m_dest_halted[d] && state_of(d) != ST_DEAD &&
           ((dst[d].next - published_base) < 32'(dst[d].limit)) && !(cfg_dest_we && cfg_dest_index == 5'(d));
       if (m_dest_halted[d] && !dst[d].halted) fail($sformatf("dest %0d halted without cause", d));
       if (ok && ((dst[d].next - dst[d].base) >= 32'(dst[d].limit)))
@@ -699,6 +887,7 @@ module tb_window;
       if (ent[d][o].state != FS_FREE)
         fail($sformatf("test records dest %0d seq %h over a held entry", d, s_record_seq));
       ent[d][o] = '{FS_INFLIGHT, s_record_seq, s_record_slot, s_record_length, 0, 1'b0, cycle, 0};
+      slot_owner[int'(s_record_slot)] = d;
       if (d == trace_dest)
         $display("trace %0d: record seq %h slot %0d", cycle, s_record_seq, s_record_slot);
       dst[d].recorded = s_record_seq + 1;
@@ -740,6 +929,9 @@ module tb_window;
     end
     hs_replay = s_replay_valid && s_replay_ready;
     if (hs_replay) model_replay(int'(s_replay_dest));
+    hold_history[2] = hold_history[1];
+    hold_history[1] = hold_history[0];
+    hold_history[0] = s_dest_hold;
   endfunction
 
   // Frames recorded long enough ago may be acknowledged.
@@ -812,14 +1004,23 @@ module tb_window;
     cfg_dest_we = 0;
   endtask
 
-  // Enables a destination and waits for its region clear.
+  // Ends a session and waits until the destination is DISABLED.
+  task automatic stop_session(int d);
+    int waited = 0;
+    cfg_write(d, 0, dst[d].port, dst[d].region_base, dst[d].region_log2, dst[d].limit, 0,
+              dst[d].retry_limit);
+    while (dst[d].draining && waited < 20000 && !rst) begin
+      step();
+      waited++;
+    end
+    if (dst[d].draining && !rst) fail($sformatf("dest %0d drain did not finish", d));
+  endtask
+
+  // Enables a destination, ending its session first, and waits for its region clear.
   task automatic start_session(int d, int port, int region_base, int region_log2, int limit,
                                logic [31:0] start, int retry_limit);
     int waited = 0;
-    if (dst[d].enabled) begin
-      cfg_write(d, 0, port, region_base, region_log2, limit, start, retry_limit);
-      step();
-    end
+    if (dst[d].enabled) stop_session(d);
     cfg_write(d, 1, port, region_base, region_log2, limit, start, retry_limit);
     while (!dst[d].cleared && waited < 20000 && !rst) begin
       step();
@@ -911,6 +1112,7 @@ module tb_window;
     s_expire_valid = 0;
     s_nocopy_valid = 0;
     s_replay_valid = 0;
+    s_dest_hold = '0;
     cfg_dest_we = 0;
     wait_cycles(cycles);
     rst = 0;
@@ -941,6 +1143,14 @@ module tb_window;
              "%s: dest %0d halted %0d, expected %0d", where, d, m_dest_halted[d], dst[d].halted));
       if (m_dest_room[d] != (dst[d].cleared && !dst[d].halted && ((dst[d].next - dst[d].base) < 32'(dst[d].limit)))) begin
         fail($sformatf("%s: dest %0d room %0d", where, d, m_dest_room[d]));
+      end
+      begin
+        logic [2:0] expected_state = dst[d].halted ? ST_HALTED :
+            (dst[d].standby ? ST_STANDBY : ST_ACTIVE);
+        if (state_of(d) != expected_state)
+          fail($sformatf(
+               "%s: dest %0d state %0d, expected %0d", where, d, state_of(d), expected_state));
+        dst[d].replay_open = 0;
       end
       if (dst[d].dead_events > 0 && dst[d].last_dead_report <= dst[d].last_dead_event) begin
         fail($sformatf("%s: dest %0d dead expiry never reported", where, d));
@@ -973,6 +1183,39 @@ module tb_window;
     end
     if (ref_queue.size() != 0)
       fail($sformatf("%s: %0d read references without a read", where, ref_queue.size()));
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      int stale = dest_dropped_seen[d] - dest_dropped_expected[d];
+      if (dst[d].draining) fail($sformatf("%s: dest %0d still draining", where, d));
+      if (!dst[d].enabled && !dst[d].draining && state_of(d) != ST_DISABLED)
+        fail($sformatf("%s: dest %0d state %0d, expected DISABLED", where, d, state_of(d)));
+      if (dest_acks_seen[d] != dest_acks_expected[d])
+        fail($sformatf(
+             "%s: dest %0d %0d acks counted, expected %0d",
+             where,
+             d,
+             dest_acks_seen[d],
+             dest_acks_expected[d]
+             ));
+      if (dest_ignored_seen[d] != dest_ignored_expected[d])
+        fail($sformatf(
+             "%s: dest %0d %0d ignored acks, expected %0d",
+             where,
+             d,
+             dest_ignored_seen[d],
+             dest_ignored_expected[d]
+             ));
+      if (stale < 0 || stale > dest_allowance[d] ||
+          dest_expiries_expected[d] - dest_expiries_seen[d] != stale)
+        fail($sformatf(
+             "%s: dest %0d %0d expiries and %0d dropped, expected %0d and %0d",
+             where,
+             d,
+             dest_expiries_seen[d],
+             dest_dropped_seen[d],
+             dest_expiries_expected[d],
+             dest_dropped_expected[d]
+             ));
+    end
     if (record_errors_seen != 0)
       fail($sformatf("%s: %0d records dropped", where, record_errors_seen));
   endtask
@@ -981,6 +1224,7 @@ module tb_window;
   task automatic settle(string where, int cycles);
     s_pump_room  = '1;
     m_read_ready = 1;
+    s_dest_hold  = '0;
     wait_cycles(cycles);
     check_quiet(where);
   endtask
@@ -996,22 +1240,36 @@ module tb_window;
   // ---------------------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------------------
+  // +case=NAME runs one case alone (the random phase is named random_traffic).
+  function automatic bit selected(string only, string name);
+    return only == "" || only == name;
+  endfunction
+
   initial begin
     int seed = 1;
+    string only = "";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("trace=%d", trace_dest));
+    void'($value$plusargs("case=%s", only));
     void'($urandom(seed));
     $display("window test seed %0d", seed);
     model_reset();
     do_reset(8);
 
-    case_back_to_back_expiry_one_group();
-    case_ack_straddles_wrap();
-    case_ack_and_expiry_same_cycle();
-    case_ack_while_read_in_flight();
-    case_replay_full_window();
-    case_restart_under_traffic();
-    random_traffic(seed);
+    if (selected(only, "back_to_back_expiry_one_group")) case_back_to_back_expiry_one_group();
+    if (selected(only, "ack_straddles_wrap")) case_ack_straddles_wrap();
+    if (selected(only, "ack_and_expiry_same_cycle")) case_ack_and_expiry_same_cycle();
+    if (selected(only, "ack_while_read_in_flight")) case_ack_while_read_in_flight();
+    if (selected(only, "replay_full_window")) case_replay_full_window();
+    if (selected(only, "restart_under_traffic")) case_restart_under_traffic();
+    if (selected(only, "session_start_epoch")) case_session_start_epoch();
+    if (selected(only, "selective_ack_keeps_slot")) case_selective_ack_keeps_slot();
+    if (selected(only, "replay_resends_acked")) case_replay_resends_acked();
+    if (selected(only, "disable_drains_window")) case_disable_drains_window();
+    if (selected(only, "drain_meets_ack")) case_drain_meets_ack();
+    if (selected(only, "state_and_statistics")) case_state_and_statistics();
+    if (selected(only, "hold_pops")) case_hold_pops();
+    if (selected(only, "random_traffic")) random_traffic(seed);
 
     if (errors == 0) $display("TEST window PASS");
     else $display("TEST window FAIL %s", first_error);

@@ -255,6 +255,7 @@ endtask
 // FAILOVER REPLAY OF A FULL WINDOW
 // The window fills the region and base sits inside a due group, so the last frames of the
 // window share the group of base. Expiries of the old epoch arrive during and after the mark.
+// Frames acknowledged selectively before the failover are replayed with the others.
 task automatic case_replay_full_window();
   int errors_at_start = errors;
   int d = 5;
@@ -277,7 +278,7 @@ task automatic case_replay_full_window();
   expire_frame(d, 32'd340);
   wait_cycles(30);
   for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
-    if (ent[d][offset_of(d, s)].state == FS_INFLIGHT) expected.push_back(s);
+    if (ent[d][offset_of(d, s)].state inside {FS_INFLIGHT, FS_ACKED}) expected.push_back(s);
   end
   old_epoch = dst[d].epoch;
   dropped_before = dropped_seen;
@@ -308,7 +309,7 @@ task automatic case_replay_full_window();
       n++;
     end
     if (n != expected.size())
-      fail($sformatf("%0d replay pops of %0d frames in flight", n, expected.size()));
+      fail($sformatf("%0d replay pops of %0d frames in flight or acknowledged", n, expected.size()));
   end
   if (dst[d].dead_reports != 0) fail("dead report during replay");
   $display("CASE replay_full_window: %0d pops sent back to try the next group", redirects);
@@ -320,9 +321,9 @@ endtask
 
 // SESSION RESTART UNDER TRAFFIC
 // A long cumulative ack streams word operations through the pipeline while the destination is
-// disabled and enabled again. The enable moves by one cycle in each round, so some round has an
-// operation of the old session in the modify stage exactly when the new session starts. Nothing
-// of the old session may act on the new one.
+// disabled, drained and enabled again. The disable moves by one cycle in each round, so the
+// session ends at every distance from the ack's word operations. The drain waits for the ack,
+// releases what it left, and nothing of the old session may act on the new one.
 task automatic case_restart_under_traffic();
   int errors_at_start = errors;
   int d = 6;
@@ -352,4 +353,434 @@ task automatic case_restart_under_traffic();
   if (m_dest_base[d*32+:32] != start + 32'd20)
     fail($sformatf("base %h after the restarts", m_dest_base[d*32+:32]));
   report_case("restart_under_traffic", errors_at_start);
+endtask
+
+// SESSION START TAKES A NEW EPOCH
+// The epoch is 0 after reset. Every session start increments it, a replay increments it again
+// and a session end keeps it. Reservations carry the epoch of their session.
+task automatic case_session_start_epoch();
+  int errors_at_start = errors;
+  int d = 7;
+  logic [7:0] expected = 8'd0;
+  do_reset(4);
+  if (m_dest_epoch[d*8+:8] != expected)
+    fail($sformatf("epoch %0d after reset, expected 0", m_dest_epoch[d*8+:8]));
+  for (int round = 0; round < 3; round++) begin
+    start_session(d, 3, 3584, 6, 32, 32'h10 + 32'(round * 100), 2);
+    expected = expected + 8'd1;
+    if (m_dest_epoch[d*8+:8] != expected)
+      fail($sformatf(
+           "round %0d: epoch %0d after the session start, expected %0d",
+           round,
+           m_dest_epoch[d*8+:8],
+           expected
+           ));
+    fill(d, 6);
+    wait_cycles(RECORD_SETTLE + 10);
+    if (round == 1) begin
+      replay(d);
+      expected = expected + 8'd1;
+      wait_cycles(40);
+      if (m_dest_epoch[d*8+:8] != expected)
+        fail($sformatf("epoch %0d after a replay, expected %0d", m_dest_epoch[d*8+:8], expected));
+    end
+    ack(round % NUM_PORTS, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+    settle("session_start_epoch", 60);
+    stop_session(d);
+    if (m_dest_epoch[d*8+:8] != expected)
+      fail($sformatf("epoch %0d after the session end, expected %0d", m_dest_epoch[d*8+:8],
+                     expected));
+  end
+  start_session(d, 3, 3584, 6, 32, 32'h0, 2);
+  if (dst[d].epoch != 8'd5 || m_dest_epoch[d*8+:8] != 8'd5)
+    fail($sformatf("epoch %0d after four sessions and a replay, expected 5", m_dest_epoch[d*8+:8]));
+  settle("session_start_epoch", 20);
+  report_case("session_start_epoch", errors_at_start);
+endtask
+
+// SELECTIVE ACK KEEPS THE SLOT
+// A selective ack ends a frame's retransmissions but releases nothing. The slot is released
+// when base passes the entry, also when base runs over it after a cumulative step.
+task automatic case_selective_ack_keeps_slot();
+  int errors_at_start = errors;
+  int d = 8;
+  int released_before;
+  int dropped_before;
+  int from;
+  logic [7:0] epoch;
+  // frames 2003, 2005, 2006, 2007 and 2012 with trigger 2012
+  logic [63:0] bits = (64'h1 << 0) | (64'h1 << 5) | (64'h1 << 6) | (64'h1 << 7) | (64'h1 << 9);
+  do_reset(4);
+  start_session(d, 0, 4096, 6, 64, 32'd2000, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 20);
+  wait_cycles(RECORD_SETTLE + 10);
+  epoch = dst[d].epoch;
+  released_before = releases_seen;
+  ack(0, d, epoch, 32'd2000, 32'd2012, bits);
+  wait_cycles(40);
+  if (releases_seen != released_before)
+    fail($sformatf("selective ack of 5 frames released %0d slots", releases_seen - released_before));
+  if (ent[d][offset_of(d, 32'd2006)].state != FS_ACKED) fail("frame 2006 not acknowledged");
+
+  // an acknowledged frame is neither expired nor popped
+  dropped_before = dropped_seen;
+  from = read_log.size();
+  expire_frame(d, 32'd2006);
+  s_pump_room[0] = 1;
+  wait_cycles(100);
+  s_pump_room[0] = 0;
+  if (dropped_seen - dropped_before != 1) fail("expiry of an acknowledged frame not dropped");
+  if (reads_of(d, from) != 0) fail("acknowledged frame popped");
+
+  // base passes 2000 to 2003, then runs from 2004 over the acknowledged 2005 to 2007
+  ack(1, d, epoch, 32'd2004, 32'd2004, 64'h0);
+  wait_cycles(40);
+  if (releases_seen - released_before != 4)
+    fail($sformatf("%0d releases for base 2000 to 2004", releases_seen - released_before));
+  ack(2, d, epoch, 32'd2005, 32'd2004, 64'h0);
+  wait_cycles(40);
+  if (m_dest_base[d*32+:32] != 32'd2008)
+    fail($sformatf("base %0d after the run over acknowledged frames", m_dest_base[d*32+:32]));
+  if (releases_seen - released_before != 8)
+    fail($sformatf("%0d releases for base 2000 to 2008", releases_seen - released_before));
+  ack(3, d, epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("selective_ack_keeps_slot", 100);
+  if (releases_seen - released_before != 20)
+    fail($sformatf("%0d releases of 20 frames", releases_seen - released_before));
+  report_case("selective_ack_keeps_slot", errors_at_start);
+endtask
+
+// REPLAY RESENDS ACKNOWLEDGED FRAMES
+// The standby has received none of the frames, so the mark makes every entry of [base, next)
+// in flight or selectively acknowledged due again with its retry count cleared, in sequence
+// order, across the sequence wrap.
+task automatic case_replay_resends_acked();
+  int errors_at_start = errors;
+  int d = 9;
+  int from;
+  int acked = 0;
+  logic [7:0] old_epoch;
+  logic [31:0] base;
+  logic [31:0] expected[$];
+  do_reset(4);
+  start_session(d, 1, 4096, 7, 128, 32'hffff_fff0, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 40);
+  wait_cycles(RECORD_SETTLE + 10);
+  old_epoch = dst[d].epoch;
+  base = dst[d].base;
+  ack(0, d, old_epoch, base + 32'd4, base + 32'd30, 64'h0c0f_0f33);
+  // one frame retried once before the failover
+  expire_frame(d, base + 32'd31);
+  s_pump_room[1] = 1;
+  from = read_log.size();
+  for (int w = 0; w < 200 && reads_of(d, from) == 0; w++) step();
+  s_pump_room[1] = 0;
+  wait_cycles(20);
+  for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
+    if (ent[d][offset_of(d, s)].state == FS_ACKED) acked++;
+    if (ent[d][offset_of(d, s)].state inside {FS_INFLIGHT, FS_ACKED}) expected.push_back(s);
+  end
+  if (acked < 8) fail($sformatf("only %0d frames acknowledged before the replay", acked));
+  from = read_log.size();
+  s_pump_room[1] = 1;
+  replay(d);
+  for (int w = 0; w < 4000 && reads_of(d, from) < expected.size(); w++) step();
+  wait_cycles(40);
+  begin
+    int n = 0;
+    for (int i = from; i < read_log.size(); i++) begin
+      if (read_log[i].dest != d) continue;
+      if (n < expected.size() && read_log[i].seq != expected[n])
+        fail($sformatf("replay pop %0d is seq %h, expected %h", n, read_log[i].seq, expected[n]));
+      if (read_log[i].epoch != old_epoch + 8'd1 || read_log[i].retries != 0)
+        fail($sformatf(
+             "replayed seq %h under epoch %0d with %0d retries",
+             read_log[i].seq,
+             read_log[i].epoch,
+             read_log[i].retries
+             ));
+      n++;
+    end
+    if (n != expected.size())
+      fail($sformatf("%0d replay pops of %0d frames in flight or acknowledged", n, expected.size()));
+  end
+  if (state_of(d) != ST_STANDBY) fail($sformatf("state %0d after the replay", state_of(d)));
+  ack(1, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("replay_resends_acked", 100);
+  report_case("replay_resends_acked", errors_at_start);
+endtask
+
+// DISABLE DRAINS THE WINDOW
+// A full window holds frames in flight, selectively acknowledged, due, without a copy and one
+// whose read waits at the output. Clearing the enable ends the session: reservations are
+// refused, acks ignored, no pop is taken, every entry that owns a slot releases it, four
+// entries a cycle, and the destination is DISABLED with base equal to next.
+task automatic case_disable_drains_window();
+  int errors_at_start = errors;
+  int d = 10;
+  int released_before;
+  int ignored_before;
+  int holding = 0;
+  int from;
+  logic [7:0] epoch;
+  do_reset(4);
+  start_session(d, 2, 8192, 9, 400, 32'd7001, 2);
+  s_pump_room  = '0;
+  m_read_ready = 0;
+  fill(d, 300);
+  wait_cycles(RECORD_SETTLE + 10);
+  epoch = dst[d].epoch;
+  ack(0, d, epoch, 32'd7010, 32'd7100, 64'h5555_0000_ffff_0f0f);
+  nocopy(d, pos_of(d, 32'd7200), ent[d][offset_of(d, 32'd7200)].slot);
+  expire_frame(d, 32'd7150);
+  expire_frame(d, 32'd7151);
+  wait_cycles(20);
+  from = read_log.size();
+  s_pump_room[2] = 1;
+  for (int w = 0; w < 100 && !m_read_valid; w++) step();
+  s_pump_room[2] = 0;
+  if (!m_read_valid) fail("no pop waits at the read output");
+  wait_cycles(10);
+  for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) if (holds_slot(d, s)) holding++;
+  released_before = releases_seen;
+  ignored_before = ignored_seen;
+  s_pump_room = '1;
+  stop_session(d);
+  // stop_session returns when the destination reads DISABLED
+  if (releases_seen - released_before != holding)
+    fail($sformatf("drain released %0d of %0d slots", releases_seen - released_before, holding));
+  $display("CASE disable_drains_window: %0d words drained in %0d cycles", dst[d].drain_words,
+           dst[d].drain_cycles);
+  if (dst[d].drain_cycles > dst[d].drain_words + DRAIN_LATENCY)
+    fail($sformatf(
+         "drain of %0d words took %0d cycles", dst[d].drain_words, dst[d].drain_cycles));
+  if (m_dest_base[d*32+:32] != 32'd7301 || m_dest_room[d])
+    fail($sformatf("base %0d room %0d after the drain", m_dest_base[d*32+:32], m_dest_room[d]));
+  // a disabled destination refuses reservations and ignores acks
+  reserve(d);
+  ack(1, d, epoch, 32'd7301, 32'd7300, 64'h1);
+  wait_cycles(20);
+  if (ignored_seen - ignored_before != 1) fail("ack of a disabled destination not ignored");
+  // the read taken before the end still leaves
+  m_read_ready = 1;
+  wait_cycles(20);
+  if (reads_of(d, from) != 1)
+    fail($sformatf("%0d reads of the pop taken before the end", reads_of(d, from)));
+  start_session(d, 2, 8192, 9, 400, 32'd9000, 2);
+  fill(d, 8);
+  wait_cycles(RECORD_SETTLE + 10);
+  ack(2, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("disable_drains_window", 100);
+  report_case("disable_drains_window", errors_at_start);
+endtask
+
+// DRAIN DURING AN ACK
+// The session ends in the cycle after an accepted ack, whose word operations are still to come.
+// The drain waits for them, and acks and reservations taken after the end are refused. In the
+// second part the window is one word, and an expiry of a disabled destination goes ahead of
+// the ack by 0 to 7 cycles, so in some round the ack decision waits a cycle and a drain that
+// did not wait for the ack would finish before the ack's word operation.
+task automatic case_drain_meets_ack();
+  int errors_at_start = errors;
+  int d = 11;
+  int other = NUM_DESTS - 1;
+  logic [31:0] start;
+  do_reset(4);
+  start_session(d, 0, 4096, 8, 256, 32'd300, 2);
+  s_pump_room  = '1;
+  m_read_ready = 1;
+  for (int round = 0; round < 4; round++) begin
+    logic [31:0] base;
+    fill(d, 200);
+    wait_cycles(RECORD_SETTLE + 10);
+    base = dst[d].base;
+    fork
+      ack(round, d, dst[d].epoch, base + 32'd180, base + 32'd190, 64'h3ff);
+      begin
+        while (!hs_ack[round]) step();
+        wait_cycles(round);
+        cfg_write(d, 0, 0, 4096, 8, 256, 32'd0, 2);
+        fork
+          ack((round + 1) % NUM_PORTS, d, dst[d].epoch, base + 32'd199, base + 32'd199, 64'h1);
+          reserve(d);
+        join
+        while (dst[d].draining && !rst) step();
+      end
+    join
+    start_session(d, 0, 4096, 8, 256, base + 32'd1000, 2);
+  end
+  start = 32'd4000;
+  for (int k = 0; k < 8; k++) begin
+    start = start + 32'd8;
+    start_session(d, 0, 4096, 8, 256, start, 2);
+    fill(d, 4);
+    wait_cycles(RECORD_SETTLE + 10);
+    fork
+      expire(other, 14'd0, 14'd0, 8'd0);
+      begin
+        wait_cycles(k);
+        ack(k % NUM_PORTS, d, dst[d].epoch, start + 32'd2, start + 32'd3, 64'h1);
+      end
+      begin
+        while (!hs_ack[k%NUM_PORTS]) step();
+        cfg_write(d, 0, 0, 4096, 8, 256, 32'd0, 2);
+        while (dst[d].draining && !rst) step();
+      end
+    join
+    wait_cycles(20);
+  end
+  settle("drain_meets_ack", 100);
+  report_case("drain_meets_ack", errors_at_start);
+endtask
+
+// STATES AND STATISTICS
+// Each destination's state follows its session through ACTIVE, HALTED, DEAD, STANDBY, DRAINING
+// and DISABLED. Accepted and ignored acks and dropped and matching expiries are each counted
+// for their own destination, also when an ack and an expiry of two destinations meet.
+task automatic case_state_and_statistics();
+  int errors_at_start = errors;
+  int a = 12;
+  int b = 13;
+  int c = 14;
+  bit dead_seen = 0;
+  bit draining_seen = 0;
+  int acks_a;
+  int ignored_b;
+  int dropped_c;
+  int expiries_b;
+  int stat_waits;
+  do_reset(4);
+  for (int d = a; d <= c; d++) begin
+    if (state_of(d) != ST_DISABLED) fail($sformatf("dest %0d state %0d after reset", d, state_of(d)));
+  end
+  start_session(a, 0, 4096, 8, 256, 32'd10, 3);
+  start_session(b, 1, 4352, 6, 64, 32'd20, 3);
+  start_session(c, 2, 4416, 6, 64, 32'd30, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(a, 200);
+  fill(b, 10);
+  fill(c, 10);
+  wait_cycles(RECORD_SETTLE + 10);
+  for (int d = a; d <= c; d++) begin
+    if (state_of(d) != ST_ACTIVE) fail($sformatf("dest %0d state %0d in a session", d, state_of(d)));
+  end
+
+  // An expiry of another destination leaves the pipeline in the cycle an ack is decided, for
+  // an accepted and for an ignored ack. The expiry goes ahead of the ack by 0 to 9 cycles, so
+  // some round makes them meet; the ack decision then waits a cycle.
+  acks_a = dest_acks_seen[a];
+  ignored_b = dest_ignored_seen[b];
+  dropped_c = dest_dropped_seen[c];
+  expiries_b = dest_expiries_seen[b];
+  stat_waits = 0;
+  for (int k = 0; k < 10; k++) begin
+    fork
+      expire(c, pos_of(c, 32'd33), ent[c][offset_of(c, 32'd33)].slot + 14'd1, dst[c].epoch);
+      begin
+        wait_cycles(k);
+        if (k % 2 == 0) ack(0, a, dst[a].epoch, dst[a].base, dst[a].base + 32'd2, 64'h1);
+        else ack(1, b, dst[b].epoch - 8'd1, 32'd21, 32'd21, 64'h1);
+      end
+    join
+    for (int w = 0; w < 20; w++) begin
+      if (dut.ack.a3_valid && dut.ack.expander_free && dut.stat_hold) stat_waits++;
+      step();
+    end
+  end
+  expire_frame(b, 32'd25);
+  wait_cycles(40);
+  $display("CASE state_and_statistics: %0d ack decisions waited for an expiry", stat_waits);
+  if (stat_waits == 0) fail("no ack decision met an expiry leaving the pipeline");
+  if (dest_acks_seen[a] - acks_a != 5) fail("accepted acks not counted for their destination");
+  if (dest_ignored_seen[b] - ignored_b != 5) fail("ignored acks not counted for their destination");
+  if (dest_dropped_seen[c] - dropped_c != 10) fail("dropped expiries not named with their destination");
+  if (dest_expiries_seen[b] - expiries_b != 1) fail("matching expiry not counted for its destination");
+
+  // HALTED: an expiry of a frame without a copy
+  nocopy(c, pos_of(c, 32'd35), ent[c][offset_of(c, 32'd35)].slot);
+  wait_cycles(20);
+  expire_frame(c, 32'd35);
+  wait_cycles(30);
+  if (state_of(c) != ST_HALTED || !m_dest_halted[c])
+    fail($sformatf("dest %0d state %0d after an expiry without a copy", c, state_of(c)));
+
+  // DEAD while the replay mark runs, then STANDBY
+  replay(a);
+  for (int w = 0; w < 400 && state_of(a) != ST_STANDBY; w++) begin
+    if (state_of(a) == ST_DEAD) dead_seen = 1;
+    step();
+  end
+  if (!dead_seen) fail("replay mark never showed DEAD");
+  if (state_of(a) != ST_STANDBY) fail($sformatf("state %0d after the replay mark", state_of(a)));
+
+  // DRAINING, then DISABLED
+  cfg_write(c, 0, 2, 4416, 6, 64, 32'd0, 3);
+  for (int w = 0; w < 400 && dst[c].draining; w++) begin
+    if (state_of(c) == ST_DRAINING) draining_seen = 1;
+    step();
+  end
+  if (!draining_seen) fail("session end never showed DRAINING");
+  if (state_of(c) != ST_DISABLED || m_dest_halted[c])
+    fail($sformatf("state %0d halted %0d after the drain", state_of(c), m_dest_halted[c]));
+
+  ack(2, a, dst[a].epoch, dst[a].next, dst[a].next - 1, 64'h1);
+  ack(3, b, dst[b].epoch, dst[b].next, dst[b].next - 1, 64'h1);
+  settle("state_and_statistics", 200);
+  report_case("state_and_statistics", errors_at_start);
+endtask
+
+// HELD POPS WAIT
+// Due frames of a held destination are not popped, while another destination of the same port
+// is. The hold drops and rises again at every distance from the pump's choice, and in the end
+// every due frame is popped exactly once.
+task automatic case_hold_pops();
+  int errors_at_start = errors;
+  int d = 15;
+  int e = 16;
+  int from;
+  int held_misses = 0;
+  do_reset(4);
+  start_session(d, 3, 4096, 7, 128, 32'd500, 4);
+  start_session(e, 3, 4224, 7, 128, 32'd600, 4);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 40);
+  fill(e, 10);
+  wait_cycles(RECORD_SETTLE + 10);
+  for (int i = 0; i < 12; i++) expire_frame(d, 32'd500 + 32'(3 * i));
+  for (int i = 0; i < 3; i++) expire_frame(e, 32'd600 + 32'(2 * i));
+  wait_cycles(20);
+  from = read_log.size();
+  s_dest_hold[d] = 1;
+  s_pump_room[3] = 1;
+  wait_cycles(300);
+  if (reads_of(d, from) != 0) fail($sformatf("%0d pops of a held destination", reads_of(d, from)));
+  if (reads_of(e, from) != 3)
+    fail($sformatf("%0d pops of the destination beside it, expected 3", reads_of(e, from)));
+  for (int k = 0; k < 14; k++) begin
+    s_dest_hold[d] = 0;
+    wait_cycles(k);
+    s_dest_hold[d] = 1;
+    for (int w = 0; w < 60; w++) begin
+      if (dut.pipe.pump_miss_valid && dut.pipe.pump_event_dest == 5'(d)) held_misses++;
+      step();
+    end
+  end
+  $display("CASE hold_pops: %0d of 12 frames popped in short hold gaps, %0d pops met the hold",
+           reads_of(d, from), held_misses);
+  if (held_misses == 0) fail("no pop met a rising hold");
+  s_dest_hold[d] = 0;
+  for (int w = 0; w < 1000 && reads_of(d, from) < 12; w++) step();
+  wait_cycles(40);
+  if (reads_of(d, from) != 12)
+    fail($sformatf("%0d pops of 12 due frames after the hold", reads_of(d, from)));
+  ack(0, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  ack(1, e, dst[e].epoch, dst[e].next, dst[e].next - 1, 64'h1);
+  settle("hold_pops", 100);
+  report_case("hold_pops", errors_at_start);
 endtask

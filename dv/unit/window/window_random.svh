@@ -2,8 +2,9 @@
 //
 // Every input is applied to the model when it is taken. Acks and expiries are applied by the
 // tracker in the order they were taken, so they may touch the same frame freely. No-copy
-// marks, replays and session restarts are kept clear of pending acks and expiries on the same
-// frame or destination, because their order against those is free.
+// marks, replays and session ends are kept clear of pending acks and expiries on the same
+// frame or destination, because their order against those is free. Pop holds come and go at
+// random.
 
 localparam int RANDOM_FIRST_DEST = 8;
 localparam int RANDOM_DESTS = 8;
@@ -32,6 +33,8 @@ int covered_word_forwards = 0;
 int covered_late_pops = 0;
 int covered_refused = 0;
 int covered_halts = 0;
+int covered_drains = 0;
+int covered_held_pops = 0;
 logic [NUM_DESTS-1:0] halted_seen = '0;
 
 always @(posedge clk) begin
@@ -48,6 +51,9 @@ always @(posedge clk) begin
     if (dut.pipe.r4_valid && (dut.pipe.r4_entry_from_write || dut.pipe.r4_entry_from_late))
       covered_word_forwards++;
     if (m_reserve_rsp_valid && !m_reserve_rsp_ok) covered_refused++;
+    if (dut.pipe.r4_valid && dut.pipe.r4_kind[dut.pipe.KIND_POP] &&
+        dut.dest_pop_hold[dut.pipe.r4_dest] && dut.hold_reg[dut.pipe.r4_dest])
+      covered_held_pops++;
   end
 end
 
@@ -249,20 +255,26 @@ task automatic nocopy_process();
   running--;
 endtask
 
-// BACKPRESSURE
+// BACKPRESSURE AND POP HOLDS
 task automatic backpressure_process();
   running++;
   while (traffic_on) begin
     for (int p = 0; p < NUM_PORTS; p++) s_pump_room[p] = $urandom_range(0, 99) < 70;
     m_read_ready = $urandom_range(0, 99) < 60;
+    if ($urandom_range(0, 39) == 0) begin
+      int h = RANDOM_FIRST_DEST + int'($urandom_range(0, RANDOM_DESTS - 1));
+      s_dest_hold[h] = !s_dest_hold[h];
+    end
     step();
   end
+  s_dest_hold = '0;
   running--;
 endtask
 
 // SESSIONS AND FAILOVER
 // One destination at a time is held out of new traffic until nothing of it is pending. A
-// halted one then restarts, and another one replays its window.
+// halted one then restarts, and another one replays its window, or ends its session and
+// starts again after its drain.
 task automatic session_process();
   running++;
   while (traffic_on) begin
@@ -277,10 +289,16 @@ task automatic session_process();
     if (traffic_on && quiet(d) && dst[d].enabled && !rst && !traffic_pause) begin
       if (dst[d].halted) begin
         covered_restarts++;
+        covered_drains++;
         start_random_dest(i);
-      end else if ($urandom_range(0, 1) == 0) begin
+      end else if ($urandom_range(0, 2) == 0) begin
         replay(d);
         wait_cycles(4);
+      end else if ($urandom_range(0, 1) == 0) begin
+        covered_drains++;
+        stop_session(d);
+        wait_cycles($urandom_range(0, 200));
+        if (!rst && !traffic_pause) start_random_dest(i);
       end
     end
     restarting[d] = 0;
@@ -360,6 +378,8 @@ task automatic random_traffic(int seed);
       "CASE random_traffic: %0d dead reports, %0d halts, %0d halted restarts, %0d replays, %0d no-copy marks, %0d refused reservations",
       covered_dead, covered_halts, covered_restarts, covered_replays, covered_nocopies,
       covered_refused);
+  $display("CASE random_traffic: %0d drains (longest %0d cycles), %0d pops met a hold",
+           drains_done, longest_drain, covered_held_pops);
   $display(
       "CASE random_traffic: %0d continuations, %0d pop redirects, %0d pop misses, %0d group forwards, %0d word forwards",
       covered_continuations, covered_redirects, covered_misses, covered_group_forwards,
