@@ -332,6 +332,11 @@ module bru_top #(
   wire stat_ack;
   wire stat_ack_ignored;
   wire stat_expire_dropped;
+  wire [BRU_DEST_W-1:0] stat_window_dest;
+  wire stat_expiry;
+  wire [BRU_DEST_W-1:0] stat_expiry_dest;
+  wire [NUM_DESTS*BRU_DEST_STATE_W-1:0] dest_state;
+  wire [NUM_DESTS*BRU_SEQ_W-1:0] dest_next;
 
   // PORT CHANGES
   // A destination whose port change waits gets no new cut on either port.
@@ -431,10 +436,10 @@ module bru_top #(
       .m_tick(tick),
       .m_time_us(time_us),
       .s_fill_done(fill_done),
-      .s_dest_state({NUM_DESTS * BRU_DEST_STATE_W{1'b0}}),
+      .s_dest_state(dest_state),
       .s_dest_epoch(dest_epoch),
       .s_dest_base(dest_base),
-      .s_dest_next(dest_base),
+      .s_dest_next(dest_next),
       .s_dest_resolved(dest_resolved),
       .s_dest_nocopy(dest_halted),
       .s_failover_valid(1'b0),
@@ -456,13 +461,13 @@ module bru_top #(
       .s_stat_port_junk(stat_port_junk),
       .s_stat_port_bad_checksum(stat_port_bad_checksum),
       .s_stat_port_filtered(stat_port_filtered),
-      .s_stat_dest_frame(1'b0),
-      .s_stat_dest_frame_index({BRU_DEST_W{1'b0}}),
+      .s_stat_dest_frame(|cut_done_valid && cut_done_ok),
+      .s_stat_dest_frame_index(cut_done_dest),
       .s_stat_dest_ack(stat_ack),
       .s_stat_dest_ack_ignored(stat_ack_ignored),
-      .s_stat_dest_ack_index({BRU_DEST_W{1'b0}}),
-      .s_stat_dest_expiry(1'b0),
-      .s_stat_dest_expiry_index({BRU_DEST_W{1'b0}}),
+      .s_stat_dest_ack_index(stat_window_dest),
+      .s_stat_dest_expiry(stat_expiry),
+      .s_stat_dest_expiry_index(stat_expiry_dest),
       .s_stat_write_retry(stat_write_retry),
       .s_stat_read_error(err_read),
       .s_stat_expire_dropped(stat_expire_dropped),
@@ -797,7 +802,8 @@ module bru_top #(
       .s_replay_valid(1'b0),
       .s_replay_ready(),
       .s_replay_dest({BRU_DEST_W{1'b0}}),
-      .s_pump_room(retx_room & {PORTS{cfg_global_enable}}),
+      .s_pump_room(retx_room),
+      .s_dest_hold(dest_port_pending | {NUM_DESTS{!cfg_global_enable}}),
       .m_read_valid(read_valid),
       .m_read_ready(read_ready),
       .m_read_port(read_port),
@@ -823,9 +829,14 @@ module bru_top #(
       .m_dest_base(dest_base),
       .m_dest_epoch(dest_epoch),
       .m_dest_halted(dest_halted),
+      .m_dest_state(dest_state),
+      .m_dest_next(dest_next),
       .m_stat_ack(stat_ack),
       .m_stat_ack_ignored(stat_ack_ignored),
       .m_stat_expire_dropped(stat_expire_dropped),
+      .m_stat_dest(stat_window_dest),
+      .m_stat_expiry(stat_expiry),
+      .m_stat_expiry_dest(stat_expiry_dest),
       .m_err_record()
   );
 
