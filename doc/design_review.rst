@@ -49,9 +49,11 @@ known-issues list until the named test lands.
      - high, target
      - Grants are ordered by virtual finish time (WF2Q+) with byte accounting
        per destination from the run-time weights.
-     - Not yet covered: the scheduler fairness test with eight destinations,
-       unequal weights and the frame mix of 8,192-byte events, checked over
-       every 64-frame window.
+     - Unit test ``sched_fairness`` with eight destinations, unequal weights
+       and the frame mix of 8,192-byte events, checked over every 64-frame
+       window. It fails: the worst window is 2,523 wire bytes off the share
+       against one maximum frame, and the README lists the miss. WF2Q+ itself
+       misses the bound measured this way.
    * - 4
      - A frame expires, its retransmission is popped, and then its late ack
        arrives. The cancel finds nothing, the builder re-arms the slot, the
@@ -74,8 +76,8 @@ known-issues list until the named test lands.
      - high, hang
      - Ingress alone owns the binding, switches it at event start and
        publishes the ready vector per destination.
-     - Ingress unit test, ``remap_mid_event``. Not yet covered: the same
-       remap under traffic at the top level.
+     - Ingress unit test, ``remap_mid_event``, and the top-level test
+       ``remap_mid_event`` under traffic.
    * - 6
      - A destination moves from port 0 to port 1 with two retransmission
        reads in flight. The frames land in queue 1, where nothing reserved
@@ -108,8 +110,9 @@ known-issues list until the named test lands.
      - Each stream latches the payload size at event start for the ready test
        and the cut. Control refuses a payload size above the slot size less
        the metadata word.
-     - Ingress unit test, ``payload_size_change``. Not yet covered: the
-       refused setting, by the control register test.
+     - Ingress unit test, ``payload_size_change``, the top-level test
+       ``payload_change`` under traffic, and the refused setting in the
+       control unit test.
    * - 9
      - A write ends in SLVERR. The frame is later lost, expires and is read
        back, and the read returns the slot's previous frame with a valid
@@ -118,9 +121,10 @@ known-issues list until the named test lands.
      - Frames stay in the write buffer until OKAY and are retried, a frame
        that keeps failing is marked as having no copy, and the metadata word
        (destination, epoch, sequence number) is checked on every read return.
-     - Memory interface unit test, ``write_error_retry``. Not yet covered:
-       read errors and the metadata check, by the top-level DRAM error test
-       with the scoreboard on delivered bytes.
+     - Memory interface unit test, ``write_error_retry``, and the top-level
+       test ``dram_errors`` with write errors and the scoreboard on delivered
+       bytes. Not yet covered: read errors and the metadata check, which come
+       with the read path.
    * - 10
      - At a 256 µs boundary the next level-2 bucket, up to about 2,200 timers,
        must be relinked before any of its timers can fire, which delays
@@ -149,9 +153,10 @@ known-issues list until the named test lands.
      - Streams interleave beat by beat and honour XOFF in the middle of an
        event within the stated reaction time. TREADY is never held for one
        stream, and an overrunning event is truncated and counted.
-     - Ingress unit test, ``xoff_mid_event``. Not yet covered: the
+     - Ingress unit test, ``xoff_mid_event``, and the top-level test
+       ``ignore_xoff`` with a source that ignores XOFF. Not yet covered: the
        stalled-destination target test with stalled and healthy streams on one
-       link, and a test of a source that ignores XOFF.
+       link, which needs acks withheld and so the timer wheel.
 
 The two Murphi models were then run on the plan as fixed above. They found
 the following, and the architecture was changed again. Each failing case is
