@@ -221,7 +221,7 @@ module bru_window_modify (
       for (j = 0; j < ENTRIES; j = j + 1) begin
         if (op_mask[j] && holding[j]) begin
           state_new[j] = BRU_FS_ACKED;
-          due_new[j] = 1'b0;
+          due_new[j]   = 1'b0;
         end
       end
     end

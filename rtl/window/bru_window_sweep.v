@@ -278,9 +278,9 @@ module bru_window_sweep (
   wire walk_finish = walk_empty || ((walk_state == WALK_WAIT) && sweep_done_valid);
 
   assign replay_finish_valid = walk_finish && !walk_drain;
-  assign replay_finish_dest  = walk_dest;
-  assign drain_finish_valid  = walk_finish && walk_drain;
-  assign drain_finish_dest   = walk_dest;
+  assign replay_finish_dest = walk_dest;
+  assign drain_finish_valid = walk_finish && walk_drain;
+  assign drain_finish_dest = walk_dest;
   assign dest_draining       = drain_pending_reg |
       ((walk_drain && (walk_state != WALK_IDLE || walk_empty)) ?
       ({{(NUM_DESTS - 1) {1'b0}}, 1'b1} << walk_dest) : {NUM_DESTS{1'b0}});

@@ -483,8 +483,8 @@ module tb_window;
     dst[d].draining = 1;
     dst[d].drain_time = cycle;
     dst[d].drain_words = 0;
-    if (d == trace_dest) $display("trace %0d: session end base %h next %h", cycle, dst[d].base,
-                                  dst[d].next);
+    if (d == trace_dest)
+      $display("trace %0d: session end base %h next %h", cycle, dst[d].base, dst[d].next);
     for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
       int o = offset_of(d, s);
       if (holds_slot(d, s)) expect_release(d, s);
@@ -726,20 +726,25 @@ module tb_window;
         else if (state != ST_DRAINING)
           fail($sformatf("dest %0d state %0d while draining", d, state));
       end else if (!dst[d].enabled) begin
-        if (state != ST_DISABLED) fail($sformatf("dest %0d state %0d, expected DISABLED", d, state));
+        if (state != ST_DISABLED)
+          fail($sformatf("dest %0d state %0d, expected DISABLED", d, state));
         if (m_dest_base[d*32+:32] != m_dest_next[d*32+:32])
-          fail($sformatf("DISABLED dest %0d with base %h next %h", d, m_dest_base[d*32+:32],
-                         m_dest_next[d*32+:32]));
+          fail($sformatf(
+               "DISABLED dest %0d with base %h next %h",
+               d,
+               m_dest_base[d*32+:32],
+               m_dest_next[d*32+:32]
+               ));
       end else begin
         case (state)
           ST_ACTIVE: if (dst[d].standby) fail($sformatf("dest %0d ACTIVE after a replay", d));
-          ST_DEAD: if (!dst[d].replay_open) fail($sformatf("dest %0d DEAD without a replay", d));
+          ST_DEAD:   if (!dst[d].replay_open) fail($sformatf("dest %0d DEAD without a replay", d));
           ST_STANDBY: begin
             if (!dst[d].standby) fail($sformatf("dest %0d STANDBY without a replay", d));
             dst[d].replay_open = 0;
           end
           ST_HALTED: if (!dst[d].halted) fail($sformatf("dest %0d HALTED without cause", d));
-          default: fail($sformatf("dest %0d state %0d in a session", d, state));
+          default:   fail($sformatf("dest %0d state %0d in a session", d, state));
         endcase
       end
     end
@@ -865,8 +870,10 @@ module tb_window;
     if (hs_reserve) begin
       int d = int'(s_reserve_dest);
       logic [31:0] published_base = m_dest_base[d*32+:32];
-      bit ok = dst[d].enabled && dst[d].cleared && !m_dest_halted[d] && state_of(d) != ST_DEAD &&
-          ((dst[d].next - published_base) < 32'(dst[d].limit)) && !(cfg_dest_we && cfg_dest_index == 5'(d));
+      bit published_dead = state_of(d) == ST_DEAD;
+      bit ok = dst[d].enabled && dst[d].cleared && !m_dest_halted[d] && !published_dead &&
+          ((dst[d].next - published_base) < 32'(dst[d].limit)) &&
+          !(cfg_dest_we && cfg_dest_index == 5'(d));
       if (m_dest_halted[d] && !dst[d].halted) fail($sformatf("dest %0d halted without cause", d));
       if (ok && ((dst[d].next - dst[d].base) >= 32'(dst[d].limit)))
         fail($sformatf("dest %0d window room beyond its limit", d));

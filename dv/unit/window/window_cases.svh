@@ -309,7 +309,8 @@ task automatic case_replay_full_window();
       n++;
     end
     if (n != expected.size())
-      fail($sformatf("%0d replay pops of %0d frames in flight or acknowledged", n, expected.size()));
+      fail($sformatf("%0d replay pops of %0d frames in flight or acknowledged", n, expected.size()
+           ));
   end
   if (dst[d].dead_reports != 0) fail("dead report during replay");
   $display("CASE replay_full_window: %0d pops sent back to try the next group", redirects);
@@ -388,8 +389,8 @@ task automatic case_session_start_epoch();
     settle("session_start_epoch", 60);
     stop_session(d);
     if (m_dest_epoch[d*8+:8] != expected)
-      fail($sformatf("epoch %0d after the session end, expected %0d", m_dest_epoch[d*8+:8],
-                     expected));
+      fail($sformatf("epoch %0d after the session end, expected %0d", m_dest_epoch[d*8+:8], expected
+           ));
   end
   start_session(d, 3, 3584, 6, 32, 32'h0, 2);
   if (dst[d].epoch != 8'd5 || m_dest_epoch[d*8+:8] != 8'd5)
@@ -421,7 +422,8 @@ task automatic case_selective_ack_keeps_slot();
   ack(0, d, epoch, 32'd2000, 32'd2012, bits);
   wait_cycles(40);
   if (releases_seen != released_before)
-    fail($sformatf("selective ack of 5 frames released %0d slots", releases_seen - released_before));
+    fail($sformatf("selective ack of 5 frames released %0d slots", releases_seen - released_before
+         ));
   if (ent[d][offset_of(d, 32'd2006)].state != FS_ACKED) fail("frame 2006 not acknowledged");
 
   // an acknowledged frame is neither expired nor popped
@@ -506,7 +508,8 @@ task automatic case_replay_resends_acked();
       n++;
     end
     if (n != expected.size())
-      fail($sformatf("%0d replay pops of %0d frames in flight or acknowledged", n, expected.size()));
+      fail($sformatf("%0d replay pops of %0d frames in flight or acknowledged", n, expected.size()
+           ));
   end
   if (state_of(d) != ST_STANDBY) fail($sformatf("state %0d after the replay", state_of(d)));
   ack(1, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
@@ -556,8 +559,7 @@ task automatic case_disable_drains_window();
   $display("CASE disable_drains_window: %0d words drained in %0d cycles", dst[d].drain_words,
            dst[d].drain_cycles);
   if (dst[d].drain_cycles > dst[d].drain_words + DRAIN_LATENCY)
-    fail($sformatf(
-         "drain of %0d words took %0d cycles", dst[d].drain_words, dst[d].drain_cycles));
+    fail($sformatf("drain of %0d words took %0d cycles", dst[d].drain_words, dst[d].drain_cycles));
   if (m_dest_base[d*32+:32] != 32'd7301 || m_dest_room[d])
     fail($sformatf("base %0d room %0d after the drain", m_dest_base[d*32+:32], m_dest_room[d]));
   // a disabled destination refuses reservations and ignores acks
@@ -655,7 +657,8 @@ task automatic case_state_and_statistics();
   int stat_waits;
   do_reset(4);
   for (int d = a; d <= c; d++) begin
-    if (state_of(d) != ST_DISABLED) fail($sformatf("dest %0d state %0d after reset", d, state_of(d)));
+    if (state_of(d) != ST_DISABLED)
+      fail($sformatf("dest %0d state %0d after reset", d, state_of(d)));
   end
   start_session(a, 0, 4096, 8, 256, 32'd10, 3);
   start_session(b, 1, 4352, 6, 64, 32'd20, 3);
@@ -667,7 +670,8 @@ task automatic case_state_and_statistics();
   fill(c, 10);
   wait_cycles(RECORD_SETTLE + 10);
   for (int d = a; d <= c; d++) begin
-    if (state_of(d) != ST_ACTIVE) fail($sformatf("dest %0d state %0d in a session", d, state_of(d)));
+    if (state_of(d) != ST_ACTIVE)
+      fail($sformatf("dest %0d state %0d in a session", d, state_of(d)));
   end
 
   // An expiry of another destination leaves the pipeline in the cycle an ack is decided, for
@@ -698,8 +702,10 @@ task automatic case_state_and_statistics();
   if (stat_waits == 0) fail("no ack decision met an expiry leaving the pipeline");
   if (dest_acks_seen[a] - acks_a != 5) fail("accepted acks not counted for their destination");
   if (dest_ignored_seen[b] - ignored_b != 5) fail("ignored acks not counted for their destination");
-  if (dest_dropped_seen[c] - dropped_c != 10) fail("dropped expiries not named with their destination");
-  if (dest_expiries_seen[b] - expiries_b != 1) fail("matching expiry not counted for its destination");
+  if (dest_dropped_seen[c] - dropped_c != 10)
+    fail("dropped expiries not named with their destination");
+  if (dest_expiries_seen[b] - expiries_b != 1)
+    fail("matching expiry not counted for its destination");
 
   // HALTED: an expiry of a frame without a copy
   nocopy(c, pos_of(c, 32'd35), ent[c][offset_of(c, 32'd35)].slot);
