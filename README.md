@@ -138,3 +138,8 @@ weakness found by review, with its reason.
   only by a small margin set by the macro tiling. The whole block (`make
   synth`) has not been synthesized, and no unit has been placed.
 - Coverage, formal proofs and layout are not run yet.
+- `.ci/run` took 35 minutes on 8 cores (79 checks), against an aim of ten,
+  because every unit test and every mutant builds its own Verilator model.
+- `dv/unit/sched_fairness/tb_sched_fairness.sv` repeats about 250 lines of
+  the cycle model in `dv/unit/sched/tb_sched.sv`; the model belongs in the
+  shared `sched_models.svh`.
