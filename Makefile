@@ -27,7 +27,7 @@ lint-slang:
 # Each dv/unit/<name> holds tb_<name>.sv, a sources.f file list and an
 # optional seeds file; dv/top/tests.txt lists the top-level tests and seeds.
 test:
-	scripts/run_tests.sh $(UNIT_TESTS) $(if $(wildcard dv/top/tests.txt),top)
+	scripts/run_tests.sh $(if $(wildcard dv/top/tests.txt),top) $(UNIT_TESTS)
 
 test-%:
 	scripts/run_tests.sh $*

@@ -1,29 +1,28 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the tree and run its test.
 # A mutant is killed when its test fails; a build error or a wall-clock
-# time-out is not a kill.
+# time-out is not a kill. Mutants run in parallel, each on its own copy.
 set -u
 cd "$(dirname "$0")/.."
 root=$PWD
 work=${BUILD:-build}/mutants
+jobs=${JOBS:-2}
 mkdir -p "$work"
-killed=0
-survived=0
-broken=0
+rm -f "$work"/*.verdict
 only=${1:-}
+export CCACHE_DIR=${CCACHE_DIR:-$root/${BUILD:-build}/ccache}
 
-while IFS=$'\t' read -r id file line kind operator test old new; do
-  case "$id" in "" | \#*) continue ;; esac
-  [ -n "$only" ] && [ "$only" != "$id" ] && continue
-  copy=$work/$id
+mutant() { # <id> <file> <line> <kind> <operator> <test> <old> <new>
+  local id=$1 file=$2 line=$3 kind=$4 operator=$5 test=$6 old=$7 new=$8
+  local copy=$work/$id current out verdict
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv scripts Makefile "$copy/"
   current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    echo "STALE $id $file:$line (line changed)"
-    broken=$((broken + 1))
-    continue
+    echo "STALE $id $file:$line (line changed)" >"$work/$id.verdict"
+    rm -rf "$copy"
+    return
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
 import os, sys
@@ -34,20 +33,30 @@ indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
-  out=$(cd "$copy" && BUILD=build scripts/run_tests.sh "$test" 2>&1)
+  out=$(cd "$copy" && BUILD=build JOBS=1 scripts/run_tests.sh "$test" 2>&1)
   if echo "$out" | grep -q "^FAIL $test (build"; then
-    echo "NOBUILD $id ($kind $operator in $file:$line)"
-    broken=$((broken + 1))
+    verdict="NOBUILD $id ($kind $operator in $file:$line)"
   elif echo "$out" | grep -qE "^FAIL $test seed [0-9]+: .*(TEST|Assertion|%Error)"; then
-    echo "KILLED $id by $test ($kind $operator in $file:$line)"
-    killed=$((killed + 1))
+    verdict="KILLED $id by $test ($kind $operator in $file:$line)"
   else
-    echo "SURVIVED $id ($kind $operator in $file:$line)"
-    survived=$((survived + 1))
+    verdict="SURVIVED $id ($kind $operator in $file:$line)"
   fi
+  echo "$verdict" >"$work/$id.verdict"
   rm -rf "$copy"
-done <dv/mutants/table.tsv
+}
 
+while IFS=$'\t' read -r id file line kind operator test old new; do
+  case "$id" in "" | \#*) continue ;; esac
+  [ -n "$only" ] && [ "$only" != "$id" ] && continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  mutant "$id" "$file" "$line" "$kind" "$operator" "$test" "$old" "$new" &
+done <dv/mutants/table.tsv
+wait
+
+cat "$work"/*.verdict 2>/dev/null | sort -k2
+killed=$(cat "$work"/*.verdict 2>/dev/null | grep -c "^KILLED ")
+survived=$(cat "$work"/*.verdict 2>/dev/null | grep -c "^SURVIVED ")
+broken=$(cat "$work"/*.verdict 2>/dev/null | grep -cE "^(NOBUILD|STALE) ")
 echo "$killed killed, $survived survived, $broken not built or stale"
 echo "$killed passed, $((survived + broken)) failed"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build and run tests on their fixed seeds, then print the tally.
+# Build each testbench once, run its seeds in parallel, then print the tally.
 # Arguments are unit test names (dv/unit/<name>) or "top" for every line of
 # dv/top/tests.txt.
 set -u
@@ -7,63 +7,89 @@ cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 jobs=${JOBS:-2}
 known=dv/known_failures.txt
-passed=0
-failed=0
-known_failed=0
+results=$build/results
+mkdir -p "$results"
+rm -f "$results"/*
 
-build_tb() { # <build dir> <top module> <file list>
-  mkdir -p "$1"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --build-jobs "$jobs" \
-    -Irtl/include -Idv/tb -Mdir "$1" --top-module "$2" -f "$3" >"$1/build.log" 2>&1
+# Mutant copies of the tree compile mostly the same C++, so a shared
+# compiler cache saves most of their build time.
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/$build/ccache}
+  export CCACHE_BASEDIR=$PWD
+  export CCACHE_NOHASHDIR=1
+fi
+
+slots() { # wait until fewer than $1 background jobs run
+  while [ "$(jobs -rp | wc -l)" -ge "$1" ]; do wait -n; done
+}
+
+tb_top() { [ "$1" = top ] && echo tb_top || echo "tb_$1"; }
+tb_list() { [ "$1" = top ] && echo dv/top/sources.f || echo "dv/unit/$1/sources.f"; }
+
+build_tb() { # <name>
+  local dir=$build/$1
+  mkdir -p "$dir"
+  # Initial-value code runs once, so it is compiled without optimization.
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --build-jobs 2 \
+    -MAKEFLAGS "OPT_SLOW=-O0" \
+    -Irtl/include -Idv/tb -Mdir "$dir" --top-module "$(tb_top "$1")" \
+    -f "$(tb_list "$1")" >"$dir/build.log" 2>&1; then
+    echo "FAIL $1 (build, see $dir/build.log)" >"$results/$1.build"
+  fi
 }
 
 run_one() { # <test name> <binary> <seed> [plusargs]
-  local name=$1 bin=$2 seed=$3
+  local name=$1 bin=$2 seed=$3 log verdict
   shift 3
-  local log
   log=$(dirname "$bin")/$name.seed$seed.log
   timeout 1200 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" >"$log" 2>&1
   if grep -q "^TEST .* PASS" "$log" && ! grep -qE "^TEST .* FAIL|%Error|Assertion failed" "$log"; then
-    echo "PASS $name seed $seed"
-    passed=$((passed + 1))
+    verdict="PASS $name seed $seed"
   elif [ -f "$known" ] && grep -q "^$name " "$known"; then
-    echo "KNOWN $name seed $seed ($(grep "^$name " "$known" | cut -d' ' -f2-))"
-    known_failed=$((known_failed + 1))
+    verdict="KNOWN $name seed $seed ($(grep "^$name " "$known" | cut -d' ' -f2-))"
   else
-    echo "FAIL $name seed $seed: $(grep -m1 -E "^TEST .* FAIL|%Error|Assertion failed" "$log" || echo 'no verdict line')"
-    failed=$((failed + 1))
+    verdict="FAIL $name seed $seed: $(grep -m1 -E "^TEST .* FAIL|%Error|Assertion failed" "$log" || echo 'no verdict line')"
   fi
+  echo "$verdict" >"$results/$name.seed$seed"
 }
 
+# BUILD
 for name in "$@"; do
+  slots $(((jobs + 1) / 2))
+  build_tb "$name" &
+done
+wait
+
+# RUN
+for name in "$@"; do
+  [ -f "$results/$name.build" ] && continue
+  bin=$build/$name/V$(tb_top "$name")
   if [ "$name" = top ]; then
-    if ! build_tb "$build/top" tb_top dv/top/sources.f; then
-      echo "FAIL top (build, see $build/top/build.log)"
-      failed=$((failed + 1))
-      continue
-    fi
     while read -r test seeds; do
       case "$test" in "" | \#*) continue ;; esac
       for seed in $seeds; do
-        run_one "top_$test" "$build/top/Vtb_top" "$seed" +test="$test"
+        slots "$jobs"
+        run_one "top_$test" "$bin" "$seed" +test="$test" &
       done
     done <dv/top/tests.txt
-    continue
+  else
+    seeds=1
+    [ -f "dv/unit/$name/seeds" ] && seeds=$(cat "dv/unit/$name/seeds")
+    for seed in $seeds; do
+      slots "$jobs"
+      run_one "$name" "$bin" "$seed" &
+    done
   fi
-  dir=dv/unit/$name
-  if ! build_tb "$build/$name" "tb_$name" "$dir/sources.f"; then
-    echo "FAIL $name (build, see $build/$name/build.log)"
-    failed=$((failed + 1))
-    continue
-  fi
-  seeds=1
-  [ -f "$dir/seeds" ] && seeds=$(cat "$dir/seeds")
-  for seed in $seeds; do
-    run_one "$name" "$build/$name/Vtb_$name" "$seed"
-  done
 done
+wait
 
+# TALLY
+cat "$results"/* 2>/dev/null | sort
+passed=$(cat "$results"/* 2>/dev/null | grep -c "^PASS ")
+failed=$(cat "$results"/* 2>/dev/null | grep -c "^FAIL ")
+known_failed=$(cat "$results"/* 2>/dev/null | grep -c "^KNOWN ")
 echo "$known_failed known failures listed in the README"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
