@@ -3,7 +3,8 @@ bind bru_slot_alloc bru_slot_alloc_chk #(
     .NUM_SLOTS (NUM_SLOTS),
     .NUM_DESTS (NUM_DESTS),
     .WRITE_REFS(WRITE_REFS),
-    .READ_REFS (READ_REFS)
+    .READ_REFS (READ_REFS),
+    .FIRST_REFS(FIRST_REFS)
 ) slot_alloc_chk (
     .clk              (clk),
     .rst              (rst),
@@ -31,8 +32,9 @@ bind bru_slot_alloc bru_slot_alloc_chk #(
     .cancel_slot      (cancel_slot_reg),
     .read_ref_valid   (read_ref_valid_reg),
     .read_ref_slot    (read_ref_slot_reg),
-    .read_ref_found   (references.read_ref_found),
-    .read_entry_ready (references.read_candidate_valid_reg),
+    .read_ref_found   (references.take_read_found),
+    .same_take        (references.same_take),
+    .read_entry_ready ({references.first_candidate_valid_reg, references.pop_candidate_valid_reg}),
     .free_valid       (free_valid),
     .free_slot        (free_slot),
     .free_dest        (free_dest),

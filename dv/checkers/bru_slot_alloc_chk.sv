@@ -3,7 +3,8 @@ module bru_slot_alloc_chk #(
     parameter int NUM_SLOTS  = 16384,
     parameter int NUM_DESTS  = 32,
     parameter int WRITE_REFS = 64,
-    parameter int READ_REFS  = 32
+    parameter int READ_REFS  = 164,
+    parameter int FIRST_REFS = 132
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -26,16 +27,17 @@ module bru_slot_alloc_chk #(
     // events as the reference table sees them
     input logic [                3:0] release_valid,
     input logic [           4*14-1:0] release_slot,
-    input logic [                3:0] drop_valid,
-    input logic [           4*14-1:0] drop_slot,
+    input logic [                4:0] drop_valid,
+    input logic [           5*14-1:0] drop_slot,
     input logic                       write_done_valid,
     input logic [               13:0] write_done_slot,
     input logic                       cancel_valid,
     input logic [               13:0] cancel_slot,
-    input logic                       read_ref_valid,
-    input logic [               13:0] read_ref_slot,
-    input logic                       read_ref_found,
-    input logic                       read_entry_ready,
+    input logic [                1:0] read_ref_valid,
+    input logic [           2*14-1:0] read_ref_slot,
+    input logic [                1:0] read_ref_found,
+    input logic                       same_take,
+    input logic [                1:0] read_entry_ready,
     // frees and cancels
     input logic [                5:0] free_valid,
     input logic [           6*14-1:0] free_slot,
@@ -52,6 +54,8 @@ module bru_slot_alloc_chk #(
 );
 
   localparam int LANES = 4;
+  localparam int TAKE_LANES = 2;
+  localparam int DROP_LANES = 5;
   localparam int FREE_LANES = 6;
   localparam int READS_MAX = 3;
   localparam int POINTER_W = $clog2(NUM_SLOTS) + 1;
@@ -104,6 +108,8 @@ module bru_slot_alloc_chk #(
       if (cfg_dest_we) quota_now[cfg_dest_index] <= int'(cfg_dest_quota);
 
       // grant
+      // A slot leaves the free list only after its timer cancel was accepted, so no slot is
+      // handed out while a timer armed for its previous frame could still be linked.
       if (grant) begin
         a_grant_fresh :
         assert (!held[grant_slot] && !awaiting_cancel[grant_slot])
@@ -150,19 +156,23 @@ module bru_slot_alloc_chk #(
         write_ref[cancel_slot] <= 1'b0;
         released[cancel_slot]  <= 1'b1;
       end
-      if (read_ref_valid) begin
-        automatic bit release_same = 1'b0;
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (release_valid[lane] && lane_slot(release_slot, lane) == read_ref_slot) begin
-            release_same = 1'b1;
+      for (int take = 0; take < TAKE_LANES; take++) begin
+        if (read_ref_valid[take]) begin
+          automatic logic [13:0] take_slot = read_ref_slot[take*14+:14];
+          automatic bit release_same = 1'b0;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (release_valid[lane] && lane_slot(release_slot, lane) == take_slot) begin
+              release_same = 1'b1;
+            end
           end
+          a_read_ref_live :
+          assert (held[take_slot] && (!released[take_slot] || release_same))
+          else $error("read reference on slot %0d that is free or already released", take_slot);
+          // a take that needs an entry finds one in its own stripe
+          a_read_table :
+          assert (read_ref_found[take] || read_entry_ready[take] || (take == 1 && same_take))
+          else $error("read reference table overflow on lane %0d, slot %0d", take, take_slot);
         end
-        a_read_ref_live :
-        assert (held[read_ref_slot] && (!released[read_ref_slot] || release_same))
-        else $error("read reference on slot %0d that is free or already released", read_ref_slot);
-        a_read_table :
-        assert (read_ref_found || read_entry_ready)
-        else $error("read reference table overflow on slot %0d", read_ref_slot);
       end
       for (int lane = 0; lane < LANES; lane++) begin
         if (release_valid[lane]) begin
@@ -180,12 +190,16 @@ module bru_slot_alloc_chk #(
       end
       begin
         automatic int count[int];
-        if (read_ref_valid) begin
-          count[read_ref_slot] = reads[read_ref_slot] + 1;
+        for (int take = 0; take < TAKE_LANES; take++) begin
+          if (read_ref_valid[take]) begin
+            automatic int slot = int'(read_ref_slot[take*14+:14]);
+            if (!count.exists(slot)) count[slot] = reads[slot];
+            count[slot] = count[slot] + 1;
+          end
         end
-        for (int lane = 0; lane < LANES; lane++) begin
+        for (int lane = 0; lane < DROP_LANES; lane++) begin
           if (drop_valid[lane]) begin
-            automatic int slot = int'(lane_slot(drop_slot, lane));
+            automatic int slot = int'(drop_slot[lane*14+:14]);
             if (!count.exists(slot)) count[slot] = reads[slot];
             count[slot] = count[slot] - 1;
           end

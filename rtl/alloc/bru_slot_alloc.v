@@ -3,7 +3,8 @@ module bru_slot_alloc #(
     parameter NUM_SLOTS  = 16384,
     parameter NUM_DESTS  = 32,
     parameter WRITE_REFS = 64,
-    parameter READ_REFS  = 32
+    parameter READ_REFS  = 164,
+    parameter FIRST_REFS = 132
 ) (
     clk,
     rst,
@@ -43,11 +44,15 @@ module bru_slot_alloc #(
   // PARAMETERS
   // WRITE_REFS covers the frames held in the DRAM write buffer (32 records) and the few that
   // the splicer holds between allocation and descriptor. A request is refused while no write
-  // entry is free, so that half cannot overflow. READ_REFS covers the retransmission reads in
-  // flight: 16 reads, the frames queued for the four ports and the four being sent, which the
-  // read path must keep to 32 or fewer.
+  // entry is free, so that half cannot overflow. The read half has a stripe per take lane.
+  // FIRST_REFS covers every first copy that a builder still holds: four new-frame queues of
+  // QUEUE_FRAMES (32) plus the frame in progress on each port. The other READ_REFS - FIRST_REFS
+  // entries (32) cover the pops: 16 reads, the retransmit queues of the four ports and the four
+  // frames being sent, which the read path must keep to 32 or fewer.
   localparam QUOTA_W = 15;
   localparam LANES = 4;
+  localparam TAKE_LANES = 2;
+  localparam DROP_LANES = 5;
   localparam FREE_LANES = LANES + 2;
   localparam FREE_COUNT_W = $clog2(FREE_LANES + 1);
   localparam [QUOTA_W-1:0] QUOTA_ZERO = 0;
@@ -74,10 +79,10 @@ module bru_slot_alloc #(
   input wire [LANES-1:0] s_release_valid;
   input wire [LANES*BRU_SLOT_W-1:0] s_release_slot;
   input wire [LANES*BRU_DEST_W-1:0] s_release_dest;
-  input wire s_read_ref_valid;
-  input wire [BRU_SLOT_W-1:0] s_read_ref_slot;
-  input wire [LANES-1:0] s_read_drop_valid;
-  input wire [LANES*BRU_SLOT_W-1:0] s_read_drop_slot;
+  input wire [TAKE_LANES-1:0] s_read_ref_valid;
+  input wire [TAKE_LANES*BRU_SLOT_W-1:0] s_read_ref_slot;
+  input wire [DROP_LANES-1:0] s_read_drop_valid;
+  input wire [DROP_LANES*BRU_SLOT_W-1:0] s_read_drop_slot;
   output wire m_cancel_valid;
   input wire m_cancel_ready;
   output wire [BRU_SLOT_W-1:0] m_cancel_slot;
@@ -86,25 +91,25 @@ module bru_slot_alloc #(
   output wire m_fill_done;
 
   // EVENT INPUTS
-  reg [           LANES-1:0] release_valid_reg;
-  reg [LANES*BRU_SLOT_W-1:0] release_slot_reg;
-  reg [LANES*BRU_DEST_W-1:0] release_dest_reg;
-  reg [           LANES-1:0] drop_valid_reg;
-  reg [LANES*BRU_SLOT_W-1:0] drop_slot_reg;
-  reg                        write_done_valid_reg;
-  reg [      BRU_SLOT_W-1:0] write_done_slot_reg;
-  reg                        cancel_valid_reg;
-  reg [      BRU_SLOT_W-1:0] cancel_slot_reg;
-  reg                        read_ref_valid_reg;
-  reg [      BRU_SLOT_W-1:0] read_ref_slot_reg;
+  reg [                LANES-1:0] release_valid_reg;
+  reg [     LANES*BRU_SLOT_W-1:0] release_slot_reg;
+  reg [     LANES*BRU_DEST_W-1:0] release_dest_reg;
+  reg [           DROP_LANES-1:0] drop_valid_reg;
+  reg [DROP_LANES*BRU_SLOT_W-1:0] drop_slot_reg;
+  reg                             write_done_valid_reg;
+  reg [           BRU_SLOT_W-1:0] write_done_slot_reg;
+  reg                             cancel_valid_reg;
+  reg [           BRU_SLOT_W-1:0] cancel_slot_reg;
+  reg [           TAKE_LANES-1:0] read_ref_valid_reg;
+  reg [TAKE_LANES*BRU_SLOT_W-1:0] read_ref_slot_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       release_valid_reg    <= {LANES{1'b0}};
-      drop_valid_reg       <= {LANES{1'b0}};
+      drop_valid_reg       <= {DROP_LANES{1'b0}};
       write_done_valid_reg <= 1'b0;
       cancel_valid_reg     <= 1'b0;
-      read_ref_valid_reg   <= 1'b0;
+      read_ref_valid_reg   <= {TAKE_LANES{1'b0}};
     end else begin
       release_valid_reg    <= s_release_valid;
       drop_valid_reg       <= s_read_drop_valid;
@@ -207,7 +212,8 @@ module bru_slot_alloc #(
 
   bru_slot_alloc_refs #(
       .WRITE_REFS(WRITE_REFS),
-      .READ_REFS (READ_REFS)
+      .READ_REFS (READ_REFS),
+      .FIRST_REFS(FIRST_REFS)
   ) references (
       .clk              (clk),
       .rst              (rst),

@@ -1,7 +1,8 @@
-// Reference table of the slots that a DRAM write or a retransmission read still holds.
+// Reference table of the slots that a DRAM write or a read of the frame still holds.
 module bru_slot_alloc_refs #(
     parameter WRITE_REFS = 64,
-    parameter READ_REFS  = 32
+    parameter READ_REFS  = 164,
+    parameter FIRST_REFS = 132
 ) (
     clk,
     rst,
@@ -31,13 +32,20 @@ module bru_slot_alloc_refs #(
   /* verilator lint_on UNUSEDPARAM */
 
   // PARAMETERS
+  // The read half is split by the lane that inserts: entries of pops first, then entries of
+  // first copies.
   localparam LANES = 4;
+  localparam TAKE_LANES = 2;
+  localparam DROP_LANES = 5;
   localparam FREE_LANES = LANES + 2;
+  localparam POP_REFS = READ_REFS - FIRST_REFS;
   localparam ENTRIES = WRITE_REFS + READ_REFS;
+  localparam FIRST_BASE = WRITE_REFS + POP_REFS;
   localparam READS_W = 2;
-  localparam COUNT_W = 3;  // reads plus a take, less up to four drops
+  localparam COUNT_W = 4;  // reads plus two takes, less up to five drops
   localparam [COUNT_W-1:0] COUNT_ZERO = 0;
   localparam [READS_W-1:0] READS_ONE = 1;
+  localparam [READS_W-1:0] READS_TWO = 2;
   localparam [READS_W-1:0] READS_ZERO = 0;
 
   // PORTS
@@ -46,14 +54,14 @@ module bru_slot_alloc_refs #(
   input wire [LANES-1:0] release_valid;
   input wire [LANES*BRU_SLOT_W-1:0] release_slot;
   input wire [LANES*BRU_DEST_W-1:0] release_dest;
-  input wire [LANES-1:0] drop_valid;
-  input wire [LANES*BRU_SLOT_W-1:0] drop_slot;
+  input wire [DROP_LANES-1:0] drop_valid;
+  input wire [DROP_LANES*BRU_SLOT_W-1:0] drop_slot;
   input wire write_done_valid;
   input wire [BRU_SLOT_W-1:0] write_done_slot;
   input wire cancel_valid;
   input wire [BRU_SLOT_W-1:0] cancel_slot;
-  input wire read_ref_valid;
-  input wire [BRU_SLOT_W-1:0] read_ref_slot;
+  input wire [TAKE_LANES-1:0] read_ref_valid;
+  input wire [TAKE_LANES*BRU_SLOT_W-1:0] read_ref_slot;
   output wire write_entry_ready;
   input wire alloc_valid;
   input wire [BRU_SLOT_W-1:0] alloc_slot;
@@ -63,7 +71,7 @@ module bru_slot_alloc_refs #(
   output wire [FREE_LANES*BRU_DEST_W-1:0] free_dest;
 
   // SAME-CYCLE OUTCOMES FOR ONE SLOT
-  // Every event of one cycle is applied to the entry together. A read take counts before the
+  // Every event of one cycle is applied to the entry together. Read takes count before the
   // drops of the cycle, and the release and cancel flags are tested after both.
   //
   //   events in one cycle                         outcome
@@ -76,54 +84,117 @@ module bru_slot_alloc_refs #(
   //   release + read take + read drop             read count unchanged, released, kept
   //   read take + read drop, not released         read count unchanged
   //   write done + last read drop, released       freed now
-  //   write done + read take                      write reference gone, one read held
+  //   read take on a write entry                  moved to a read entry with its write
+  //                                               reference, release flag and this cycle's
+  //                                               events
   //   two read drops, two reads held, released    freed now
   //   cancel                                      write reference dropped and released
   //   write done or drops leave no reference,     entry removed, slot stays allocated
   //     not released
   //
-  // A freed entry waits as pending until its drain lane takes it, at one entry per cycle for
-  // each half of the table, so the free list never sees more than six slots in one cycle.
+  // Write entries never hold a read, so the write half is bounded by the allocations whose
+  // DRAM write is still open, and each read stripe by its own lane's references. A freed entry
+  // waits as pending until its drain lane takes it, at one entry per cycle for each half of
+  // the table, so the free list never sees more than six slots in one cycle.
 
-  // ENTRY MATCHES AND NEXT STATE
+  // LANE FIELDS
+  wire [BRU_SLOT_W-1:0] take_slot[0:TAKE_LANES-1];
+  wire [BRU_SLOT_W-1:0] lane_release_slot[0:LANES-1];
+  wire [BRU_DEST_W-1:0] lane_release_dest[0:LANES-1];
+
+  genvar field;
+  generate
+    for (field = 0; field < TAKE_LANES; field = field + 1) begin : take_fields
+      assign take_slot[field] = read_ref_slot[field*BRU_SLOT_W+:BRU_SLOT_W];
+    end
+    for (field = 0; field < LANES; field = field + 1) begin : release_fields
+      assign lane_release_slot[field] = release_slot[field*BRU_SLOT_W+:BRU_SLOT_W];
+      assign lane_release_dest[field] = release_dest[field*BRU_DEST_W+:BRU_DEST_W];
+    end
+  endgenerate
+
+  // ENTRY MATCHES
   wire [LANES*ENTRIES-1:0] release_hit_matrix;
-  wire [ENTRIES-1:0] read_ref_hit_vector;
+  wire [TAKE_LANES*ENTRIES-1:0] take_hit_matrix;
   wire [ENTRIES-1:0] valid_vector;
   wire [ENTRIES-1:0] pending_vector;
   wire [ENTRIES*BRU_SLOT_W-1:0] slot_vector;
   wire [ENTRIES*BRU_DEST_W-1:0] dest_vector;
+  wire [WRITE_REFS-1:0] moved_write_vector;
+  wire [WRITE_REFS-1:0] moved_released_vector;
+  wire [WRITE_REFS*BRU_DEST_W-1:0] moved_dest_vector;
 
-  wire [WRITE_REFS-1:0] write_candidate;
-  wire [READ_REFS-1:0] read_candidate;
   reg [WRITE_REFS-1:0] write_candidate_reg;
   reg write_candidate_valid_reg;
-  reg [READ_REFS-1:0] read_candidate_reg;
-  reg read_candidate_valid_reg;
+  reg [POP_REFS-1:0] pop_candidate_reg;
+  reg pop_candidate_valid_reg;
+  reg [FIRST_REFS-1:0] first_candidate_reg;
+  reg first_candidate_valid_reg;
   reg [WRITE_REFS-1:0] write_drain_reg;
   reg [READ_REFS-1:0] read_drain_reg;
 
-  wire read_ref_found = |read_ref_hit_vector;
-  wire read_insert = read_ref_valid && !read_ref_found && read_candidate_valid_reg;
-
-  // A release in the cycle of the first read take of its slot rides on the new read entry.
+  // TAKE LANES
+  // A take on a slot with a read entry counts there. Otherwise the lane inserts a read entry
+  // in its own stripe, moving the slot's write entry if there is one. Two takes of one slot
+  // in one cycle insert once, on lane 0, with two reads.
+  reg [TAKE_LANES-1:0] take_read_found;
+  reg [TAKE_LANES-1:0] take_write_found;
+  reg [TAKE_LANES-1:0] take_insert;
+  reg [TAKE_LANES*READS_W-1:0] insert_reads;
+  reg [TAKE_LANES-1:0] insert_write;
+  reg [TAKE_LANES-1:0] insert_released;
+  reg [TAKE_LANES*BRU_DEST_W-1:0] insert_dest;
   reg [LANES-1:0] release_with_take;
-  reg insert_released;
-  reg [BRU_DEST_W-1:0] insert_dest;
+  reg moved_write;
+  reg moved_released;
+  reg [BRU_DEST_W-1:0] moved_dest;
+  integer take_lane;
   integer lane;
+  integer write_entry;
+
+  wire same_take = &read_ref_valid && take_slot[0] == take_slot[1];
 
   always @* begin
-    insert_released = 1'b0;
-    insert_dest = {BRU_DEST_W{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      release_with_take[lane] = release_valid[lane] && read_ref_valid && !read_ref_found &&
-          release_slot[lane*BRU_SLOT_W+:BRU_SLOT_W] == read_ref_slot;
-      if (release_with_take[lane]) begin
-        insert_released = 1'b1;
-        insert_dest = release_dest[lane*BRU_DEST_W+:BRU_DEST_W];
+    release_with_take = {LANES{1'b0}};
+    for (take_lane = 0; take_lane < TAKE_LANES; take_lane = take_lane + 1) begin
+      take_read_found[take_lane] = |take_hit_matrix[take_lane*ENTRIES+WRITE_REFS+:READ_REFS];
+      take_write_found[take_lane] = |take_hit_matrix[take_lane*ENTRIES+:WRITE_REFS];
+      take_insert[take_lane] = read_ref_valid[take_lane] && !take_read_found[take_lane] &&
+          !(take_lane == 1 && same_take);
+
+      // state carried over from a moved write entry
+      moved_write = 1'b0;
+      moved_released = 1'b0;
+      moved_dest = {BRU_DEST_W{1'b0}};
+      for (write_entry = 0; write_entry < WRITE_REFS; write_entry = write_entry + 1) begin
+        if (take_hit_matrix[take_lane*ENTRIES+write_entry]) begin
+          moved_write = moved_write || moved_write_vector[write_entry];
+          moved_released = moved_released || moved_released_vector[write_entry];
+          moved_dest = moved_dest | moved_dest_vector[write_entry*BRU_DEST_W+:BRU_DEST_W];
+        end
       end
+
+      // a release of an untracked slot rides on the new entry
+      insert_write[take_lane] = moved_write;
+      insert_released[take_lane] = moved_released;
+      insert_dest[take_lane*BRU_DEST_W+:BRU_DEST_W] = moved_dest;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (release_valid[lane] && take_insert[take_lane] && !take_write_found[take_lane] &&
+            lane_release_slot[lane] == take_slot[take_lane]) begin
+          release_with_take[lane] = 1'b1;
+          insert_released[take_lane] = 1'b1;
+          insert_dest[take_lane*BRU_DEST_W+:BRU_DEST_W] = lane_release_dest[lane];
+        end
+      end
+      insert_reads[take_lane*READS_W+:READS_W] = (take_lane == 0 && same_take) ?
+          READS_TWO : READS_ONE;
     end
   end
 
+  wire pop_insert = take_insert[0] && pop_candidate_valid_reg;
+  wire first_insert = take_insert[1] && first_candidate_valid_reg;
+
+  // TABLE ENTRIES
   genvar entry;
   genvar match_lane;
   generate
@@ -141,39 +212,28 @@ module bru_slot_alloc_refs #(
       wire live = valid_reg && !pending_reg;
       wire write_done_hit = live && write_done_valid && write_done_slot == slot_reg;
       wire cancel_hit = live && cancel_valid && cancel_slot == slot_reg;
-      wire read_ref_hit = live && read_ref_valid && read_ref_slot == slot_reg;
       wire [LANES-1:0] release_hit;
-      wire [LANES-1:0] drop_hit;
+      wire [DROP_LANES-1:0] drop_hit;
+      wire [TAKE_LANES-1:0] take_hit;
 
-      for (match_lane = 0; match_lane < LANES; match_lane = match_lane + 1) begin : lane_match
+      for (match_lane = 0; match_lane < LANES; match_lane = match_lane + 1) begin : release_match
         assign release_hit[match_lane] = live && release_valid[match_lane] &&
-            release_slot[match_lane*BRU_SLOT_W+:BRU_SLOT_W] == slot_reg;
-        assign drop_hit[match_lane] = live && drop_valid[match_lane] &&
-            drop_slot[match_lane*BRU_SLOT_W+:BRU_SLOT_W] == slot_reg;
+            lane_release_slot[match_lane] == slot_reg;
         assign release_hit_matrix[match_lane*ENTRIES+entry] = release_hit[match_lane];
       end
-
-      wire               insert_write;
-      wire [READS_W-1:0] insert_reads;
-      wire               insert_release_flag;
-
-      // write entries start at allocation, read entries at a take on an untracked slot
-      if (entry < WRITE_REFS) begin : write_side
-        assign insert              = alloc_valid && write_candidate_reg[entry];
-        assign drain               = write_drain_reg[entry];
-        assign insert_write        = 1'b1;
-        assign insert_reads        = READS_ZERO;
-        assign insert_release_flag = 1'b0;
-      end else begin : read_side
-        assign insert              = read_insert && read_candidate_reg[entry-WRITE_REFS];
-        assign drain               = read_drain_reg[entry-WRITE_REFS];
-        assign insert_write        = 1'b0;
-        assign insert_reads        = READS_ONE;
-        assign insert_release_flag = insert_released;
+      for (match_lane = 0; match_lane < DROP_LANES; match_lane = match_lane + 1) begin : drop_match
+        assign drop_hit[match_lane] = live && drop_valid[match_lane] &&
+            drop_slot[match_lane*BRU_SLOT_W+:BRU_SLOT_W] == slot_reg;
+      end
+      for (match_lane = 0; match_lane < TAKE_LANES; match_lane = match_lane + 1) begin : take_match
+        assign take_hit[match_lane] = live && read_ref_valid[match_lane] &&
+            take_slot[match_lane] == slot_reg;
+        assign take_hit_matrix[match_lane*ENTRIES+entry] = take_hit[match_lane];
       end
 
       // reference counts after this cycle's events
       reg     [   COUNT_W-1:0] drop_count;
+      reg     [   COUNT_W-1:0] take_count;
       reg     [   COUNT_W-1:0] reads_after;
       reg                      write_after;
       reg                      released_after;
@@ -182,19 +242,64 @@ module bru_slot_alloc_refs #(
 
       always @* begin
         drop_count = COUNT_ZERO;
+        take_count = COUNT_ZERO;
         dest_after = dest_reg;
-        for (count_lane = 0; count_lane < LANES; count_lane = count_lane + 1) begin
+        for (count_lane = 0; count_lane < DROP_LANES; count_lane = count_lane + 1) begin
           drop_count = drop_count + {{(COUNT_W - 1) {1'b0}}, drop_hit[count_lane]};
+        end
+        for (count_lane = 0; count_lane < TAKE_LANES; count_lane = count_lane + 1) begin
+          take_count = take_count + {{(COUNT_W - 1) {1'b0}}, take_hit[count_lane]};
+        end
+        for (count_lane = 0; count_lane < LANES; count_lane = count_lane + 1) begin
           if (release_hit[count_lane]) begin
-            dest_after = release_dest[count_lane*BRU_DEST_W+:BRU_DEST_W];
+            dest_after = lane_release_dest[count_lane];
           end
         end
-        reads_after = {1'b0, reads_reg} + {{(COUNT_W - 1) {1'b0}}, read_ref_hit} - drop_count;
+        reads_after = {{(COUNT_W - READS_W) {1'b0}}, reads_reg} + take_count - drop_count;
         write_after = write_reg && !write_done_hit && !cancel_hit;
         released_after = released_reg || (|release_hit) || cancel_hit;
       end
 
       wire unreferenced = !write_after && reads_after == COUNT_ZERO;
+      wire [BRU_SLOT_W-1:0] insert_slot;
+      wire [BRU_DEST_W-1:0] insert_dest_value;
+      wire insert_write_value;
+      wire insert_released_value;
+      wire [READS_W-1:0] insert_reads_value;
+      wire moved;
+
+      // write entries start at allocation and move out at their first read take
+      if (entry < WRITE_REFS) begin : write_side
+        assign insert = alloc_valid && write_candidate_reg[entry];
+        assign drain = write_drain_reg[entry];
+        assign moved = |take_hit;
+        assign insert_slot = alloc_slot;
+        assign insert_dest_value = alloc_dest;
+        assign insert_write_value = 1'b1;
+        assign insert_released_value = 1'b0;
+        assign insert_reads_value = READS_ZERO;
+        assign moved_write_vector[entry] = write_after;
+        assign moved_released_vector[entry] = released_after;
+        assign moved_dest_vector[entry*BRU_DEST_W+:BRU_DEST_W] = dest_after;
+      end else if (entry < FIRST_BASE) begin : pop_side
+        assign insert = pop_insert && pop_candidate_reg[entry-WRITE_REFS];
+        assign drain = read_drain_reg[entry-WRITE_REFS];
+        assign moved = 1'b0;
+        assign insert_slot = take_slot[0];
+        assign insert_dest_value = insert_dest[0+:BRU_DEST_W];
+        assign insert_write_value = insert_write[0];
+        assign insert_released_value = insert_released[0];
+        assign insert_reads_value = insert_reads[0+:READS_W];
+      end else begin : first_side
+        assign insert = first_insert && first_candidate_reg[entry-FIRST_BASE];
+        assign drain = read_drain_reg[entry-WRITE_REFS];
+        assign moved = 1'b0;
+        assign insert_slot = take_slot[1];
+        assign insert_dest_value = insert_dest[BRU_DEST_W+:BRU_DEST_W];
+        assign insert_write_value = insert_write[1];
+        assign insert_released_value = insert_released[1];
+        assign insert_reads_value = insert_reads[READS_W+:READS_W];
+      end
 
       always @(posedge clk) begin
         if (rst) begin
@@ -206,10 +311,10 @@ module bru_slot_alloc_refs #(
         end else if (insert) begin
           valid_reg    <= 1'b1;
           pending_reg  <= 1'b0;
-          write_reg    <= insert_write;
-          reads_reg    <= insert_reads;
-          released_reg <= insert_release_flag;
-        end else if (drain) begin
+          write_reg    <= insert_write_value;
+          reads_reg    <= insert_reads_value;
+          released_reg <= insert_released_value;
+        end else if (drain || moved) begin
           valid_reg   <= 1'b0;
           pending_reg <= 1'b0;
         end else if (live) begin
@@ -224,14 +329,13 @@ module bru_slot_alloc_refs #(
       // slot and destination of a free entry are don't-care
       always @(posedge clk) begin
         if (insert) begin
-          slot_reg <= (entry < WRITE_REFS) ? alloc_slot : read_ref_slot;
-          dest_reg <= (entry < WRITE_REFS) ? alloc_dest : insert_dest;
+          slot_reg <= insert_slot;
+          dest_reg <= insert_dest_value;
         end else if (live) begin
           dest_reg <= dest_after;
         end
       end
 
-      assign read_ref_hit_vector[entry] = read_ref_hit;
       assign valid_vector[entry] = valid_reg;
       assign pending_vector[entry] = pending_reg;
       assign slot_vector[entry*BRU_SLOT_W+:BRU_SLOT_W] = slot_reg;
@@ -244,10 +348,16 @@ module bru_slot_alloc_refs #(
   // be taken in this cycle, so a candidate is always free in the cycle it is used. The search
   // sees registers only. With a single free entry the candidate is offered every other cycle.
   wire [WRITE_REFS-1:0] write_free_request = ~valid_vector[WRITE_REFS-1:0] & ~write_candidate_reg;
-  wire [ READ_REFS-1:0] read_free_request = ~valid_vector[ENTRIES-1:WRITE_REFS] &
-      ~read_candidate_reg;
+  wire [POP_REFS-1:0] pop_free_request = ~valid_vector[FIRST_BASE-1:WRITE_REFS] &
+      ~pop_candidate_reg;
+  wire [FIRST_REFS-1:0] first_free_request = ~valid_vector[ENTRIES-1:FIRST_BASE] &
+      ~first_candidate_reg;
+  wire [WRITE_REFS-1:0] write_candidate;
+  wire [POP_REFS-1:0] pop_candidate;
+  wire [FIRST_REFS-1:0] first_candidate;
   wire write_candidate_valid;
-  wire read_candidate_valid;
+  wire pop_candidate_valid;
+  wire first_candidate_valid;
 
   // The one-hot grant is used; the index output of the arbiter is not needed.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -264,15 +374,27 @@ module bru_slot_alloc_refs #(
   );
 
   bru_rr_arbiter #(
-      .COUNT(READ_REFS)
-  ) read_free_arbiter (
+      .COUNT(POP_REFS)
+  ) pop_free_arbiter (
       .clk        (clk),
       .rst        (rst),
-      .request    (read_free_request),
+      .request    (pop_free_request),
       .advance    (1'b0),
-      .grant      (read_candidate),
+      .grant      (pop_candidate),
       .grant_index(),
-      .grant_valid(read_candidate_valid)
+      .grant_valid(pop_candidate_valid)
+  );
+
+  bru_rr_arbiter #(
+      .COUNT(FIRST_REFS)
+  ) first_free_arbiter (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (first_free_request),
+      .advance    (1'b0),
+      .grant      (first_candidate),
+      .grant_index(),
+      .grant_valid(first_candidate_valid)
   );
 
   // DRAIN OF PENDING ENTRIES
@@ -314,15 +436,19 @@ module bru_slot_alloc_refs #(
     if (rst) begin
       write_candidate_reg       <= {WRITE_REFS{1'b0}};
       write_candidate_valid_reg <= 1'b0;
-      read_candidate_reg        <= {READ_REFS{1'b0}};
-      read_candidate_valid_reg  <= 1'b0;
+      pop_candidate_reg         <= {POP_REFS{1'b0}};
+      pop_candidate_valid_reg   <= 1'b0;
+      first_candidate_reg       <= {FIRST_REFS{1'b0}};
+      first_candidate_valid_reg <= 1'b0;
       write_drain_reg           <= {WRITE_REFS{1'b0}};
       read_drain_reg            <= {READ_REFS{1'b0}};
     end else begin
       write_candidate_reg       <= write_candidate;
       write_candidate_valid_reg <= write_candidate_valid;
-      read_candidate_reg        <= read_candidate;
-      read_candidate_valid_reg  <= read_candidate_valid;
+      pop_candidate_reg         <= pop_candidate;
+      pop_candidate_valid_reg   <= pop_candidate_valid;
+      first_candidate_reg       <= first_candidate;
+      first_candidate_valid_reg <= first_candidate_valid;
       write_drain_reg           <= write_drain_valid ? write_drain_grant : {WRITE_REFS{1'b0}};
       read_drain_reg            <= read_drain_valid ? read_drain_grant : {READ_REFS{1'b0}};
     end

@@ -6,8 +6,12 @@ module tb_slot_alloc;
   localparam int NUM_SLOTS = 16384;
   localparam int NUM_DESTS = 32;
   localparam int WRITE_REFS = 64;
-  localparam int READ_REFS = 32;
+  localparam int READ_REFS = 164;
+  localparam int FIRST_REFS = 132;
+  localparam int POP_REFS = READ_REFS - FIRST_REFS;
   localparam int LANES = 4;
+  localparam int TAKE_LANES = 2;
+  localparam int DROP_LANES = 5;
   localparam int FILL_CYCLES = NUM_SLOTS / 8;
   localparam int QUOTA_MAX = 32767;
   localparam int READS_MAX = 2;
@@ -20,41 +24,49 @@ module tb_slot_alloc;
   localparam int HELD = 1;  // allocated
   localparam int WAIT = 2;  // freed by the references, timer cancel not seen yet
 
-  logic                    clk = 1'b0;
-  logic                    rst = 1'b1;
+  // table entry kinds; a read stripe is numbered by its take lane plus one
+  localparam int NONE = -1;
+  localparam int WRITE_ENTRY = 0;
+  localparam int POP_ENTRY = 1;
+  localparam int FIRST_ENTRY = 2;
+  localparam int PART_SIZE[3] = '{WRITE_REFS, POP_REFS, FIRST_REFS};
 
-  logic                    cfg_dest_we;
-  logic [             4:0] cfg_dest_index;
-  logic [            14:0] cfg_dest_quota;
-  logic                    s_alloc_valid;
-  logic                    s_alloc_ready;
-  logic [             4:0] s_alloc_dest;
-  logic                    m_alloc_rsp_valid;
-  logic                    m_alloc_rsp_ok;
-  logic [            13:0] m_alloc_rsp_slot;
-  logic                    s_cancel_valid;
-  logic [            13:0] s_cancel_slot;
-  logic                    s_write_done_valid;
-  logic [            13:0] s_write_done_slot;
-  logic [       LANES-1:0] s_release_valid;
-  logic [    LANES*14-1:0] s_release_slot;
-  logic [     LANES*5-1:0] s_release_dest;
-  logic                    s_read_ref_valid;
-  logic [            13:0] s_read_ref_slot;
-  logic [       LANES-1:0] s_read_drop_valid;
-  logic [    LANES*14-1:0] s_read_drop_slot;
-  logic                    m_cancel_valid;
-  logic                    m_cancel_ready;
-  logic [            13:0] m_cancel_slot;
-  logic [   NUM_DESTS-1:0] m_dest_room;
-  logic [NUM_DESTS*15-1:0] m_dest_occupancy;
-  logic                    m_fill_done;
+  logic                     clk = 1'b0;
+  logic                     rst = 1'b1;
+
+  logic                     cfg_dest_we;
+  logic [              4:0] cfg_dest_index;
+  logic [             14:0] cfg_dest_quota;
+  logic                     s_alloc_valid;
+  logic                     s_alloc_ready;
+  logic [              4:0] s_alloc_dest;
+  logic                     m_alloc_rsp_valid;
+  logic                     m_alloc_rsp_ok;
+  logic [             13:0] m_alloc_rsp_slot;
+  logic                     s_cancel_valid;
+  logic [             13:0] s_cancel_slot;
+  logic                     s_write_done_valid;
+  logic [             13:0] s_write_done_slot;
+  logic [        LANES-1:0] s_release_valid;
+  logic [     LANES*14-1:0] s_release_slot;
+  logic [      LANES*5-1:0] s_release_dest;
+  logic [   TAKE_LANES-1:0] s_read_ref_valid;
+  logic [TAKE_LANES*14-1:0] s_read_ref_slot;
+  logic [   DROP_LANES-1:0] s_read_drop_valid;
+  logic [DROP_LANES*14-1:0] s_read_drop_slot;
+  logic                     m_cancel_valid;
+  logic                     m_cancel_ready;
+  logic [             13:0] m_cancel_slot;
+  logic [    NUM_DESTS-1:0] m_dest_room;
+  logic [ NUM_DESTS*15-1:0] m_dest_occupancy;
+  logic                     m_fill_done;
 
   bru_slot_alloc #(
       .NUM_SLOTS (NUM_SLOTS),
       .NUM_DESTS (NUM_DESTS),
       .WRITE_REFS(WRITE_REFS),
-      .READ_REFS (READ_REFS)
+      .READ_REFS (READ_REFS),
+      .FIRST_REFS(FIRST_REFS)
   ) dut (
       .clk               (clk),
       .rst               (rst),
@@ -94,17 +106,14 @@ module tb_slot_alloc;
   bit write_ref[NUM_SLOTS];
   int reads[NUM_SLOTS];
   bit released[NUM_SLOTS];
-  bit table_entry[NUM_SLOTS];  // the slot holds an entry of the reference table
-  bit read_entry[NUM_SLOTS];  // that entry sits in the read half
+  int entry_kind[NUM_SLOTS];  // table entry of the slot: NONE, WRITE_ENTRY, POP_ENTRY, FIRST_ENTRY
   int held_count[NUM_DESTS];
   int waiting_count[NUM_DESTS];
   int quota[NUM_DESTS];
   int quota_written[NUM_DESTS];  // cycle of the last quota write
   int free_slots;
-  int write_entries;
-  int read_entries;
-  int entry_grace[$];  // cycle at which a freed entry's grace ends, write entries
-  int read_grace[$];
+  int entries[3];  // live entries of the write half and of the two read stripes
+  int grace[3][$];  // cycles at which freed entries' grace ends, per part of the table
   slot_set write_pending = new();
   slot_set cancel_pending = new();
   slot_set unreleased = new();
@@ -166,6 +175,11 @@ module tb_slot_alloc;
   int unsigned  combo_take_drop = 0;
   int unsigned  combo_double_drop = 0;
   int unsigned  combo_write_done_take = 0;
+  int unsigned  combo_move = 0;
+  int unsigned  combo_two_takes = 0;
+  int unsigned  combo_same_take = 0;
+  int unsigned  p_same_take = 5;
+  int           granted_slots                                                 [$];
   string        failure = "";
 
   function automatic void fail(string message);
@@ -187,8 +201,7 @@ module tb_slot_alloc;
       write_ref[slot] = 1'b0;
       reads[slot] = 0;
       released[slot] = 1'b0;
-      table_entry[slot] = 1'b0;
-      read_entry[slot] = 1'b0;
+      entry_kind[slot] = NONE;
     end
     foreach (held_count[dest]) begin
       held_count[dest] = 0;
@@ -197,10 +210,10 @@ module tb_slot_alloc;
       quota_written[dest] = 0;
     end
     free_slots = NUM_SLOTS;
-    write_entries = 0;
-    read_entries = 0;
-    entry_grace.delete();
-    read_grace.delete();
+    foreach (entries[part]) begin
+      entries[part] = 0;
+      grace[part].delete();
+    end
     write_pending.clear();
     cancel_pending.clear();
     unreleased.clear();
@@ -209,35 +222,43 @@ module tb_slot_alloc;
     quota_queue.delete();
   endfunction
 
-  function automatic int entries_in_use(bit read_half);
-    int grace = 0;
-    if (read_half) begin
-      foreach (read_grace[index]) if (read_grace[index] > cycle) grace++;
-      return read_entries + grace;
-    end
-    foreach (entry_grace[index]) if (entry_grace[index] > cycle) grace++;
-    return write_entries + grace;
+  function automatic int entries_in_use(int part);
+    int waiting = 0;
+    foreach (grace[part][index]) if (grace[part][index] > cycle) waiting++;
+    return entries[part] + waiting;
   endfunction
 
   function automatic void prune_grace();
-    while (entry_grace.size() > 0 && entry_grace[0] <= cycle) void'(entry_grace.pop_front());
-    while (read_grace.size() > 0 && read_grace[0] <= cycle) void'(read_grace.pop_front());
+    foreach (grace[part]) begin
+      while (grace[part].size() > 0 && grace[part][0] <= cycle) void'(grace[part].pop_front());
+    end
+  endfunction
+
+  function automatic void drop_entry(int slot);
+    entries[entry_kind[slot]]--;
+    grace[entry_kind[slot]].push_back(cycle + ENTRY_GRACE);
+    entry_kind[slot] = NONE;
+  endfunction
+
+  // A take counts on a read entry of the slot. Otherwise it puts the slot in its lane's stripe,
+  // moving a write entry there.
+  function automatic void model_take(int lane, int slot);
+    if (entry_kind[slot] == WRITE_ENTRY) begin
+      drop_entry(slot);
+      combo_move++;
+    end
+    if (entry_kind[slot] == NONE) begin
+      entry_kind[slot] = lane + 1;
+      entries[lane+1]++;
+    end
+    reads[slot]++;
+    reading.add(slot);
   endfunction
 
   // a slot's references after all events of a cycle
   function automatic void settle(int slot);
     if (state[slot] != HELD) return;
-    if (table_entry[slot] && !write_ref[slot] && reads[slot] == 0) begin
-      table_entry[slot] = 1'b0;
-      if (read_entry[slot]) begin
-        read_entries--;
-        read_grace.push_back(cycle + ENTRY_GRACE);
-      end else begin
-        write_entries--;
-        entry_grace.push_back(cycle + ENTRY_GRACE);
-      end
-      read_entry[slot] = 1'b0;
-    end
+    if (entry_kind[slot] != NONE && !write_ref[slot] && reads[slot] == 0) drop_entry(slot);
     if (released[slot] && !write_ref[slot] && reads[slot] == 0) begin
       state[slot] = WAIT;
       held_count[slot_dest[slot]]--;
@@ -297,7 +318,7 @@ module tb_slot_alloc;
              request.quota
              ));
       end
-      if (write_entries >= WRITE_REFS) begin
+      if (entries[WRITE_ENTRY] >= WRITE_REFS) begin
         fail("grant with every write reference entry in use");
       end
       grants++;
@@ -307,9 +328,9 @@ module tb_slot_alloc;
       write_ref[slot] = 1'b1;
       reads[slot] = 0;
       released[slot] = 1'b0;
-      table_entry[slot] = 1'b1;
-      read_entry[slot] = 1'b0;
-      write_entries++;
+      entry_kind[slot] = WRITE_ENTRY;
+      entries[WRITE_ENTRY]++;
+      granted_slots.push_back(slot);
       held_count[request.dest]++;
       free_slots--;
       if ($urandom_range(99) < p_cancel_mark) begin
@@ -358,8 +379,10 @@ module tb_slot_alloc;
   logic [LANES-1:0] release_valid_next;
   logic [LANES*14-1:0] release_slot_next;
   logic [LANES*5-1:0] release_dest_next;
-  logic [LANES-1:0] drop_valid_next;
-  logic [LANES*14-1:0] drop_slot_next;
+  logic [DROP_LANES-1:0] drop_valid_next;
+  logic [DROP_LANES*14-1:0] drop_slot_next;
+  logic [TAKE_LANES-1:0] take_valid_next;
+  logic [TAKE_LANES*14-1:0] take_slot_next;
 
   task automatic drive_events();
     int touched[$];
@@ -375,27 +398,38 @@ module tb_slot_alloc;
     release_dest_next  = '0;
     drop_valid_next    = '0;
     drop_slot_next     = '0;
-    s_read_ref_valid   <= 1'b0;
+    take_valid_next    = '0;
+    take_slot_next     = '0;
     s_write_done_valid <= 1'b0;
     s_cancel_valid     <= 1'b0;
 
-    // read take first, so it sees the state before the cycle
-    if (unreleased.size() > 0 && $urandom_range(99) < p_read_ref) begin
-      slot = unreleased.pick();
-      if (reads[slot] < READS_MAX && (table_entry[slot] || entries_in_use(
-              1'b1
-          ) + 2 < READ_REFS)) begin
-        if (!table_entry[slot]) begin
-          table_entry[slot] = 1'b1;
-          read_entry[slot]  = 1'b1;
-          read_entries++;
+    // read takes first, so they see the state before the cycle: lane 0 pops any unreleased
+    // slot, lane 1 mostly takes the first copy of a slot whose write is still open
+    for (int lane = 0; lane < TAKE_LANES; lane++) begin
+      if (unreleased.size() > 0 && $urandom_range(99) < p_read_ref) begin
+        slot = unreleased.pick();
+        if (lane == 1 && write_pending.size() > 0 && $urandom_range(99) < 70) begin
+          slot = write_pending.pick();
         end
-        reads[slot]++;
-        reading.add(slot);
-        taken_now[slot] = 1;
-        touched.push_back(slot);
-        s_read_ref_valid <= 1'b1;
-        s_read_ref_slot  <= 14'(slot);
+        if (lane == 1 && take_valid_next[0] && $urandom_range(99) < p_same_take) begin
+          slot = int'(take_slot_next[0+:14]);
+        end
+        if (unreleased.has(
+                slot
+            ) && reads[slot] < READS_MAX && (entry_kind[slot] == POP_ENTRY || entry_kind[slot] ==
+                                             FIRST_ENTRY || (lane == 1 && taken_now.exists(
+                slot
+            )) || entries_in_use(
+                lane + 1
+            ) + 2 < PART_SIZE[lane+1])) begin
+          if (taken_now.exists(slot)) combo_same_take++;
+          if (lane == 1 && take_valid_next[0]) combo_two_takes++;
+          model_take(lane, slot);
+          taken_now[slot] = taken_now.exists(slot) ? taken_now[slot] + 1 : 1;
+          touched.push_back(slot);
+          take_valid_next[lane] = 1'b1;
+          take_slot_next[lane*14+:14] = 14'(slot);
+        end
       end
     end
 
@@ -423,10 +457,10 @@ module tb_slot_alloc;
     end
 
     // read drops, at most the reads held before this cycle
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < DROP_LANES; lane++) begin
       if (reading.size() > 0 && $urandom_range(99) < p_drop) begin
         slot = reading.pick();
-        if (reads[slot] - (taken_now.exists(slot) ? 1 : 0) > 0) begin
+        if (reads[slot] - (taken_now.exists(slot) ? taken_now[slot] : 0) > 0) begin
           if (taken_now.exists(slot)) combo_take_drop++;
           if (dropped_now.exists(slot)) begin
             combo_double_drop++;
@@ -478,6 +512,163 @@ module tb_slot_alloc;
     s_release_dest    <= release_dest_next;
     s_read_drop_valid <= drop_valid_next;
     s_read_drop_slot  <= drop_slot_next;
+    s_read_ref_valid  <= take_valid_next;
+    s_read_ref_slot   <= take_slot_next;
+  endtask
+
+  // DIRECTED EVENTS
+  // Directed cases queue events in groups; each cycle applies one group to the model and the
+  // inputs, the same way as the random events.
+  localparam int OP_ALLOC = 0;
+  localparam int OP_WRITE_DONE = 1;
+  localparam int OP_TAKE = 2;
+  localparam int OP_DROP = 3;
+  localparam int OP_RELEASE = 4;
+  typedef struct {
+    int group;
+    int kind;
+    int lane;
+    int slot;
+  } op_t;
+  op_t directed_ops[$];
+  bit directed = 1'b0;
+  int op_group = 0;
+
+  task automatic drive_directed();
+    int touched[$];
+    int group;
+    release_valid_next = '0;
+    drop_valid_next = '0;
+    take_valid_next = '0;
+    s_alloc_valid <= 1'b0;
+    s_write_done_valid <= 1'b0;
+    s_cancel_valid <= 1'b0;
+    cfg_dest_we <= 1'b0;
+    if (directed_ops.size() > 0) group = directed_ops[0].group;
+    while (directed_ops.size() > 0 && directed_ops[0].group == group) begin
+      op_t op = directed_ops.pop_front();
+      case (op.kind)
+        OP_ALLOC: begin
+          request_t request;
+          request.dest = op.slot;
+          request.accept_cycle = since_reset + 1;
+          request.quota = quota[op.slot];
+          request.held = held_count[op.slot];
+          request.waiting = waiting_count[op.slot];
+          request.free_slots = free_slots;
+          request.write_entries = entries_in_use(WRITE_ENTRY);
+          request.quiet_grants = 1'b0;
+          request.quota_stable = 1'b0;
+          request.exact = 1'b0;
+          requests.push_back(request);
+          s_alloc_valid <= 1'b1;
+          s_alloc_dest  <= 5'(op.slot);
+        end
+        OP_WRITE_DONE: begin
+          write_ref[op.slot] = 1'b0;
+          write_pending.remove(op.slot);
+          s_write_done_valid <= 1'b1;
+          s_write_done_slot  <= 14'(op.slot);
+        end
+        OP_TAKE: begin
+          model_take(op.lane, op.slot);
+          take_valid_next[op.lane] = 1'b1;
+          take_slot_next[op.lane*14+:14] = 14'(op.slot);
+        end
+        OP_DROP: begin
+          reads[op.slot]--;
+          if (reads[op.slot] == 0) reading.remove(op.slot);
+          drop_valid_next[op.lane] = 1'b1;
+          drop_slot_next[op.lane*14+:14] = 14'(op.slot);
+        end
+        default: begin
+          released[op.slot] = 1'b1;
+          unreleased.remove(op.slot);
+          write_pending.remove(op.slot);
+          if (write_ref[op.slot]) write_pending.add(op.slot);
+          release_valid_next[op.lane] = 1'b1;
+          release_slot_next[op.lane*14+:14] = 14'(op.slot);
+          release_dest_next[op.lane*5+:5] = 5'(slot_dest[op.slot]);
+        end
+      endcase
+      if (op.kind != OP_ALLOC) touched.push_back(op.slot);
+    end
+    foreach (touched[index]) settle(touched[index]);
+    s_release_valid   <= release_valid_next;
+    s_release_slot    <= release_slot_next;
+    s_release_dest    <= release_dest_next;
+    s_read_drop_valid <= drop_valid_next;
+    s_read_drop_slot  <= drop_slot_next;
+    s_read_ref_valid  <= take_valid_next;
+    s_read_ref_slot   <= take_slot_next;
+  endtask
+
+  task automatic task_op(int kind, int lane, int slot, bit same_cycle = 1'b0);
+    if (!same_cycle) op_group++;
+    directed_ops.push_back('{group: op_group, kind: kind, lane: lane, slot: slot});
+  endtask
+
+  task automatic run_ops(int settle_cycles = 6);
+    while (directed_ops.size() > 0) @(posedge clk);
+    repeat (settle_cycles) @(posedge clk);
+  endtask
+
+  task automatic expect_state(string where, int slot, int expected);
+    if (state[slot] != expected)
+      fail($sformatf(
+           "%s: slot %0d in model state %0d, expected %0d", where, slot, state[slot], expected));
+  endtask
+
+  // ACK OF A FRAME WHOSE READ IS IN FLIGHT
+  // A slot is released by its ack while a read reference holds it. It is freed, and its timer
+  // cancelled, only once that reference drops. Three variants: the ack after the pop with the
+  // memory interface giving the read up, the ack in the cycle of the pop with a builder
+  // dropping it, and the ack while the first copy still waits in a new-frame queue.
+  task automatic case_ack_while_read_held();
+    int slot;
+    int granted_before;
+    directed = 1'b1;
+    for (int variant = 0; variant < 3; variant++) begin
+      granted_before = granted_slots.size();
+      task_op(OP_ALLOC, 0, 1);
+      run_ops(6);
+      if (granted_slots.size() != granted_before + 1) begin
+        fail($sformatf("directed variant %0d: allocation refused", variant));
+        break;
+      end
+      slot = granted_slots[$];
+      // first copy recorded by the splicer while the write is open
+      task_op(OP_TAKE, 1, slot);
+      task_op(OP_WRITE_DONE, 0, slot);
+      if (variant < 2) task_op(OP_DROP, variant + 1, slot);
+      run_ops();
+      if (variant == 0) begin
+        task_op(OP_TAKE, 0, slot);
+        task_op(OP_RELEASE, 2, slot);
+        run_ops(20);
+        expect_state("ack after the pop", slot, HELD);
+        task_op(OP_DROP, 4, slot);
+      end else if (variant == 1) begin
+        task_op(OP_TAKE, 0, slot);
+        task_op(OP_RELEASE, 0, slot, 1'b1);
+        run_ops(20);
+        expect_state("ack with the pop", slot, HELD);
+        task_op(OP_DROP, 3, slot);
+      end else begin
+        task_op(OP_RELEASE, 3, slot);
+        run_ops(20);
+        expect_state("ack before the first copy is sent", slot, HELD);
+        task_op(OP_DROP, 1, slot);
+      end
+      run_ops(1);
+      if (state[slot] == HELD)
+        fail($sformatf("directed variant %0d: slot %0d not freed after the last drop", variant, slot
+             ));
+      run_ops(20);
+      expect_state($sformatf("directed variant %0d after the cancel", variant), slot, FREE);
+    end
+    directed = 1'b0;
+    $display("directed ack while read held: 3 variants run");
   endtask
 
   task automatic drive_request();
@@ -496,7 +687,7 @@ module tb_slot_alloc;
       request.held = held_count[dest];
       request.waiting = waiting_count[dest];
       request.free_slots = free_slots;
-      request.write_entries = entries_in_use(1'b0);
+      request.write_entries = entries_in_use(WRITE_ENTRY);
       request.quiet_grants = cycle > last_grant_cycle + 8;
       request.quota_stable = cycle > quota_written[dest] + 4;
       requests.push_back(request);
@@ -549,7 +740,7 @@ module tb_slot_alloc;
       cfg_dest_we        <= 1'b0;
       s_cancel_valid     <= 1'b0;
       s_write_done_valid <= 1'b0;
-      s_read_ref_valid   <= 1'b0;
+      s_read_ref_valid   <= '0;
       s_release_valid    <= '0;
       s_read_drop_valid  <= '0;
       m_cancel_ready     <= 1'b0;
@@ -572,9 +763,13 @@ module tb_slot_alloc;
       prune_grace();
       if (m_alloc_rsp_valid) take_response();
       if (m_cancel_valid && m_cancel_ready) take_cancel();
-      drive_request();
-      drive_quota();
-      drive_events();
+      if (directed) begin
+        drive_directed();
+      end else begin
+        drive_request();
+        drive_quota();
+        drive_events();
+      end
       m_cancel_ready <= $urandom_range(99) < p_cancel_ready;
       if (free_slots + grants < 0) fail("model underflow");
     end
@@ -616,10 +811,10 @@ module tb_slot_alloc;
              ));
       end
       if (entries_in_use(
-              1'b0
+              WRITE_ENTRY
           ) != WRITE_REFS - 1 && m_dest_room[dest] !==
               (held_count[dest] < quota[dest] && free_slots > 0 && entries_in_use(
-              1'b0
+              WRITE_ENTRY
           ) < WRITE_REFS)) begin
         fail($sformatf(
              "%s: destination %0d room %0b with %0d held, quota %0d, %0d free",
@@ -702,7 +897,7 @@ module tb_slot_alloc;
     s_cancel_valid = 1'b0;
     s_write_done_valid = 1'b0;
     s_release_valid = '0;
-    s_read_ref_valid = 1'b0;
+    s_read_ref_valid = '0;
     s_read_drop_valid = '0;
     m_cancel_ready = 1'b0;
 
@@ -714,8 +909,12 @@ module tb_slot_alloc;
     p_alloc = 0;
     repeat (4) @(posedge clk);
 
-    // RANDOM TRAFFIC WITH ROOMY QUOTAS
+    // ACK WHILE A READ REFERENCE HOLDS THE SLOT
     set_quotas(200, 2000);
+    case_ack_while_read_held();
+    quiet("ack while read held");
+
+    // RANDOM TRAFFIC WITH ROOMY QUOTAS
     dest_span = 8;
     traffic(20000, 40, 15, 10, 40);
     quiet("roomy quotas");
@@ -796,6 +995,9 @@ module tb_slot_alloc;
     if (combo_double_drop == 0) fail("no two drops of one slot in one cycle");
     if (combo_write_done_take == 0) fail("no write done with a read take in one cycle");
     if (fill_refusals == 0) fail("no request refused during the fill");
+    if (combo_move == 0) fail("no read take on a slot with a write entry");
+    if (combo_two_takes == 0) fail("no two read takes in one cycle");
+    if (combo_same_take == 0) fail("no two read takes of one slot in one cycle");
     if (cancels != frees) fail($sformatf("%0d frees but %0d timer cancels", frees, cancels));
 
     if (probes == 0) fail("no quiet request was checked");
@@ -806,6 +1008,8 @@ module tb_slot_alloc;
              combo_release_take);
     $display("same cycle: take+drop %0d double drop %0d write+take %0d", combo_take_drop,
              combo_double_drop, combo_write_done_take);
+    $display("takes: moved from a write entry %0d, two lanes %0d, one slot on both lanes %0d",
+             combo_move, combo_two_takes, combo_same_take);
     if (failure == "") begin
       $display("TEST slot_alloc PASS");
     end else begin
