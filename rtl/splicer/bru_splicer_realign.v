@@ -33,8 +33,11 @@ module bru_splicer_realign (
   localparam CSUM_WORDS = BRU_DATA_BYTES / 2;
   localparam FRAMES_MAX = 8;
   localparam LAYOUT_W = LINK_W + SHIFT_W + REMAINDER_W + 1;
-  localparam WORD_DEPTH = 16;  // payload words between realignment and output
-  localparam WORD_COUNT_W = 5;
+  // Payload words between realignment and output. Fifteen words of 257 bits stay under the
+  // 4,096 bits that synthesis keeps in flip-flops, and the credit check still covers the pipe.
+  localparam WORD_DEPTH = 15;
+  localparam WORD_COUNT_W = 5;  // queued words and the five pipe stages
+  localparam QUEUE_COUNT_W = $clog2(WORD_DEPTH + 1);
   localparam [WORD_COUNT_W-1:0] WORD_COUNT_FULL = WORD_DEPTH;
   localparam [BRU_CSUM_W-1:0] SUM_ONE = 1;
 
@@ -170,13 +173,14 @@ module bru_splicer_realign (
   reg [BRU_DATA_W-1:0] merged_data_reg;
   reg merged_last_reg;
 
-  wire [WORD_COUNT_W-1:0] word_count;
+  wire [QUEUE_COUNT_W-1:0] word_count;
   wire [WORD_COUNT_W-1:0] word_pipe = {{(WORD_COUNT_W - 1) {1'b0}}, take_valid_reg} +
       {{(WORD_COUNT_W - 1) {1'b0}}, rotate_valid_reg} +
       {{(WORD_COUNT_W - 1) {1'b0}}, rotator_valid} +
       {{(WORD_COUNT_W - 1) {1'b0}}, held_valid_reg} +
       {{(WORD_COUNT_W - 1) {1'b0}}, merged_valid_reg};
-  wire [WORD_COUNT_W-1:0] word_claimed = word_count + word_pipe;
+  wire [WORD_COUNT_W-1:0] word_claimed = {{(WORD_COUNT_W - QUEUE_COUNT_W) {1'b0}}, word_count} +
+      word_pipe;
   wire word_space = word_claimed < WORD_COUNT_FULL;
 
   reg link_valid;
