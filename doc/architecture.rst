@@ -154,6 +154,12 @@ disabled stream are dropped and counted, so a wrong setting never blocks a
 link. The stream quotas of a link must fit in its staging RAM, which control
 checks.
 
+An event that starts while its stream holds 65 closed events is refused and
+later gives an empty truncated frame. Refused events are held per stream as
+counts in runs of one destination, and segments of the queue record where
+they fall among the closed events in the descriptor RAM. They need no RAM
+write, so they enter the queue as soon as the stream has room, in any cycle.
+
 Ingress owns the binding of streams to destinations. A new binding takes
 effect at the stream's next event start, and ingress publishes a ready vector
 per destination from it. The schedulers and the splicer both read that

@@ -308,7 +308,13 @@ empty payload and the FIRST, LAST and TRUNC flags.
 
 An event refused at its first beat (last row) is truncated before any of its
 bytes is staged. It waits, in order, until the stream has room for it, and
-then gives its empty frame as above. Every closed event counts once in
+then gives its empty frame as above. It enters the queue in the first cycle
+in which the stream has room, whatever the other streams of the link do in
+that cycle. Like any event, its frame goes to the destination bound at its
+first beat, also when the stream is remapped while it waits. A stream keeps
+the destinations of its refused events, waiting or queued, as at most two
+runs. An event refused while runs of two other destinations are held goes to
+the destination of the newer run. Every closed event counts once in
 ``EVENTS``, truncated or not, and a refused event counts when it is refused.
 
 Disabled streams

@@ -305,7 +305,17 @@ or the rest of a complete event, whichever is smaller.
 Each stream queues 64 closed events behind its head event. An event whose
 first beat finds no room, or finds earlier refused events still waiting, is
 counted as a truncated event at once and enters the queue later as an empty
-truncated event, in order. ``m_err_*`` has no pulse for it.
+truncated event, in order. ``m_err_*`` has no pulse for it. Refused events
+are held as counts, not in the descriptor RAM, so one of them enters the
+queue in every cycle in which its stream has room, beside a close of another
+stream. Each keeps the destination bound at its start, within the limit of
+two destination runs per stream given in "Staging, quota and XOFF".
+
+Staging RAM writes and page-link writes leave from registers one cycle after
+the beat that makes them, one register copy per bank. A staged word is read
+no earlier than five cycles after its beat, through the cut pipeline, so the
+later write is never seen at the ports. The 272 page links sit in register
+file macros for synthesis, as ``bru_ram_1r1w`` with ``FORCE_MACRO`` set.
 
 bru_splicer
 -----------

@@ -25,5 +25,12 @@ bind bru_ingress bru_ingress_chk #(
     .m_stat_truncated   (m_stat_truncated),
     .m_err_quota_overrun(m_err_quota_overrun),
     .m_err_staging_full (m_err_staging_full),
-    .occupancy_words    (occupancy_words)
+    .occupancy_words    (occupancy_words),
+    .closed_count       (closed_count),
+    .queue_room         (queue_room),
+    .refused_waiting    (refused_waiting),
+    .close_valid        (close_valid),
+    .close_stream       (close_stream),
+    .refuse_valid       (refuse_valid),
+    .refuse_stream      (refuse_stream)
 );

@@ -25,7 +25,14 @@ module bru_ingress_chk #(
     input logic                                          m_stat_truncated,
     input logic                                          m_err_quota_overrun,
     input logic                                          m_err_staging_full,
-    input logic [16*$clog2((STAGING_PAGES+16)*32+1)-1:0] occupancy_words
+    input logic [16*$clog2((STAGING_PAGES+16)*32+1)-1:0] occupancy_words,
+    input logic [                              16*7-1:0] closed_count,
+    input logic [                                  15:0] queue_room,
+    input logic [                                  15:0] refused_waiting,
+    input logic                                          close_valid,
+    input logic [                                   3:0] close_stream,
+    input logic                                          refuse_valid,
+    input logic [                                   3:0] refuse_stream
 );
 
   localparam int STREAMS = 16;
@@ -176,6 +183,33 @@ module bru_ingress_chk #(
   assert property (@(posedge clk) disable iff (rst) occupancy_total <= RAM_WORDS)
   else
     $error("bru_ingress_chk: %0d staging words held, the RAM has %0d", occupancy_total, RAM_WORDS);
+
+  // EVENT QUEUE
+  // The queue takes a refused event beside a close of another stream, so a stream with
+  // refused events waiting must close nothing.
+  close_not_behind_refused :
+  assert property (@(posedge clk) disable iff (rst) close_valid |-> !refused_waiting[close_stream])
+  else
+    $error("bru_ingress_chk: stream %0d closes an event with refused events waiting", close_stream);
+
+  refuse_reason :
+  assert property (@(posedge clk) disable iff (rst) refuse_valid |->
+                   !queue_room[refuse_stream] || refused_waiting[refuse_stream])
+  else
+    $error(
+        "bru_ingress_chk: stream %0d refused an event with room and none waiting", refuse_stream
+    );
+
+  logic [STREAMS-1:0] closed_in_limit;
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      closed_in_limit[stream] = closed_count[stream*7+:7] <= 7'd65;
+    end
+  end
+
+  closed_limit :
+  assert property (@(posedge clk) disable iff (rst) &closed_in_limit)
+  else $error("bru_ingress_chk: a stream holds more than 65 closed events");
 
   // OVERRUN EVENTS
   // An overrun names one cause and truncates its event in the same cycle.

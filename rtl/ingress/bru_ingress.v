@@ -130,6 +130,7 @@ module bru_ingress #(
   wire [STREAMS*BRU_DEST_W-1:0] stream_dest;
   wire [STREAMS*FULL_FLAGS-1:0] stream_full;
   wire [STREAMS-1:0] queue_room;
+  wire [STREAMS-1:0] refused_waiting;
   wire [STREAMS-1:0] open_flags;
   wire [STREAMS*LEN_W-1:0] open_length;
   wire [STREAMS*BRU_LEN_W-1:0] open_payload_size;
@@ -147,6 +148,9 @@ module bru_ingress #(
   wire [BRU_LEN_W-1:0] close_payload_size;
   wire close_trunc;
   wire close_error;
+  wire refuse_valid;
+  wire [STREAM_W-1:0] refuse_stream;
+  wire [BRU_DEST_W-1:0] refuse_dest;
   wire pop_valid;
   wire [STREAM_W-1:0] pop_stream;
   wire [STREAMS*DESC_COUNT_W-1:0] closed_count;
@@ -165,8 +169,8 @@ module bru_ingress #(
   wire page_free_valid;
   wire [PAGE_W-1:0] page_free_page;
   wire [BANKS-1:0] bank_write_enable;
-  wire [BANK_ADDR_W-1:0] bank_write_address;
-  wire [BRU_LINK_W-1:0] bank_write_data;
+  wire [BANKS*BANK_ADDR_W-1:0] bank_write_address;
+  wire [BANKS*BRU_LINK_W-1:0] bank_write_data;
   wire bank_read_enable;
   wire [BANKS*BANK_ADDR_W-1:0] bank_read_address;
   wire [BANKS*BRU_LINK_W-1:0] bank_read_data;
@@ -196,6 +200,7 @@ module bru_ingress #(
       .row_dest            (cfg_stream_dest),
       .stream_full         (stream_full),
       .queue_room          (queue_room),
+      .refused_waiting     (refused_waiting),
       .page_free_valid     (page_free_valid),
       .page_free_page      (page_free_page),
       .stream_enable       (stream_enable),
@@ -212,6 +217,9 @@ module bru_ingress #(
       .close_payload_size  (close_payload_size),
       .close_trunc         (close_trunc),
       .close_error         (close_error),
+      .refuse_valid        (refuse_valid),
+      .refuse_stream       (refuse_stream),
+      .refuse_dest         (refuse_dest),
       .bank_write_enable   (bank_write_enable),
       .bank_write_address  (bank_write_address),
       .bank_write_data     (bank_write_data),
@@ -240,10 +248,14 @@ module bru_ingress #(
       .close_payload_size(close_payload_size),
       .close_trunc       (close_trunc),
       .close_error       (close_error),
+      .refuse_valid      (refuse_valid),
+      .refuse_stream     (refuse_stream),
+      .refuse_dest       (refuse_dest),
       .pop_valid         (pop_valid),
       .pop_stream        (pop_stream),
       .closed_count      (closed_count),
       .queue_room        (queue_room),
+      .refused_waiting   (refused_waiting),
       .head_valid        (head_valid),
       .head_load         (head_load),
       .head_length       (head_length),
@@ -353,8 +365,8 @@ module bru_ingress #(
           .clk          (clk),
           .rst          (rst),
           .write_enable (bank_write_enable[bank]),
-          .write_address(bank_write_address),
-          .write_data   (bank_write_data),
+          .write_address(bank_write_address[bank*BANK_ADDR_W+:BANK_ADDR_W]),
+          .write_data   (bank_write_data[bank*BRU_LINK_W+:BRU_LINK_W]),
           .read_enable  (bank_read_enable),
           .read_address (bank_read_address[bank*BANK_ADDR_W+:BANK_ADDR_W]),
           .read_data    (bank_read_data[bank*BRU_LINK_W+:BRU_LINK_W])
@@ -363,9 +375,12 @@ module bru_ingress #(
   endgenerate
 
   // PAGE LINKS
+  // The links sit in macros although they are small, because in flip-flops their write data
+  // and row select fan out to every one of the 272 words.
   bru_ram_1r1w #(
       .WIDTH(PAGE_W),
-      .DEPTH(PAGES)
+      .DEPTH(PAGES),
+      .FORCE_MACRO(1)
   ) page_links (
       .clk          (clk),
       .rst          (rst),

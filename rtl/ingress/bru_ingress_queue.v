@@ -11,10 +11,14 @@ module bru_ingress_queue #(
     close_payload_size,
     close_trunc,
     close_error,
+    refuse_valid,
+    refuse_stream,
+    refuse_dest,
     pop_valid,
     pop_stream,
     closed_count,
     queue_room,
+    refused_waiting,
     head_valid,
     head_load,
     head_length,
@@ -40,9 +44,22 @@ module bru_ingress_queue #(
   localparam RAM_DEPTH = STREAMS * DESC_DEPTH;
 
   localparam [DESC_COUNT_W-1:0] COUNT_ONE = 1;
-  localparam [DESC_COUNT_W-1:0] COUNT_ZERO = 0;
   localparam [DESC_COUNT_W-1:0] COUNT_ROOM = DESC_DEPTH;
   localparam [DESC_INDEX_W-1:0] INDEX_ONE = 1;
+  localparam SEGMENTS = 4;  // runs of one kind among the events behind the head
+  localparam SEGMENT_W = 3;
+  localparam [SEGMENT_W-1:0] SEGMENT_ONE = 1;
+  localparam [SEGMENT_W-1:0] SEGMENT_SPARE = SEGMENTS - 2;
+  localparam RUNS = 2;  // destinations among the refused events of a stream
+  localparam RUN_W = 2;
+  localparam [RUN_W-1:0] RUN_ONE = 1;
+  localparam [RUN_W-1:0] RUN_FULL = RUNS;
+  // Refused events wrap like the event numbers they stand for.
+  localparam REFUSED_W = BRU_EVENT_W;
+  localparam [REFUSED_W-1:0] REFUSED_ONE = 1;
+  localparam [REFUSED_W-1:0] REFUSED_ZERO = 0;
+  localparam [BRU_LEN_W-1:0] EMPTY_SIZE = BRU_MIN_PAYLOAD;
+  localparam [LEN_W-1:0] EMPTY_LENGTH = 0;
 
   input wire clk;
   input wire rst;
@@ -53,10 +70,14 @@ module bru_ingress_queue #(
   input wire [BRU_LEN_W-1:0] close_payload_size;
   input wire close_trunc;
   input wire close_error;
+  input wire refuse_valid;  // event refused at its first beat
+  input wire [STREAM_W-1:0] refuse_stream;
+  input wire [BRU_DEST_W-1:0] refuse_dest;  // binding at the refused event's start
   input wire pop_valid;  // last fragment of the head event cut
   input wire [STREAM_W-1:0] pop_stream;
   output wire [STREAMS*DESC_COUNT_W-1:0] closed_count;
   output wire [STREAMS-1:0] queue_room;
+  output wire [STREAMS-1:0] refused_waiting;  // refused events not yet in the queue
   output wire [STREAMS-1:0] head_valid;
   output wire [STREAMS-1:0] head_load;  // head flops take a queued event
   output wire [STREAMS*LEN_W-1:0] head_length;
@@ -74,23 +95,194 @@ module bru_ingress_queue #(
   reg [STREAMS*DESC_INDEX_W-1:0] write_index_reg;
   reg refill_valid_reg;
   reg [STREAM_W-1:0] refill_stream_reg;
+  reg refill_empty_reg;  // the refill is a refused event, not a RAM word
+  reg [BRU_DEST_W-1:0] refill_dest_reg;
   reg [STREAMS*LEN_W-1:0] head_length_reg;
   reg [STREAMS*BRU_DEST_W-1:0] head_dest_reg;
   reg [STREAMS*BRU_LEN_W-1:0] head_size_reg;
   reg [STREAMS-1:0] head_trunc_reg;
   reg [STREAMS-1:0] head_error_reg;
 
-  // CLOSE PLACEMENT
-  // A closed event goes straight to the head flops only when nothing older is queued,
-  // being refilled or left in the head after this cycle's pop.
-  wire [DESC_COUNT_W-1:0] close_queued = queued_reg[close_stream*DESC_COUNT_W+:DESC_COUNT_W];
-  wire pop_hits_close = pop_valid && pop_stream == close_stream;
-  wire close_head_kept = head_valid_reg[close_stream] && !pop_hits_close;
-  wire close_direct = close_valid && close_queued == COUNT_ZERO && !refill_reg[close_stream] &&
-      !close_head_kept;
-  wire close_to_ram = close_valid && !close_direct;
-  wire refill_start = pop_valid && queued_reg[pop_stream*DESC_COUNT_W+:DESC_COUNT_W] != COUNT_ZERO;
+  // Events behind the head, in order, as segments of closed events (in the RAM) and of refused
+  // events (empty, held as counts only).
+  reg [STREAMS*SEGMENTS*DESC_COUNT_W-1:0] segment_count_reg;
+  reg [STREAMS*SEGMENTS-1:0] segment_refused_reg;
+  reg [STREAMS*SEGMENT_W-1:0] segment_used_reg;
 
+  // Refused events of a stream, waiting or queued, as runs of one destination each.
+  reg [STREAMS*REFUSED_W-1:0] waiting_reg;
+  reg [STREAMS*RUNS*REFUSED_W-1:0] run_count_reg;
+  reg [STREAMS*RUNS*BRU_DEST_W-1:0] run_dest_reg;
+  reg [STREAMS*RUN_W-1:0] run_used_reg;
+
+  // STREAM HITS
+  reg [STREAMS-1:0] close_hit;
+  reg [STREAMS-1:0] refuse_hit;
+  reg [STREAMS-1:0] pop_hit;
+  reg [STREAMS-1:0] load_hit;
+  integer stream;
+
+  always @* begin
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+      close_hit[stream]  = close_valid && close_stream == stream[STREAM_W-1:0];
+      refuse_hit[stream] = refuse_valid && refuse_stream == stream[STREAM_W-1:0];
+      pop_hit[stream]    = pop_valid && pop_stream == stream[STREAM_W-1:0];
+      load_hit[stream]   = refill_valid_reg && refill_stream_reg == stream[STREAM_W-1:0];
+    end
+  end
+
+  // PLACEMENT
+  // An event goes straight to the head flops only when nothing is behind the head, being
+  // refilled or left in the head after this cycle's pop. A refused event enters the queue in
+  // any cycle in which its stream has room, beside a close of another stream. A close and a
+  // refused event of one stream never meet: a stream with refused events waiting has no
+  // event open. A new segment of refused events keeps one segment free for the closed events
+  // that may follow it.
+  reg [STREAMS-1:0] direct_ok;
+  reg [STREAMS-1:0] refill_start_hit;
+  reg [STREAMS-1:0] front_refused;
+  reg [STREAMS-1:0] admit;
+  reg [STREAMS-1:0] admit_direct;
+  reg [STREAMS-1:0] close_ram_hit;
+  reg [STREAMS*BRU_DEST_W-1:0] oldest_dest;
+  reg [STREAMS*SEGMENTS*DESC_COUNT_W-1:0] segment_count_next;
+  reg [STREAMS*SEGMENTS-1:0] segment_refused_next;
+  reg [STREAMS*SEGMENT_W-1:0] segment_used_next;
+  reg [STREAMS*REFUSED_W-1:0] waiting_next;
+  reg [STREAMS*RUNS*REFUSED_W-1:0] run_count_next;
+  reg [STREAMS*RUNS*BRU_DEST_W-1:0] run_dest_next;
+  reg [STREAMS*RUN_W-1:0] run_used_next;
+
+  reg [SEGMENTS*DESC_COUNT_W-1:0] counts;
+  reg [SEGMENTS-1:0] kinds;
+  reg [SEGMENT_W-1:0] used;
+  reg enqueue;
+  reg enqueue_refused;
+  reg [REFUSED_W-1:0] waiting;
+  reg [RUNS*REFUSED_W-1:0] run_counts;
+  reg [RUNS*BRU_DEST_W-1:0] run_dests;
+  reg [RUN_W-1:0] runs_used;
+  reg fits;
+  reg tail_refused;
+  reg tail_grows;
+  reg [BRU_DEST_W-1:0] newest_dest;
+  integer position;
+
+  always @* begin
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+      counts = segment_count_reg[stream*SEGMENTS*DESC_COUNT_W+:SEGMENTS*DESC_COUNT_W];
+      kinds = segment_refused_reg[stream*SEGMENTS+:SEGMENTS];
+      used = segment_used_reg[stream*SEGMENT_W+:SEGMENT_W];
+      waiting = waiting_reg[stream*REFUSED_W+:REFUSED_W];
+      run_counts = run_count_reg[stream*RUNS*REFUSED_W+:RUNS*REFUSED_W];
+      run_dests = run_dest_reg[stream*RUNS*BRU_DEST_W+:RUNS*BRU_DEST_W];
+      runs_used = run_used_reg[stream*RUN_W+:RUN_W];
+
+      // head
+      direct_ok[stream] = used == {SEGMENT_W{1'b0}} && !refill_reg[stream] &&
+          !(head_valid_reg[stream] && !pop_hit[stream]);
+      refill_start_hit[stream] = pop_hit[stream] && used != {SEGMENT_W{1'b0}};
+      front_refused[stream] = kinds[0];
+      oldest_dest[stream*BRU_DEST_W+:BRU_DEST_W] = run_dests[BRU_DEST_W-1:0];
+
+      // the front segment gives the next head
+      if (refill_start_hit[stream]) begin
+        if (counts[DESC_COUNT_W-1:0] == COUNT_ONE) begin
+          counts = counts >> DESC_COUNT_W;
+          kinds  = kinds >> 1;
+          used   = used - SEGMENT_ONE;
+        end else begin
+          counts[DESC_COUNT_W-1:0] = counts[DESC_COUNT_W-1:0] - COUNT_ONE;
+        end
+      end
+
+      tail_refused = 1'b0;
+      for (position = 0; position < SEGMENTS; position = position + 1) begin
+        if (used == position[SEGMENT_W-1:0] + SEGMENT_ONE) begin
+          tail_refused = kinds[position];
+        end
+      end
+
+      // refused events waiting for room
+      fits = direct_ok[stream] || tail_refused || used <= SEGMENT_SPARE;
+      admit[stream] = waiting != REFUSED_ZERO && !close_hit[stream] &&
+          closed_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] <= COUNT_ROOM && fits;
+      admit_direct[stream] = admit[stream] && direct_ok[stream];
+      close_ram_hit[stream] = close_hit[stream] && !direct_ok[stream];
+
+      // the tail segment takes a closed event for the RAM or a refused event
+      enqueue = close_ram_hit[stream] || (admit[stream] && !direct_ok[stream]);
+      enqueue_refused = admit[stream];
+      tail_grows = used != {SEGMENT_W{1'b0}} && tail_refused == enqueue_refused;
+      if (enqueue) begin
+        for (position = 0; position < SEGMENTS; position = position + 1) begin
+          if (tail_grows && used == position[SEGMENT_W-1:0] + SEGMENT_ONE) begin
+            counts[position*DESC_COUNT_W+:DESC_COUNT_W] =
+                counts[position*DESC_COUNT_W+:DESC_COUNT_W] + COUNT_ONE;
+          end
+          if (!tail_grows && used == position[SEGMENT_W-1:0]) begin
+            counts[position*DESC_COUNT_W+:DESC_COUNT_W] = COUNT_ONE;
+            kinds[position] = enqueue_refused;
+          end
+        end
+        if (!tail_grows) begin
+          used = used + SEGMENT_ONE;
+        end
+      end
+
+      // runs: a refused event entering the head is the oldest one
+      if ((refill_start_hit[stream] && front_refused[stream]) || admit_direct[stream]) begin
+        if (run_counts[REFUSED_W-1:0] == REFUSED_ONE) begin
+          run_counts = run_counts >> REFUSED_W;
+          run_dests  = run_dests >> BRU_DEST_W;
+          runs_used  = runs_used - RUN_ONE;
+        end else begin
+          run_counts[REFUSED_W-1:0] = run_counts[REFUSED_W-1:0] - REFUSED_ONE;
+        end
+      end
+      // An event refused while runs of two other destinations wait joins the newer run.
+      newest_dest = runs_used == RUN_FULL ? run_dests[RUNS*BRU_DEST_W-1-:BRU_DEST_W] :
+          run_dests[BRU_DEST_W-1:0];
+      if (refuse_hit[stream]) begin
+        if (runs_used == {RUN_W{1'b0}}) begin
+          run_counts[REFUSED_W-1:0] = REFUSED_ONE;
+          run_dests[BRU_DEST_W-1:0] = refuse_dest;
+          runs_used = RUN_ONE;
+        end else if (runs_used == RUN_FULL || newest_dest == refuse_dest) begin
+          if (runs_used == RUN_FULL) begin
+            run_counts[RUNS*REFUSED_W-1-:REFUSED_W] =
+                run_counts[RUNS*REFUSED_W-1-:REFUSED_W] + REFUSED_ONE;
+          end else begin
+            run_counts[REFUSED_W-1:0] = run_counts[REFUSED_W-1:0] + REFUSED_ONE;
+          end
+        end else begin
+          run_counts[RUNS*REFUSED_W-1-:REFUSED_W] = REFUSED_ONE;
+          run_dests[RUNS*BRU_DEST_W-1-:BRU_DEST_W] = refuse_dest;
+          runs_used = RUN_FULL;
+        end
+      end
+
+      // a refusal and an admission of one stream in one cycle cancel out
+      if (refuse_hit[stream] && !admit[stream]) begin
+        waiting = waiting + REFUSED_ONE;
+      end else if (admit[stream] && !refuse_hit[stream]) begin
+        waiting = waiting - REFUSED_ONE;
+      end
+
+      segment_count_next[stream*SEGMENTS*DESC_COUNT_W+:SEGMENTS*DESC_COUNT_W] = counts;
+      segment_refused_next[stream*SEGMENTS+:SEGMENTS] = kinds;
+      segment_used_next[stream*SEGMENT_W+:SEGMENT_W] = used;
+      waiting_next[stream*REFUSED_W+:REFUSED_W] = waiting;
+      run_count_next[stream*RUNS*REFUSED_W+:RUNS*REFUSED_W] = run_counts;
+      run_dest_next[stream*RUNS*BRU_DEST_W+:RUNS*BRU_DEST_W] = run_dests;
+      run_used_next[stream*RUN_W+:RUN_W] = runs_used;
+    end
+  end
+
+  // DESCRIPTOR RAM
+  wire close_to_ram = close_valid && !direct_ok[close_stream];
+  wire refill_start = pop_valid && refill_start_hit[pop_stream];
+  wire refill_read = refill_start && !front_refused[pop_stream];
   wire [DESC_W-1:0] close_desc = {
     close_length, close_dest, close_payload_size, close_trunc, close_error
   };
@@ -105,7 +297,7 @@ module bru_ingress_queue #(
       .write_enable (close_to_ram),
       .write_address({close_stream, write_index_reg[close_stream*DESC_INDEX_W+:DESC_INDEX_W]}),
       .write_data   (close_desc),
-      .read_enable  (refill_start),
+      .read_enable  (refill_read),
       .read_address ({pop_stream, read_index_reg[pop_stream*DESC_INDEX_W+:DESC_INDEX_W]}),
       .read_data    (refill_desc)
   );
@@ -118,20 +310,6 @@ module bru_ingress_queue #(
 
   assign {refill_length, refill_dest, refill_size, refill_trunc, refill_error} = refill_desc;
 
-  // NEXT STATE
-  reg [STREAMS-1:0] close_hit;
-  reg [STREAMS-1:0] pop_hit;
-  reg [STREAMS-1:0] load_hit;
-  integer stream;
-
-  always @* begin
-    for (stream = 0; stream < STREAMS; stream = stream + 1) begin
-      close_hit[stream] = close_valid && close_stream == stream[STREAM_W-1:0];
-      pop_hit[stream]   = pop_valid && pop_stream == stream[STREAM_W-1:0];
-      load_hit[stream]  = refill_valid_reg && refill_stream_reg == stream[STREAM_W-1:0];
-    end
-  end
-
   // CONTROL
   always @(posedge clk) begin
     if (rst) begin
@@ -142,37 +320,52 @@ module bru_ingress_queue #(
       read_index_reg <= {(STREAMS * DESC_INDEX_W) {1'b0}};
       write_index_reg <= {(STREAMS * DESC_INDEX_W) {1'b0}};
       refill_valid_reg <= 1'b0;
+      segment_count_reg <= {(STREAMS * SEGMENTS * DESC_COUNT_W) {1'b0}};
+      segment_refused_reg <= {(STREAMS * SEGMENTS) {1'b0}};
+      segment_used_reg <= {(STREAMS * SEGMENT_W) {1'b0}};
+      waiting_reg <= {(STREAMS * REFUSED_W) {1'b0}};
+      run_count_reg <= {(STREAMS * RUNS * REFUSED_W) {1'b0}};
+      run_dest_reg <= {(STREAMS * RUNS * BRU_DEST_W) {1'b0}};
+      run_used_reg <= {(STREAMS * RUN_W) {1'b0}};
     end else begin
       refill_valid_reg <= refill_start;
+      segment_count_reg <= segment_count_next;
+      segment_refused_reg <= segment_refused_next;
+      segment_used_reg <= segment_used_next;
+      waiting_reg <= waiting_next;
+      run_count_reg <= run_count_next;
+      run_dest_reg <= run_dest_next;
+      run_used_reg <= run_used_next;
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
-        if (close_hit[stream] && !pop_hit[stream]) begin
+        if ((close_hit[stream] || admit[stream]) && !pop_hit[stream]) begin
           closed_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] <=
               closed_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] + COUNT_ONE;
-        end else if (pop_hit[stream] && !close_hit[stream]) begin
+        end else if (pop_hit[stream] && !(close_hit[stream] || admit[stream])) begin
           closed_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] <=
               closed_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] - COUNT_ONE;
         end
-        if (close_hit[stream] && close_to_ram && !(pop_hit[stream] && refill_start)) begin
+        if (close_ram_hit[stream] && !(pop_hit[stream] && refill_read)) begin
           queued_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] <=
               queued_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] + COUNT_ONE;
-        end else if (pop_hit[stream] && refill_start && !(close_hit[stream] && close_to_ram)) begin
+        end else if (pop_hit[stream] && refill_read && !close_ram_hit[stream]) begin
           queued_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] <=
               queued_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] - COUNT_ONE;
         end
-        if (close_hit[stream] && close_to_ram) begin
+        if (close_ram_hit[stream]) begin
           write_index_reg[stream*DESC_INDEX_W+:DESC_INDEX_W] <=
               write_index_reg[stream*DESC_INDEX_W+:DESC_INDEX_W] + INDEX_ONE;
         end
-        if (pop_hit[stream] && refill_start) begin
+        if (pop_hit[stream] && refill_read) begin
           read_index_reg[stream*DESC_INDEX_W+:DESC_INDEX_W] <=
               read_index_reg[stream*DESC_INDEX_W+:DESC_INDEX_W] + INDEX_ONE;
         end
-        if ((close_hit[stream] && close_direct) || load_hit[stream]) begin
+        if ((close_hit[stream] && direct_ok[stream]) || admit_direct[stream] || load_hit[stream])
+        begin
           head_valid_reg[stream] <= 1'b1;
         end else if (pop_hit[stream]) begin
           head_valid_reg[stream] <= 1'b0;
         end
-        if (pop_hit[stream] && refill_start) begin
+        if (refill_start_hit[stream]) begin
           refill_reg[stream] <= 1'b1;
         end else if (load_hit[stream]) begin
           refill_reg[stream] <= 1'b0;
@@ -182,17 +375,28 @@ module bru_ingress_queue #(
   end
 
   // HEAD DATA
+  // A refused event is empty and truncated. Its payload size is never used, because it
+  // has no byte to cut.
   always @(posedge clk) begin
     if (refill_start) begin
       refill_stream_reg <= pop_stream;
+      refill_empty_reg  <= front_refused[pop_stream];
+      refill_dest_reg   <= oldest_dest[pop_stream*BRU_DEST_W+:BRU_DEST_W];
     end
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin
-      if (close_hit[stream] && close_direct) begin
+      if (close_hit[stream] && direct_ok[stream]) begin
         head_length_reg[stream*LEN_W+:LEN_W] <= close_length;
         head_dest_reg[stream*BRU_DEST_W+:BRU_DEST_W] <= close_dest;
         head_size_reg[stream*BRU_LEN_W+:BRU_LEN_W] <= close_payload_size;
         head_trunc_reg[stream] <= close_trunc;
         head_error_reg[stream] <= close_error;
+      end else if (admit_direct[stream] || (load_hit[stream] && refill_empty_reg)) begin
+        head_length_reg[stream*LEN_W+:LEN_W] <= EMPTY_LENGTH;
+        head_dest_reg[stream*BRU_DEST_W+:BRU_DEST_W] <= admit_direct[stream] ?
+            oldest_dest[stream*BRU_DEST_W+:BRU_DEST_W] : refill_dest_reg;
+        head_size_reg[stream*BRU_LEN_W+:BRU_LEN_W] <= EMPTY_SIZE;
+        head_trunc_reg[stream] <= 1'b1;
+        head_error_reg[stream] <= 1'b0;
       end else if (load_hit[stream]) begin
         head_length_reg[stream*LEN_W+:LEN_W] <= refill_length;
         head_dest_reg[stream*BRU_DEST_W+:BRU_DEST_W] <= refill_dest;
@@ -208,6 +412,7 @@ module bru_ingress_queue #(
   generate
     for (lane = 0; lane < STREAMS; lane = lane + 1) begin : room
       assign queue_room[lane] = closed_reg[lane*DESC_COUNT_W+:DESC_COUNT_W] <= COUNT_ROOM;
+      assign refused_waiting[lane] = waiting_reg[lane*REFUSED_W+:REFUSED_W] != REFUSED_ZERO;
     end
   endgenerate
 

@@ -17,6 +17,7 @@ module bru_ingress_write #(
     row_dest,
     stream_full,
     queue_room,
+    refused_waiting,
     page_free_valid,
     page_free_page,
     stream_enable,
@@ -33,6 +34,9 @@ module bru_ingress_write #(
     close_payload_size,
     close_trunc,
     close_error,
+    refuse_valid,
+    refuse_stream,
+    refuse_dest,
     bank_write_enable,
     bank_write_address,
     bank_write_data,
@@ -65,14 +69,10 @@ module bru_ingress_write #(
   localparam LEN_W = PAGE_W + 9;
   localparam KEEP_COUNT_W = 4;
   localparam FULL_FLAGS = 3;
-  // Events refused on a full event queue are owed to it as empty truncated events. The count
-  // wraps like the event numbers it stands for.
-  localparam OWED_W = BRU_EVENT_W;
 
   localparam [WORD_W-1:0] WORD_LAST = {WORD_W{1'b1}};
   localparam [WORD_W-1:0] WORD_ONE = 1;
   localparam [OCC_W-1:0] OCC_ONE = 1;
-  localparam [OWED_W-1:0] OWED_ONE = 1;
   localparam [PAGE_W:0] PAGE_COUNT = PAGES;
   localparam [PAGE_W:0] PAGE_FIRST_FREE = STREAMS;
   localparam [PAGE_W:0] PAGE_STEP = 1;
@@ -95,6 +95,7 @@ module bru_ingress_write #(
   // no staging word left under the quota after 0, 1 or 2 writes not yet counted
   input wire [STREAMS*FULL_FLAGS-1:0] stream_full;
   input wire [STREAMS-1:0] queue_room;  // closed-event queue takes one more event
+  input wire [STREAMS-1:0] refused_waiting;  // refused events not yet in the queue
   input wire page_free_valid;
   input wire [PAGE_W-1:0] page_free_page;
   output wire [STREAMS-1:0] stream_enable;
@@ -111,9 +112,12 @@ module bru_ingress_write #(
   output wire [BRU_LEN_W-1:0] close_payload_size;
   output wire close_trunc;
   output wire close_error;
+  output wire refuse_valid;
+  output wire [STREAM_W-1:0] refuse_stream;
+  output wire [BRU_DEST_W-1:0] refuse_dest;
   output wire [BANKS-1:0] bank_write_enable;
-  output wire [BANK_ADDR_W-1:0] bank_write_address;
-  output wire [BRU_LINK_W-1:0] bank_write_data;
+  output wire [BANKS*BANK_ADDR_W-1:0] bank_write_address;
+  output wire [BANKS*BRU_LINK_W-1:0] bank_write_data;
   output wire link_write_enable;
   output wire [PAGE_W-1:0] link_write_address;
   output wire [PAGE_W-1:0] link_write_data;
@@ -178,9 +182,6 @@ module bru_ingress_write #(
   reg  [    STREAMS*WORD_W-1:0] word_reg;
   reg  [     STREAMS*OCC_W-1:0] written_reg;
   reg  [              PAGE_W:0] first_use_reg;  // pages never handed out since reset start here
-  reg  [    STREAMS*OWED_W-1:0] owed_reg;  // refused events not yet in the event queue
-  reg  [           STREAMS-1:0] owed_any_reg;
-  reg  [STREAMS*BRU_DEST_W-1:0] owed_dest_reg;
 
   reg  [           STREAMS-1:0] enable_next;
   reg  [           STREAMS-1:0] open_next;
@@ -194,9 +195,6 @@ module bru_ingress_write #(
   reg  [    STREAMS*PAGE_W-1:0] page_next;
   reg  [    STREAMS*WORD_W-1:0] word_next;
   reg  [     STREAMS*OCC_W-1:0] written_next;
-  reg  [    STREAMS*OWED_W-1:0] owed_next;
-  reg  [           STREAMS-1:0] owed_any_next;
-  reg  [STREAMS*BRU_DEST_W-1:0] owed_dest_next;
 
   // STATISTICS
   reg                           stat_event_reg;
@@ -245,14 +243,11 @@ module bru_ingress_write #(
   wire [PAGE_W-1:0] current_page = page_reg[stream*PAGE_W+:PAGE_W];
   wire [WORD_W-1:0] current_word = word_reg[stream*WORD_W+:WORD_W];
 
-  wire current_owed = owed_any_reg[stream];
-  wire [OWED_W-1:0] current_owed_count = owed_reg[stream*OWED_W+:OWED_W];
-
   // An event that starts on a full event queue, or behind events refused before it, is
-  // truncated before any byte is staged and is owed to the queue as an empty event.
+  // truncated before any byte is staged and enters the queue later as an empty event.
   wire beat_disabled = beat_valid_reg && !current_enable;
   wire beat_live = beat_valid_reg && current_enable && !current_drop;
-  wire beat_refused = beat_live && !current_open && (!queue_room[stream] || current_owed);
+  wire beat_refused = beat_live && !current_open && (!queue_room[stream] || refused_waiting[stream]);
   wire beat_proceed = beat_live && !beat_refused;
   wire beat_framing = beat_live && !beat_keep_ok_reg;
   wire beat_has_data = beat_proceed && beat_keep_ok_reg && beat_bytes_reg != {KEEP_COUNT_W{1'b0}};
@@ -299,26 +294,20 @@ module bru_ingress_write #(
   wire [STREAM_W-1:0] serve_stream = serve_own ? stream : first_stream(pending_reg);
   wire serve = !beat_close && !beat_refused && (|pending_reg);
 
-  // OWED EVENTS
-  // Owed events go to the queue in a cycle that no other close uses, one at a time, once the
-  // queue has room and any close the stream still waits for has gone first. They were counted
-  // when they were refused.
-  wire [STREAMS-1:0] owed_ready = owed_any_reg & queue_room & ~pending_reg;
-  wire [STREAM_W-1:0] owed_stream = first_stream(owed_ready);
-  wire [OWED_W-1:0] owed_count = owed_reg[owed_stream*OWED_W+:OWED_W];
-  wire owed_close = !beat_close && !serve && (|owed_ready);
-
-  assign close_valid = beat_close || serve || owed_close;
-  assign close_stream = beat_close ? stream : (serve ? serve_stream : owed_stream);
-  assign close_length = beat_close ? beat_length :
-      (serve ? length_reg[serve_stream*LEN_W+:LEN_W] : {LEN_W{1'b0}});
-  assign close_dest = beat_close ? beat_dest : (serve ?
-      event_dest_reg[serve_stream*BRU_DEST_W+:BRU_DEST_W] :
-      owed_dest_reg[owed_stream*BRU_DEST_W+:BRU_DEST_W]);
-  assign close_payload_size = beat_close ? beat_size : (serve ?
-      event_size_reg[serve_stream*BRU_LEN_W+:BRU_LEN_W] : payload_size_reg);
+  assign close_valid = beat_close || serve;
+  assign close_stream = beat_close ? stream : serve_stream;
+  assign close_length = beat_close ? beat_length : length_reg[serve_stream*LEN_W+:LEN_W];
+  assign close_dest = beat_close ? beat_dest : event_dest_reg[serve_stream*BRU_DEST_W+:BRU_DEST_W];
+  assign close_payload_size = beat_close ? beat_size :
+      event_size_reg[serve_stream*BRU_LEN_W+:BRU_LEN_W];
   assign close_trunc = beat_close ? beat_trunc : 1'b1;
-  assign close_error = beat_close ? beat_error : (serve && error_reg[serve_stream]);
+  assign close_error = beat_close ? beat_error : error_reg[serve_stream];
+
+  // REFUSED EVENTS
+  // A refused event keeps the destination bound at its start, whatever is written later.
+  assign refuse_valid = beat_refused;
+  assign refuse_stream = stream;
+  assign refuse_dest = binding_reg[stream*BRU_DEST_W+:BRU_DEST_W];
 
   // NEXT STATE
   always @* begin
@@ -334,9 +323,6 @@ module bru_ingress_write #(
     page_next = page_reg;
     word_next = word_reg;
     written_next = written_reg;
-    owed_next = owed_reg;
-    owed_any_next = owed_any_reg;
-    owed_dest_next = owed_dest_reg;
 
     // beat
     if (beat_valid_reg) begin
@@ -366,19 +352,6 @@ module bru_ingress_write #(
       pending_next[serve_stream] = 1'b0;
     end
 
-    // owed events; a refusal and an owed close of one stream in one cycle cancel out
-    if (owed_close && !(beat_refused && owed_stream == stream)) begin
-      owed_next[owed_stream*OWED_W+:OWED_W] = owed_count - OWED_ONE;
-      owed_any_next[owed_stream] = owed_count != OWED_ONE;
-    end
-    if (beat_refused && !(owed_close && owed_stream == stream)) begin
-      owed_next[stream*OWED_W+:OWED_W] = current_owed_count + OWED_ONE;
-      owed_any_next[stream] = 1'b1;
-    end
-    if (beat_refused && !current_owed) begin
-      owed_dest_next[stream*BRU_DEST_W+:BRU_DEST_W] = binding_reg[stream*BRU_DEST_W+:BRU_DEST_W];
-    end
-
     // row write
     if (row_write) begin
       enable_next[row_stream] = row_enable;
@@ -406,9 +379,6 @@ module bru_ingress_write #(
       length_reg <= {(STREAMS * LEN_W) {1'b0}};
       word_reg <= {(STREAMS * WORD_W) {1'b0}};
       written_reg <= {(STREAMS * OCC_W) {1'b0}};
-      owed_reg <= {(STREAMS * OWED_W) {1'b0}};
-      owed_any_reg <= {STREAMS{1'b0}};
-      owed_dest_reg <= {(STREAMS * BRU_DEST_W) {1'b0}};
       first_use_reg <= PAGE_FIRST_FREE;
       write_one_valid_reg <= 1'b0;
       write_two_valid_reg <= 1'b0;
@@ -439,9 +409,6 @@ module bru_ingress_write #(
       length_reg <= length_next;
       word_reg <= word_next;
       written_reg <= written_next;
-      owed_reg <= owed_next;
-      owed_any_reg <= owed_any_next;
-      owed_dest_reg <= owed_dest_next;
       if (page_take && first_use) begin
         first_use_reg <= first_use_reg + PAGE_STEP;
       end
@@ -484,19 +451,63 @@ module bru_ingress_write #(
   end
 
   // STAGING WRITE
+  // RAM writes leave from registers, one copy per bank, so the beat decision never reaches the
+  // macro pins or the link array in its own cycle. The cut pipeline reads a word no earlier
+  // than four cycles after its beat, so the write that lands a cycle late is never missed.
+  reg [BANKS-1:0] staging_enable_reg;
+  reg [BANKS*BANK_ADDR_W-1:0] staging_address_reg;
+  reg [BANKS*BRU_LINK_W-1:0] staging_data_reg;
+  reg link_enable_reg;
+  reg [PAGE_W-1:0] link_address_reg;
+  reg [PAGE_W-1:0] link_data_reg;
+
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : bank_select
       localparam [BANK_W-1:0] BANK_INDEX = bank;
-      assign bank_write_enable[bank] = beat_write && current_word[BANK_W-1:0] == BANK_INDEX;
+      wire bank_hit = beat_write && current_word[BANK_W-1:0] == BANK_INDEX;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          staging_enable_reg[bank] <= 1'b0;
+        end else begin
+          staging_enable_reg[bank] <= bank_hit;
+        end
+      end
+
+      // Each copy loads only with its own bank, so synthesis keeps the copies apart.
+      always @(posedge clk) begin
+        if (bank_hit) begin
+          staging_address_reg[bank*BANK_ADDR_W+:BANK_ADDR_W] <= {
+            current_page, current_word[WORD_W-1:BANK_W]
+          };
+          staging_data_reg[bank*BRU_LINK_W+:BRU_LINK_W] <= beat_data_reg;
+        end
+      end
     end
   endgenerate
 
-  assign bank_write_address = {current_page, current_word[WORD_W-1:BANK_W]};
-  assign bank_write_data = beat_data_reg;
-  assign link_write_enable = page_take;
-  assign link_write_address = current_page;
-  assign link_write_data = page_new;
+  always @(posedge clk) begin
+    if (rst) begin
+      link_enable_reg <= 1'b0;
+    end else begin
+      link_enable_reg <= page_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (page_take) begin
+      link_address_reg <= current_page;
+      link_data_reg <= page_new;
+    end
+  end
+
+  assign bank_write_enable = staging_enable_reg;
+  assign bank_write_address = staging_address_reg;
+  assign bank_write_data = staging_data_reg;
+  assign link_write_enable = link_enable_reg;
+  assign link_write_address = link_address_reg;
+  assign link_write_data = link_data_reg;
 
   // OUTPUTS
   assign stream_enable = enable_reg;

@@ -1,7 +1,8 @@
 // One-write one-read RAM with registered read data that returns old data on a same-address write.
 module bru_ram_1r1w #(
     parameter WIDTH = 32,
-    parameter DEPTH = 64
+    parameter DEPTH = 64,
+    parameter FORCE_MACRO = 0  // macros also below the flip-flop limit
 ) (
     input  wire                     clk,
     // Reset is kept for a uniform library port list; the array has no control state.
@@ -21,12 +22,14 @@ module bru_ram_1r1w #(
   reg [WIDTH-1:0] read_data_reg;
 
   // MACRO SELECT
-`ifdef BRU_ASAP7_MACROS
   localparam MACRO_MIN_BITS = 4096;
-  localparam USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
+`ifdef BRU_ASAP7_MACROS
+  localparam MACROS_PRESENT = 1;
 `else
-  localparam USE_MACRO = 0;
+  localparam MACROS_PRESENT = 0;
 `endif
+  localparam USE_MACRO = MACROS_PRESENT != 0 &&
+      (FORCE_MACRO != 0 || WIDTH * DEPTH > MACRO_MIN_BITS);
 
   generate
     if (USE_MACRO) begin : g_macro

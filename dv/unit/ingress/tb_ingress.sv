@@ -1087,6 +1087,180 @@ module tb_ingress;
     case_end();
   endtask
 
+  // REFUSED EVENTS ACROSS A REMAP
+  // Events are refused on a full queue, the stream is remapped while they still wait, and
+  // the events refused after the remap wait behind them. Every refused event gives its empty
+  // frame to the destination bound at its own start.
+  task automatic case_refused_remap();
+    int stream = 12;
+    int old_dest = 4;
+    int new_dest = 17;
+    int refused_before;
+    case_begin("refused_remap");
+    configure_all(8192);
+    write_row(stream, 1'b1, old_dest, 8192);
+    honor_xoff[stream] = 1'b0;
+    cut_block[stream] = 1'b1;
+    link_idle_percent = 0;
+    hold = 1'b0;
+    for (int i = 0; i < 90; i++) begin
+      Event tiny = send_event(stream, $urandom % 9);
+      tiny.may_refuse = 1'b1;
+    end
+    wait_sent(stream);
+    settle(20);
+    if (!dut.refused_waiting[stream]) fail("no refused event waiting at the remap");
+    refused_before = stat_trunc;
+    write_row(stream, 1'b1, new_dest, 8192);
+    settle(4);
+    for (int i = 0; i < 20; i++) begin
+      Event late = send_event(stream, $urandom % 9);
+      late.may_refuse = 1'b1;
+    end
+    wait_sent(stream);
+    settle(20);
+    if (stat_trunc - refused_before != 20) begin
+      fail($sformatf("%0d of 20 events refused after the remap", stat_trunc - refused_before));
+    end
+    cut_block[stream] = 1'b0;
+    wait_drain();
+    $display("refused_remap: %0d of %0d events refused", seen_refused, seen_events);
+    honor_xoff[stream] = 1'b1;
+    link_idle_percent  = 10;
+    case_end();
+  endtask
+
+  // REFUSED EVENTS BESIDE CLOSES
+  // Refused events wait on a stalled stream while eight other streams close one-beat events
+  // at line rate. When the stall ends, every cycle in which the stream has room and refused
+  // events wait must put one of them in the queue, also when another event closes in it.
+  int unsigned beside_admitted;
+  int unsigned beside_missed;
+  int beside_stream = -1;
+  bit beside_due;
+  int beside_closed;
+
+  always @(posedge clk) begin
+    if (!rst && beside_stream >= 0) begin
+      if (beside_due && int'(dut.closed_count[beside_stream*7+:7]) != beside_closed + 1) begin
+        beside_missed++;
+      end else if (beside_due) begin
+        beside_admitted++;
+      end
+      beside_due = dut.close_valid && int'(dut.close_stream) != beside_stream &&
+          dut.refused_waiting[beside_stream] && dut.queue_room[beside_stream] &&
+          !(dut.pop_valid && int'(dut.pop_stream) == beside_stream);
+      beside_closed = int'(dut.closed_count[beside_stream*7+:7]);
+    end else begin
+      beside_due = 1'b0;
+    end
+  end
+
+  task automatic case_refused_beside_closes();
+    int stream = 14;
+    case_begin("refused_beside_closes");
+    configure_all(8192);
+    honor_xoff[stream] = 1'b0;
+    cut_block[stream] = 1'b1;
+    link_idle_percent = 0;
+    hold = 1'b0;
+    for (int i = 0; i < 80; i++) begin
+      Event tiny = send_event(stream, $urandom % 9);
+      tiny.may_refuse = 1'b1;
+    end
+    wait_sent(stream);
+    settle(20);
+    if (!dut.refused_waiting[stream]) fail("no refused event waiting before the burst");
+    beside_admitted = 0;
+    beside_missed = 0;
+    beside_stream = stream;
+    for (int s = 0; s < 8; s++) begin
+      for (int i = 0; i < 150; i++) void'(send_event(s, 1 + $urandom % 8));
+    end
+    settle(40);
+    cut_block[stream] = 1'b0;
+    wait_drain();
+    beside_stream = -1;
+    $display("refused_beside_closes: %0d refused events entered beside a close, %0d waited",
+             beside_admitted, beside_missed);
+    if (beside_admitted == 0) fail("no refused event entered the queue beside a close");
+    if (beside_missed != 0) begin
+      fail($sformatf("%0d cycles with room left refused events waiting beside a close",
+                     beside_missed));
+    end
+    honor_xoff[stream] = 1'b1;
+    link_idle_percent  = 10;
+    case_end();
+  endtask
+
+  // STALLED STREAM OF TINY EVENTS
+  // A stalled stream sends 1-byte and zero-length events back to back beside four streams
+  // within their quotas. Each 1-byte event is charged a whole word and each zero-length event
+  // a place among the closed events, so XOFF rises on the event count long before the
+  // occupancy nears the quota, and no event is refused or truncated. The other streams lose
+  // nothing and never see XOFF.
+  task automatic case_stalled_tiny_events();
+    int stalled = 9;
+    int quota = 1024;
+    int peak_events = 0;
+    int peak_words = 0;
+    int words_at_rise = -1;
+    int events_at_rise = -1;
+    int waited = 0;
+    bit other_xoff = 1'b0;
+    bit others_done = 1'b0;
+    case_begin("stalled_tiny_events");
+    for (int s = 0; s < STREAMS; s++) begin
+      write_row(s, s == stalled || s < 4, (s * 5 + 1) % DESTS, s == stalled ? quota : 8192);
+    end
+    honor_xoff = '1;
+    paused = '0;
+    cut_block = '0;
+    cut_block[stalled] = 1'b1;
+    link_idle_percent = 0;
+    settle(8);
+    hold = 1'b0;
+    for (int i = 0; i < 300; i++) void'(send_event(stalled, i % 2));
+    for (int s = 0; s < 4; s++) begin
+      for (int i = 0; i < 25; i++) void'(send_event(s, random_length(model_psize)));
+    end
+    while (!others_done && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+      peak_events = int'(dut.closed_count[stalled*7+:7]) > peak_events ?
+          int'(dut.closed_count[stalled*7+:7]) : peak_events;
+      peak_words = int'(dut.occupancy_words[stalled*14+:14]) > peak_words ?
+          int'(dut.occupancy_words[stalled*14+:14]) : peak_words;
+      if (m_xoff[stalled] && words_at_rise < 0) begin
+        words_at_rise  = int'(dut.occupancy_words[stalled*14+:14]);
+        events_at_rise = int'(dut.closed_count[stalled*7+:7]);
+      end
+      if (|m_xoff[3:0]) other_xoff = 1'b1;
+      others_done = 1'b1;
+      for (int s = 0; s < 4; s++) begin
+        if (beat_q[s].size() != 0 || expected_q[s].size() != 0) others_done = 1'b0;
+      end
+    end
+    $display("stalled_tiny_events: XOFF at %0d events and %0d words, at most %0d events and \
+%0d words held", events_at_rise, words_at_rise, peak_events, peak_words);
+    if (!others_done) fail("streams within quota not delivered beside the stalled stream");
+    if (other_xoff) fail("a stream within its quota saw XOFF");
+    if (words_at_rise < 0) fail("XOFF of the stalled stream never rose");
+    else if (events_at_rise < 40 || 8 * words_at_rise >= quota - SKID) begin
+      fail($sformatf(
+           "XOFF rose at %0d events and %0d words, not on the event count",
+           events_at_rise,
+           words_at_rise
+           ));
+    end
+    if (peak_events > 65) fail($sformatf("%0d closed events held, limit 65", peak_events));
+    if (stat_trunc != 0) fail($sformatf("%0d events truncated", stat_trunc));
+    cut_block[stalled] = 1'b0;
+    wait_drain();
+    link_idle_percent = 10;
+    case_end();
+  endtask
+
   // STAGING RULE WITH DISABLED STREAMS
   // One enabled stream takes the whole staging rule (quota plus 512 bytes equals the staging
   // size) while the other fifteen are disabled. Its source honours XOFF into a stalled
@@ -1433,6 +1607,9 @@ its descriptor",
     case_quota_exact();
     case_event_queue_xoff();
     case_event_queue_full();
+    case_refused_remap();
+    case_refused_beside_closes();
+    case_stalled_tiny_events();
     case_staging_rule_disabled_streams();
     case_staging_full();
     case_errors();
