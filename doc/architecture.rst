@@ -446,20 +446,38 @@ Loss monitor and failover
 
 The loss monitor keeps a smoothed loss rate per destination from
 transmissions and expiries, with shifts only. When the rate crosses the
-backoff threshold, the destination's intake rate is divided by a configured
-power of two, at most once per RTT, and it recovers additively. Scattered
-single losses stay below the threshold, so 1% random loss keeps full rate.
+backoff threshold, the destination's intake rate is halved, at most once per
+SRTT, and it recovers additively. Scattered single losses stay below the
+threshold, so 1% random loss keeps full rate.
+
+Each destination has its own small block of logic, because the rate must
+follow every sample and up to four builders and the expiry path can report in
+one cycle. Samples are counted per destination and applied one per cycle,
+expiries first. A destination sends at most one frame per 18 cycles on its
+port, and expiries come at most one per cycle, so the counts stay small. The
+steps of the intake rate are taken at microsecond ticks, with the halved and
+the raised rate prepared a cycle ahead, so no stage has more than one 16-bit
+add or compare.
 
 A destination whose frame reaches the retry limit, or whose loss rate
-reaches the dead threshold, fails over. Dead reports carry the epoch, and one
-of an old epoch is dropped, so one dead server fails over once. From the
-dead report on, cuts and pops for the destination are held. The loss monitor
-then asks the tracker for a replay mark. When the tracker accepts it, the
-epoch is incremented and the server address switches to the standby in the
-same cycle. They must change together, because a frame sent to the standby
-under the old epoch would start a session there that the new epoch then
-restarts, and the standby would deliver some frames twice. The RTT, loss and
-pacing state of the destination are reset.
+reaches the dead threshold, fails over. Dead reports carry the epoch. The
+monitor accepts one report per destination and epoch, for an ACTIVE or
+STANDBY destination at its current epoch, and records the epoch it accepted,
+so a second report that arrives before the tracker has changed state is
+dropped as well. With a standby, the monitor queues a replay mark for the
+tracker, and without one a halt. Replays and halts of several destinations
+wait in pending bits and go out one per cycle in round-robin order.
+
+When the tracker accepts the replay, it increments the epoch and holds cuts
+and pops until the mark ends. In the same cycle the monitor clears the loss
+rate and the intake rate and pulses the failover to ``bru_ctrl``, which swaps
+the standby address into the row a few cycles later and writes the row to
+the units. The address must not change before the epoch, because a frame sent
+to the standby under the old epoch would start a session there that the new
+epoch then restarts, and the standby would deliver some frames twice. A new
+frame that leaves between the two goes to the old server under the new epoch,
+and the mark has already marked it for the standby. The RTT estimate is
+cleared by a pulse to ``bru_rtt`` shortly after.
 
 The replay mark walks ``[base, next)`` as latched when it was accepted, four
 entries per cycle, and turns every entry in flight or acknowledged into one in
@@ -490,6 +508,14 @@ resolved address is not scheduled. ``bru_stats`` keeps its counters in RAM with
 banked read-modify-write updates and latches the high half of a 64-bit counter
 on a read of the low half. The interrupt output is the OR of the masked sticky
 status bits.
+
+Failover pulses from the loss monitor are always taken. Each sets a pending
+bit of its destination, and the commit engine swaps the pending rows one at a
+time between commits and writes each swapped row to the units, so a burst of
+failovers never stalls the monitor. The engine also refuses the two settings
+that would break a session or a stream: a session start with the epoch of the
+session before it, and a stream quota too small to hold one frame besides the
+skid and the hysteresis.
 
 Flow control and deadlock rules
 -------------------------------

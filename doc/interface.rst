@@ -264,8 +264,8 @@ word and a part-filled last word, which occur when ``P`` is not a multiple
 of 8. The reset quota meets the rule at the reset payload size. With
 8,940-byte payloads, the reset ``SKID`` and ``XOFF_HYSTERESIS`` and the
 default ``STAGING_PAGES``, at most five streams of a link can be enabled
-under the staging rule. The control unit does not yet refuse a quota below
-this rule, which is in the known-issues list of the README.
+under the staging rule. The control unit refuses a stream commit that breaks
+this rule (``STREAM_QUOTA``).
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -773,11 +773,22 @@ Sessions and epochs
 
 Each destination has an 8-bit epoch that is 0 after reset and wraps. A
 commit that sets ``ENABLE`` on a DISABLED destination starts a session: the
-epoch is incremented, ``base`` and ``next`` are set to ``START_SEQ``, the RTT
+epoch is loaded from the row, ``base`` and ``next`` are set to ``START_SEQ``, the RTT
 estimate and loss rate are cleared, the intake bucket is filled and the state
 becomes ACTIVE. A failover increments the epoch again. Frames carry the epoch
 they are sent under, and acks, expiries and dead reports carry the epoch they
 belong to.
+
+The epoch of a new session is ``DEST.CTRL.EPOCH``. Control refuses the commit
+that enables a DISABLED destination when ``EPOCH`` equals the destination's
+current epoch (``EPOCH_REUSED``), so a frame, ack, expiry or dead report left
+over from the last session can never pass for one of the new session within
+one block lifetime. A block reset sets every current epoch to 0, and the
+block keeps no record of the epochs used before it. After a reset, software
+must give each destination an epoch that differs from the one its last session
+used before the reset, because the server may still hold that session. The
+reset value of ``EPOCH`` is 1, which differs from the current epoch after
+reset.
 
 A commit that clears ``ENABLE`` ends the session. The destination gets no
 more cuts or pops, its acks are ignored, and its state becomes DRAINING while
@@ -928,24 +939,54 @@ losses never reach the default threshold, so 1% random loss keeps full rate.
 When ``L >> 8`` reaches ``LOSS_DEAD``, the monitor reports the server dead. A
 threshold of zero disables its check.
 
+Samples are never lost. Samples of one destination that arrive together (up
+to four transmissions and an expiry in a cycle) wait in per-destination
+counts and are applied one per cycle, a waiting expiry ahead of a waiting
+transmission. The shift is arithmetic, so a sample of 0 takes
+``ceil(L / 64)`` off.
+
+Backoff and recovery steps are taken at microsecond ticks. The period is SRTT
+in microseconds, or ``RTO.MIN`` before the first sample, and at least 1. A
+step is due at the tick on which at least one period has passed since the
+destination's last step, its session start or its failover. At a due tick the
+rate is halved if ``L >> 8`` is at or above ``LOSS_BACKOFF``, and otherwise it
+is raised if it is below ``INTAKE.RATE``. Each halving, also one that finds
+the rate at its floor, counts in ``BACKOFFS`` of ``STAT_GLOBAL`` and of the
+destination and sets ``INT_STATUS.BACKOFF``. A row write with a new
+``INTAKE.RATE`` takes effect at once unless the effective rate is backed off
+below it. The loss rate and the effective rate are not readable.
+
 Failover
 ~~~~~~~~
 
 A dead report comes from the retry limit or from the loss monitor, with the
 destination and the epoch. A report for a destination that is not ACTIVE or
 STANDBY, or of an old epoch, is dropped, so one dead server fails over once.
-An accepted report sets ``INT_STATUS.FAILOVER``. Then:
+A second report of the same epoch is dropped too, also when it comes before
+the destination has left ACTIVE or STANDBY (two frames at the retry limit in
+adjacent cycles). Reports of different destinations are all accepted, also
+in one cycle. An accepted report sets ``INT_STATUS.FAILOVER`` and counts in
+``STAT_GLOBAL.DEAD_REPORTS``. Then:
 
 #. Without a standby (``STANDBY_VALID`` clear), the destination becomes
    HALTED and sets ``INT_STATUS.HALTED``. It keeps its frames and its timers
-   run, but it gets no cuts or pops.
+   run, but it gets no cuts or pops. The halt counts in
+   ``STAT_GLOBAL.HALTS``.
 #. With a standby, the destination becomes DEAD. It gets no cuts or pops from
-   now on. The STANDBY address becomes the server address (the UDP port stays
-   the same), and ``STANDBY_VALID`` is cleared. The control unit writes the
-   same change into the shadow row, so the row reads back the address in use.
-#. In the same cycle as the address change, the epoch is incremented, the RTT estimate and loss rate are cleared, the
-   effective intake rate returns to ``INTAKE.RATE`` and the intake bucket is
-   filled.
+   now on. The standby is used up by the report, so a later report halts the
+   destination unless software commits a new standby first.
+#. When the window tracker takes the replay, the epoch is incremented, the
+   RTT estimate and loss rate are cleared, the effective intake rate returns
+   to ``INTAKE.RATE`` and the intake bucket is filled. The failover counts in
+   ``FAILOVERS`` of ``STAT_GLOBAL`` and of the destination. A few cycles
+   later the STANDBY address becomes the server address (the UDP port stays
+   the same) and ``STANDBY_VALID`` is cleared, in the active row, which is
+   written to the units like a commit, and in the shadow row, so the row
+   reads back the address in use. The address never changes before the
+   epoch, because a frame sent to the standby under the old epoch would start
+   a session there that the new epoch restarts. A new frame that leaves in
+   between goes to the old server under the new epoch, and the mark below
+   has already marked it for the standby.
 #. The replay mark walks ``[base, next)``, as latched when the mark starts,
    four entries per cycle. Each entry in flight or selectively acknowledged
    becomes in flight with its due bit set and its retry count cleared,
@@ -957,7 +998,8 @@ An accepted report sets ``INT_STATUS.FAILOVER``. Then:
 
 A HALTED destination restarts when software commits its row with ``ENABLE``
 set. The row's SERVER address becomes the server address, and steps 3 to 5
-run as for a failover. Clearing ``ENABLE`` drains it like any other session.
+run as for a failover. Clearing ``ENABLE`` drains it like any other session,
+and a replay or halt that still waits in the loss monitor is dropped.
 
 Scheduling and pacing
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1016,8 +1058,9 @@ The control port is AXI4-Lite with 16-bit byte addresses and 32-bit data.
 Address bits 1:0 are ignored. The block raises ``s_axil_awready`` and
 ``s_axil_wready`` together, in a cycle where both valids are high, no write
 response is waiting and the control unit is not writing a deferred port
-change or a failover into the rows. Such a row update holds new writes off
-for at most 3 cycles. The block raises ``s_axil_arready`` in a cycle where
+change or a failover into the rows. Each such row update holds new writes
+off for at most 3 cycles, and the failovers of several destinations are
+written one after another. The block raises ``s_axil_arready`` in a cycle where
 ``s_axil_arvalid`` is high and no read response is waiting. Each response
 follows its request within 16 cycles, and one read and one write may be in
 progress at once.
@@ -1067,7 +1110,7 @@ The names below are those of the generated constants. ``sw/bru_regs.h``,
    * - ``STAT_GLOBAL``
      - 0x1000
      - 1
-     - 0x40
+     - 0x80
      - global counters
    * - ``STAT_LINK``
      - 0x1100
@@ -1118,7 +1161,7 @@ are validated on the write, and a refused write leaves the register unchanged
      - ``VERSION``
      - 7:0 ``MINOR``
      - C
-     - 0
+     - 1
      - register map minor version
    * -
      -
@@ -1222,21 +1265,33 @@ are validated on the write, and a refused write leaves the register unchanged
      - RW
      - 16
      - ARP requests answered per port and rate window
+   * - 0x03C
+     - ``ARP_TIMING``
+     - 15:0 ``RETRY_US``
+     - RW
+     - 1000
+     - microseconds between the ARP requests of one resolution
+   * -
+     -
+     - 31:16 ``REFRESH_MS``
+     - RW
+     - 1000
+     - milliseconds between refreshes of a resolved address
    * - 0x040
      - ``INT_STATUS``
-     - 5:0
+     - 7:0
      - W1C
      - 0
      - interrupt status, see Interrupts
    * - 0x044
      - ``INT_MASK``
-     - 5:0
+     - 7:0
      - RW
      - 0
      - interrupt enable, one bit per status bit
    * - 0x048
      - ``ERR_STATUS``
-     - 5:0
+     - 7:0
      - W1C
      - 0
      - sticky error status, see Interrupts
@@ -1283,6 +1338,12 @@ are validated on the write, and a refused write leaves the register unchanged
      - RO
      - 0
      - row index, or the word offset of a checked global register
+   * - 0x058
+     - ``ARP_ATTEMPTS``
+     - 3:0 ``COUNT``
+     - RW
+     - 3
+     - ARP requests sent for one resolution before it fails
 
 ``MEM_WEIGHT`` sets a deficit round robin between AW and AR issue. When both
 directions have bursts waiting, each turn adds a direction's quantum to its
@@ -1428,6 +1489,12 @@ Destination rows
      - RW
      - 4
      - largest backoff shift
+   * -
+     -
+     - 23:16 ``EPOCH``
+     - RW
+     - 1
+     - epoch of the next session, see Sessions and epochs
    * - 0x04
      - ``SERVER_IP``
      - 31:0 ``ADDR``
@@ -1470,6 +1537,12 @@ Destination rows
      - RW
      - 0
      - standby MAC address bits 47:32
+   * -
+     -
+     - 31:16 ``RETX_RATE``
+     - RW
+     - 3125
+     - retransmit bucket rate in wire bytes per µs, not zero
    * - 0x1C
      - ``REGION`` (checked)
      - 13:0 ``BASE``
@@ -1632,6 +1705,51 @@ the value before or after it, and the increment is never lost.
      - 0x20
      - ``EXPIRE_DROPPED``
      - expiries dropped by the window tracker
+   * -
+     - 0x28
+     - ``DEAD_REPORTS``
+     - dead reports accepted
+   * -
+     - 0x30
+     - ``FAILOVERS``
+     - failovers to a standby, counted when the window tracker takes the replay
+   * -
+     - 0x38
+     - ``HALTS``
+     - destinations halted by a dead report without a standby
+   * -
+     - 0x40
+     - ``BACKOFFS``
+     - intake rate backoffs of all destinations
+   * -
+     - 0x48
+     - ``LATE_EXPIRIES``
+     - expiries delivered more than one tick after their deadline
+   * -
+     - 0x50
+     - ``ARP_REQUESTS``
+     - ARP requests sent
+   * -
+     - 0x58
+     - ``ARP_REPLIES``
+     - ARP replies that resolved or refreshed a destination's address
+   * -
+     - 0x60
+     - ``ARP_ANSWERED``
+     - ARP requests for a port address answered
+   * -
+     - 0x68
+     - ``ARP_LIMITED``
+     - ARP requests for a port address left unanswered by the rate limit
+   * -
+     - 0x70
+     - ``ARP_FAILURES``
+     - resolutions that failed after ``ARP_ATTEMPTS`` requests
+   * -
+     - 0x78
+     - ``EXPIRIES``
+     - expiries that counted a retry or reported a dead server, all
+       destinations
    * - ``STAT_LINK``
      - 0x00
      - ``EVENTS``
@@ -1704,6 +1822,18 @@ the value before or after it, and the increment is never lost.
      - 0x20
      - ``EXPIRIES``
      - expiries that counted a retry or reported a dead server
+   * -
+     - 0x28
+     - ``BACKOFFS``
+     - intake rate backoffs
+   * -
+     - 0x30
+     - ``FAILOVERS``
+     - failovers to a standby
+   * -
+     - 0x38
+     - ``ARP_FAILURES``
+     - resolutions that failed after ``ARP_ATTEMPTS`` requests
 
 Commit and refused settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1774,16 +1904,28 @@ values in its shadow.
      - ``RTO.MIN`` is zero or above ``RTO.MAX``
    * - 11
      - ``ZERO_WEIGHT``
-     - ``INV_WEIGHT``, ``MEM_WEIGHT.WRITE`` or ``MEM_WEIGHT.READ`` is zero
+     - ``INV_WEIGHT``, ``RETX_RATE``, ``MEM_WEIGHT.WRITE`` or
+       ``MEM_WEIGHT.READ`` is zero
    * - 12
      - ``PORT_DISABLED``
      - a destination is enabled on, or moved to, a disabled port, or a port
        commit clears ``ENABLE`` while an enabled destination uses the port
+   * - 13
+     - ``EPOCH_REUSED``
+     - a commit sets ``ENABLE`` on a DISABLED destination whose current epoch
+       equals the row's ``EPOCH``
+   * - 14
+     - ``STREAM_QUOTA``
+     - a stream commit with ``ENABLE`` set has ``QUOTA`` below
+       ``PAYLOAD_SIZE + 16 + SKID + XOFF_HYSTERESIS`` bytes
 
 Three settings are left to software and not checked: overlapping regions of
 enabled destinations (see Destination rows), slot quotas that oversubscribe
-the slot pool, which is allowed, and stream quotas below the payload rule of
-"Staging, quota and XOFF".
+the slot pool, which is allowed, and a later write of ``PAYLOAD_SIZE``,
+``SKID`` or ``XOFF_HYSTERESIS`` that takes an enabled stream's quota below the
+payload rule of "Staging, quota and XOFF". That rule is checked only when the
+stream is committed, with the global values of that time, because checking
+every enabled stream on a global write would need a walk of the stream rows.
 
 A destination row commit that changes ``PORT`` while the destination has a
 cut, a retransmission read or a queued frame on its old port is deferred, not
@@ -1834,6 +1976,12 @@ Every event that sets an ``ERR_STATUS`` bit also sets ``INT_STATUS.ERROR``.
    * - 5
      - ``HALTED``
      - a destination became HALTED
+   * - 6
+     - ``BACKOFF``
+     - a destination's intake rate was backed off
+   * - 7
+     - ``ARP_RESOLVED``
+     - an ARP reply resolved or refreshed a destination's address
 
 .. list-table:: ``ERR_STATUS`` bits
    :header-rows: 1
@@ -1860,6 +2008,14 @@ Every event that sets an ``ERR_STATUS`` bit also sets ``INT_STATUS.ERROR``.
    * - 5
      - ``UNEXPECTED``
      - an AXI response the block did not ask for was dropped
+   * - 6
+     - ``ARP_FAIL``
+     - a destination's address was not resolved within ``ARP_ATTEMPTS``
+       requests
+   * - 7
+     - ``LATE_EXPIRY``
+     - a timer expired more than one tick after its deadline, which the
+       timer wheel must never do
 
 Requests that meet
 ------------------

@@ -78,6 +78,9 @@ second row write of the same destination with the new port.
    * - ``cfg_arp_rate``
      - 16
      - ARP requests answered per port in each rate window
+   * - ``cfg_arp_retry_us``, ``cfg_arp_refresh_ms``, ``cfg_arp_attempts``
+     - 16, 16, 4
+     - ARP retry interval, refresh interval and requests per resolution
    * - ``cfg_port_enable``
      - 4
      - one bit per port; a disabled port sends nothing and drops what it
@@ -175,6 +178,12 @@ as ``s_tick`` and ``s_time_us``.
    * - ``cfg_dest_loss_backoff``, ``cfg_dest_loss_dead``
      - 8, 8
      - loss-rate thresholds in 1/256
+   * - ``cfg_dest_epoch``
+     - 8
+     - epoch of a session that this row write starts
+   * - ``cfg_dest_retx_rate``
+     - 16
+     - retransmit bucket rate in wire bytes per microsecond
 
 Statistics and interrupt sources leave each unit as one-cycle event pulses
 (``m_stat_<name>``, ``m_err_<name>``), which ``bru_ctrl`` counts.
@@ -890,10 +899,12 @@ interrupts.
      - ``NUM_DESTS`` x (3, 8, 32, 32, 1, 1)
      - live destination status for ``DEST.STATUS``, ``SEQ_BASE`` and
        ``SEQ_NEXT``, and the state used by the commit checks
-   * - ``s_failover_valid``, ``s_failover_ready``, ``s_failover_dest``
-     - in, out, in
-     - 1, 1, 5
-     - swap the standby address into the destination row after a dead report
+   * - ``s_failover_valid``, ``s_failover_dest``
+     - in
+     - 1, 5
+     - pulse, always taken (``m_failover_*`` of the loss monitor): swap the
+       standby address into the destination row and write the row to the
+       units; counts ``FAILOVERS``
    * - ``s_stat_link_event``, ``s_stat_link_truncated``,
        ``s_stat_link_disabled_beat``, ``s_stat_link_framing_error``,
        ``s_stat_link_tuser_error``, ``s_err_link_quota_overrun``,
@@ -939,7 +950,126 @@ interrupts.
    * - ``s_event_failover``, ``s_event_halted``
      - in
      - 1 each
-     - ``INT_STATUS.FAILOVER`` and ``INT_STATUS.HALTED`` pulses
+     - ``INT_STATUS.FAILOVER`` and ``INT_STATUS.HALTED`` pulses, also counting
+       ``DEAD_REPORTS`` and ``HALTS``
+   * - ``s_stat_dest_backoff``, ``s_stat_dest_backoff_index``
+     - in
+     - 1, 5
+     - an intake backoff of the destination (``m_stat_backoff*`` of the loss
+       monitor): ``BACKOFFS`` and ``INT_STATUS.BACKOFF``
+   * - ``s_stat_arp_request``, ``s_stat_arp_reply``, ``s_stat_arp_answered``,
+       ``s_stat_arp_limited``
+     - in
+     - 1 each
+     - ARP pulses of ``bru_arp``; a reply also sets
+       ``INT_STATUS.ARP_RESOLVED``
+   * - ``s_err_arp_fail``, ``s_err_arp_fail_index``
+     - in
+     - 1, 5
+     - a failed resolution of the destination: ``ARP_FAILURES`` and
+       ``ERR_STATUS.ARP_FAIL``
+   * - ``s_err_late_expiry``
+     - in
+     - 1
+     - an expiry later than one tick after its deadline (``m_stat_late`` of
+       the timer wheel): ``LATE_EXPIRIES`` and ``ERR_STATUS.LATE_EXPIRY``
+
+A failover pulse sets a pending bit of its destination. The commit engine
+swaps pending rows one at a time, in round-robin order, whenever no commit
+is in progress, and writes each swapped row to the units in the cycle after
+the swap, with the port in use. A stream commit is checked against
+``PAYLOAD_SIZE + 16 + SKID + XOFF_HYSTERESIS``, which the engine keeps as a
+registered sum of the global values two cycles behind them.
+
+bru_loss_monitor
+----------------
+
+Parameter ``NUM_DESTS`` (32). Each destination has its own small state
+machine (``bru_loss_monitor_dest``): counts of waiting samples, the loss
+rate, the intake rate and its step timer, the last accepted dead epoch and
+bits for a waiting replay, halt, event, backoff and estimator clear. Five
+round-robin arbiters hand those bits to the outputs one per cycle.
+Transmission and expiry inputs are registered and then decoded per
+destination into registers before they reach the counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_tick``, ``s_time_us``
+     - in
+     - 1, 32
+     - microsecond tick; the time is not used
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
+       ``cfg_dest_standby_valid``, ``cfg_dest_intake_rate``,
+       ``cfg_dest_loss_backoff``, ``cfg_dest_loss_dead``,
+       ``cfg_dest_rto_min``
+     - in
+     - 1, 5, 1, 1, 16, 8, 8, 16
+     - destination rows
+   * - ``s_sent_valid``, ``s_sent_dest``
+     - in
+     - 4, 4 x 5
+     - every data frame sent (the builders' ``m_stat_frame`` and
+       ``m_stat_dest``), a sample of 0
+   * - ``s_expiry_valid``, ``s_expiry_dest``
+     - in
+     - 1, 5
+     - a counted expiry (the window's ``m_stat_expiry``), a sample of 1
+   * - ``s_dead_valid``, ``s_dead_dest``, ``s_dead_epoch``
+     - in
+     - 1, 5, 8
+     - retry-limit dead report (the window's ``m_dead_*``)
+   * - ``s_dest_state``, ``s_dest_epoch``
+     - in
+     - ``NUM_DESTS`` x (3, 8)
+     - destination state and epoch from the window
+   * - ``s_dest_srtt``, ``s_dest_srtt_valid``
+     - in
+     - ``NUM_DESTS`` x (16, 1)
+     - SRTT from ``bru_rtt``, the step period
+   * - ``m_dest_intake_rate``
+     - out
+     - ``NUM_DESTS`` x 16
+     - effective intake rate, to the schedulers
+   * - ``m_failover_valid``, ``m_failover_dest``
+     - out
+     - 1, 5
+     - pulse in the cycle after the window takes a replay, to ``bru_ctrl``
+   * - ``m_replay_valid``, ``m_replay_ready``, ``m_replay_dest``
+     - out, in, out
+     - 1, 1, 5
+     - replay request to the window (``s_replay_*``)
+   * - ``m_halt_valid``, ``m_halt_ready``, ``m_halt_dest``, ``m_halt_epoch``
+     - out, in, out, out
+     - 1, 1, 5, 8
+     - dead report without a standby, to the window (``s_halt_*``)
+   * - ``m_session_valid``, ``m_session_dest``
+     - out
+     - 1, 5
+     - clear the RTT estimate (``bru_rtt`` ``s_session_*``) after a replay or
+       a restart from HALTED
+   * - ``m_event_failover``, ``m_event_halted``
+     - out
+     - 1 each
+     - a dead report accepted, a halt taken by the window
+   * - ``m_stat_backoff``, ``m_stat_backoff_dest``
+     - out
+     - 1, 5
+     - an intake backoff
+
+A report is accepted when the destination is ACTIVE or STANDBY, its epoch is
+the current one and no report of that epoch was accepted before. The last
+check covers the cycles between the acceptance and the window's state
+change. The state and epoch used are those of the cycle before the report
+reaches the destination's logic. A row write is judged against the state of
+the cycle in which it arrives, before the window applies it, so a session
+start or a restart from HALTED is recognized. A row write that clears
+``ENABLE`` drops a waiting replay or halt, but one already offered on
+``m_replay_*`` or ``m_halt_*`` stays offered, as the handshake requires.
 
 bru_top
 -------

@@ -2,7 +2,7 @@
 bind bru_ctrl bru_ctrl_chk #(
     .NUM_DESTS    (NUM_DESTS),
     .STAGING_PAGES(STAGING_PAGES),
-    .STAT_SLOTS   ((9 + NUM_DESTS) * 8),
+    .STAT_SLOTS   ((10 + NUM_DESTS) * 8),
     .DELTA_W      (16)
 ) ctrl_chk (
     .clk             (clk),
@@ -23,7 +23,6 @@ bind bru_ctrl bru_ctrl_chk #(
     .irq             (irq),
     .cfg_stream_we   (cfg_stream_we),
     .cfg_dest_we     (cfg_dest_we),
-    .s_failover_ready(s_failover_ready),
     .link_sums       (commit.link_sum_reg),
     .swap_write      (rows.swap_valid),
     .register_write  (rows.write_valid),

@@ -2,7 +2,7 @@
 module bru_ctrl_chk #(
     parameter int NUM_DESTS = 32,
     parameter int STAGING_PAGES = 256,
-    parameter int STAT_SLOTS = 328,
+    parameter int STAT_SLOTS = 336,
     parameter int DELTA_W = 16
 ) (
     input logic                          clk,
@@ -25,7 +25,6 @@ module bru_ctrl_chk #(
     // row writes and failover
     input logic                          cfg_stream_we,
     input logic                          cfg_dest_we,
-    input logic                          s_failover_ready,
     // internal state
     input logic [                  91:0] link_sums,
     input logic                          swap_write,
@@ -46,7 +45,7 @@ module bru_ctrl_chk #(
   // RESET
   reset_quiet :
   assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
-                   !s_axil_bvalid && !s_axil_rvalid && !irq && !s_failover_ready)
+                   !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("bru_ctrl_chk: a ready, valid or irq output is high in reset");
 
   row_writes_quiet_after_reset :
@@ -147,6 +146,11 @@ module bru_ctrl_chk #(
   one_shadow_writer :
   assert property (@(posedge clk) disable iff (rst) !(swap_write && register_write))
   else $error("bru_ctrl_chk: failover swap and register write hit the shadow together");
+
+  // A failover swap is written to the units in the next cycle.
+  swap_broadcast :
+  assert property (@(posedge clk) disable iff (rst) swap_write |=> cfg_dest_we)
+  else $error("bru_ctrl_chk: failover swap without its row write");
 
   // STAGING RULE
   // The kept per-link sums of quota plus 512 never pass the staging size.

@@ -37,6 +37,9 @@ module bru_ctrl #(
     cfg_mem_read_weight,
     cfg_junk_rate,
     cfg_arp_rate,
+    cfg_arp_retry_us,
+    cfg_arp_refresh_ms,
+    cfg_arp_attempts,
     cfg_port_enable,
     cfg_port_rate_25g,
     cfg_port_retx_share,
@@ -71,6 +74,8 @@ module bru_ctrl #(
     cfg_dest_intake_burst,
     cfg_dest_loss_backoff,
     cfg_dest_loss_dead,
+    cfg_dest_epoch,
+    cfg_dest_retx_rate,
     m_dest_port_pending,
     s_dest_busy,
     m_tick,
@@ -83,7 +88,6 @@ module bru_ctrl #(
     s_dest_resolved,
     s_dest_nocopy,
     s_failover_valid,
-    s_failover_ready,
     s_failover_dest,
     s_stat_link_event,
     s_stat_link_truncated,
@@ -115,7 +119,16 @@ module bru_ctrl #(
     s_err_read_fail,
     s_err_unexpected,
     s_event_failover,
-    s_event_halted
+    s_event_halted,
+    s_stat_dest_backoff,
+    s_stat_dest_backoff_index,
+    s_stat_arp_request,
+    s_stat_arp_reply,
+    s_stat_arp_answered,
+    s_stat_arp_limited,
+    s_err_arp_fail,
+    s_err_arp_fail_index,
+    s_err_late_expiry
 );
 
   // The shared definitions hold every field of the block and most are not used here.
@@ -202,6 +215,9 @@ module bru_ctrl #(
   output wire [BRU_GLOBAL_MEM_WEIGHT_READ_WIDTH-1:0] cfg_mem_read_weight;
   output wire [BRU_GLOBAL_RATE_LIMIT_JUNK_WIDTH-1:0] cfg_junk_rate;
   output wire [BRU_GLOBAL_RATE_LIMIT_ARP_WIDTH-1:0] cfg_arp_rate;
+  output wire [BRU_GLOBAL_ARP_TIMING_RETRY_US_WIDTH-1:0] cfg_arp_retry_us;
+  output wire [BRU_GLOBAL_ARP_TIMING_REFRESH_MS_WIDTH-1:0] cfg_arp_refresh_ms;
+  output wire [BRU_GLOBAL_ARP_ATTEMPTS_COUNT_WIDTH-1:0] cfg_arp_attempts;
   output wire [PORTS-1:0] cfg_port_enable;
   output wire [PORTS-1:0] cfg_port_rate_25g;
   output wire [PORTS*BRU_PORT_CTRL_RETX_SHARE_WIDTH-1:0] cfg_port_retx_share;
@@ -236,6 +252,8 @@ module bru_ctrl #(
   output wire [BRU_DEST_INTAKE_BURST_WIDTH-1:0] cfg_dest_intake_burst;
   output wire [BRU_DEST_WEIGHT_LOSS_BACKOFF_WIDTH-1:0] cfg_dest_loss_backoff;
   output wire [BRU_DEST_WEIGHT_LOSS_DEAD_WIDTH-1:0] cfg_dest_loss_dead;
+  output wire [BRU_EPOCH_W-1:0] cfg_dest_epoch;
+  output wire [BRU_DEST_STANDBY_MAC_HI_RETX_RATE_WIDTH-1:0] cfg_dest_retx_rate;
   output wire [NUM_DESTS-1:0] m_dest_port_pending;
   input wire [NUM_DESTS-1:0] s_dest_busy;
   output wire m_tick;
@@ -248,7 +266,6 @@ module bru_ctrl #(
   input wire [NUM_DESTS-1:0] s_dest_resolved;
   input wire [NUM_DESTS-1:0] s_dest_nocopy;
   input wire s_failover_valid;
-  output wire s_failover_ready;
   input wire [BRU_DEST_W-1:0] s_failover_dest;
   input wire [LINKS-1:0] s_stat_link_event;
   input wire [LINKS-1:0] s_stat_link_truncated;
@@ -281,6 +298,15 @@ module bru_ctrl #(
   input wire s_err_unexpected;
   input wire s_event_failover;
   input wire s_event_halted;
+  input wire s_stat_dest_backoff;
+  input wire [BRU_DEST_W-1:0] s_stat_dest_backoff_index;
+  input wire s_stat_arp_request;
+  input wire s_stat_arp_reply;
+  input wire s_stat_arp_answered;
+  input wire s_stat_arp_limited;
+  input wire s_err_arp_fail;
+  input wire [BRU_DEST_W-1:0] s_err_arp_fail_index;
+  input wire s_err_late_expiry;
 
   // ADDRESS DECODE
   // Rows are aligned to their block size, so row index and word come from address bits.
@@ -547,6 +573,10 @@ module bru_ctrl #(
       .s_unexpected        (s_err_unexpected),
       .s_failover          (s_event_failover),
       .s_halted            (s_event_halted),
+      .s_backoff           (s_stat_dest_backoff),
+      .s_arp_resolved      (s_stat_arp_reply),
+      .s_arp_fail          (s_err_arp_fail),
+      .s_late_expiry       (s_err_late_expiry),
       .cfg_global_enable   (cfg_global_enable),
       .cfg_payload_size    (cfg_payload_size),
       .cfg_slot_size_log2  (cfg_slot_size_log2),
@@ -559,6 +589,9 @@ module bru_ctrl #(
       .cfg_mem_read_weight (cfg_mem_read_weight),
       .cfg_junk_rate       (cfg_junk_rate),
       .cfg_arp_rate        (cfg_arp_rate),
+      .cfg_arp_retry_us    (cfg_arp_retry_us),
+      .cfg_arp_refresh_ms  (cfg_arp_refresh_ms),
+      .cfg_arp_attempts    (cfg_arp_attempts),
       .m_tick              (m_tick),
       .m_time_us           (m_time_us),
       .irq                 (irq)
@@ -670,10 +703,13 @@ module bru_ctrl #(
       .active_dest_write_index  (active_dest_write_index),
       .active_dest_write_data   (active_dest_write_data),
       .s_dest_state             (s_dest_state),
+      .s_dest_epoch             (s_dest_epoch),
       .s_dest_busy              (s_dest_busy),
       .s_failover_valid         (s_failover_valid),
-      .s_failover_ready         (s_failover_ready),
       .s_failover_dest          (s_failover_dest),
+      .s_payload_size           (cfg_payload_size),
+      .s_skid_bytes             (cfg_skid_bytes),
+      .s_xoff_hysteresis        (cfg_xoff_hysteresis),
       .cfg_port_enable          (cfg_port_enable),
       .cfg_port_rate_25g        (cfg_port_rate_25g),
       .cfg_port_retx_share      (cfg_port_retx_share),
@@ -708,6 +744,8 @@ module bru_ctrl #(
       .cfg_dest_intake_burst    (cfg_dest_intake_burst),
       .cfg_dest_loss_backoff    (cfg_dest_loss_backoff),
       .cfg_dest_loss_dead       (cfg_dest_loss_dead),
+      .cfg_dest_epoch           (cfg_dest_epoch),
+      .cfg_dest_retx_rate       (cfg_dest_retx_rate),
       .m_dest_port_pending      (m_dest_port_pending)
   );
 
@@ -746,7 +784,20 @@ module bru_ctrl #(
       .s_stat_write_fail        (s_err_write_fail),
       .s_stat_read_error        (s_stat_read_error),
       .s_stat_unexpected        (s_err_unexpected),
-      .s_stat_expire_dropped    (s_stat_expire_dropped)
+      .s_stat_expire_dropped    (s_stat_expire_dropped),
+      .s_stat_dead_report       (s_event_failover),
+      .s_stat_failover          (s_failover_valid),
+      .s_stat_failover_index    (s_failover_dest),
+      .s_stat_halt              (s_event_halted),
+      .s_stat_backoff           (s_stat_dest_backoff),
+      .s_stat_backoff_index     (s_stat_dest_backoff_index),
+      .s_stat_late_expiry       (s_err_late_expiry),
+      .s_stat_arp_request       (s_stat_arp_request),
+      .s_stat_arp_reply         (s_stat_arp_reply),
+      .s_stat_arp_answered      (s_stat_arp_answered),
+      .s_stat_arp_limited       (s_stat_arp_limited),
+      .s_stat_arp_fail          (s_err_arp_fail),
+      .s_stat_arp_fail_index    (s_err_arp_fail_index)
   );
 
 endmodule

@@ -38,10 +38,13 @@ module bru_ctrl_commit #(
     active_dest_write_index,
     active_dest_write_data,
     s_dest_state,
+    s_dest_epoch,
     s_dest_busy,
     s_failover_valid,
-    s_failover_ready,
     s_failover_dest,
+    s_payload_size,
+    s_skid_bytes,
+    s_xoff_hysteresis,
     cfg_port_enable,
     cfg_port_rate_25g,
     cfg_port_retx_share,
@@ -76,6 +79,8 @@ module bru_ctrl_commit #(
     cfg_dest_intake_burst,
     cfg_dest_loss_backoff,
     cfg_dest_loss_dead,
+    cfg_dest_epoch,
+    cfg_dest_retx_rate,
     m_dest_port_pending
 );
 
@@ -114,6 +119,11 @@ module bru_ctrl_commit #(
   localparam LOG2_W = BRU_DEST_REGION_LOG2_WIDTH;
   localparam SIZE_W = 16;  // region size up to 2^15
   localparam RTO_W = BRU_DEST_RTO_MIN_WIDTH;
+  localparam RETX_RATE_W = BRU_DEST_STANDBY_MAC_HI_RETX_RATE_WIDTH;
+  localparam PAYLOAD_W = BRU_GLOBAL_PAYLOAD_SIZE_SIZE_WIDTH;
+  localparam BYTES_W = BRU_GLOBAL_SKID_BYTES_WIDTH;
+  localparam NEED_W = BYTES_W + 2;  // payload, part words, skid and hysteresis
+  localparam [NEED_W-1:0] PART_WORDS = 16;  // part-cut first word and part-filled last word
   localparam [SUM_W-1:0] SUM_ZERO = 0;
   localparam [SUM_W-1:0] STREAM_OVERHEAD = 512;  // head and tail pages of a stream
   localparam [SUM_W-1:0] STAGING_BYTES = STAGING_PAGES * 256;
@@ -208,10 +218,13 @@ module bru_ctrl_commit #(
   output wire [DEST_INDEX_W-1:0] active_dest_write_index;
   output wire [DEST_ROW_W-1:0] active_dest_write_data;
   input wire [NUM_DESTS*STATE_W-1:0] s_dest_state;
+  input wire [NUM_DESTS*BRU_EPOCH_W-1:0] s_dest_epoch;
   input wire [NUM_DESTS-1:0] s_dest_busy;
   input wire s_failover_valid;
-  output wire s_failover_ready;
   input wire [BRU_DEST_W-1:0] s_failover_dest;
+  input wire [PAYLOAD_W-1:0] s_payload_size;
+  input wire [BYTES_W-1:0] s_skid_bytes;
+  input wire [BYTES_W-1:0] s_xoff_hysteresis;
   output wire [PORTS-1:0] cfg_port_enable;
   output wire [PORTS-1:0] cfg_port_rate_25g;
   output wire [PORTS*SHARE_W-1:0] cfg_port_retx_share;
@@ -246,26 +259,33 @@ module bru_ctrl_commit #(
   output wire [BRU_DEST_INTAKE_BURST_WIDTH-1:0] cfg_dest_intake_burst;
   output wire [BRU_DEST_WEIGHT_LOSS_BACKOFF_WIDTH-1:0] cfg_dest_loss_backoff;
   output wire [BRU_DEST_WEIGHT_LOSS_DEAD_WIDTH-1:0] cfg_dest_loss_dead;
+  output wire [BRU_EPOCH_W-1:0] cfg_dest_epoch;
+  output wire [RETX_RATE_W-1:0] cfg_dest_retx_rate;
   output wire [NUM_DESTS-1:0] m_dest_port_pending;
 
   // UNIT STATUS
   reg [NUM_DESTS*STATE_W-1:0] dest_state_reg;
+  reg [NUM_DESTS*BRU_EPOCH_W-1:0] dest_epoch_reg;
   reg [NUM_DESTS-1:0] dest_busy_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       dest_state_reg <= {NUM_DESTS * STATE_W{1'b0}};
+      dest_epoch_reg <= {NUM_DESTS * BRU_EPOCH_W{1'b0}};
       dest_busy_reg  <= {NUM_DESTS{1'b0}};
     end else begin
       dest_state_reg <= s_dest_state;
+      dest_epoch_reg <= s_dest_epoch;
       dest_busy_reg  <= s_dest_busy;
     end
   end
 
-  // FAILOVER REQUEST
-  reg failover_pending_reg;
-  reg [BRU_DEST_W-1:0] failover_dest_reg;
-  wire failover_take = s_failover_valid && s_failover_ready;
+  // FAILOVER REQUESTS
+  // Failover pulses are always taken and wait here, one bit per destination, until the
+  // engine is free to swap the row.
+  reg [NUM_DESTS-1:0] failover_pending_reg;
+  wire [DEST_INDEX_W-1:0] failover_grant_index;
+  wire failover_grant_valid;
 
   // ENGINE STATE
   reg [STEP_W-1:0] step_reg;
@@ -307,30 +327,47 @@ module bru_ctrl_commit #(
   // Register writes and commits come only while idle, and a commit in the same
   // cycle as a waiting task goes first.
   wire engine_free = step_reg == STEP_IDLE && !commit_valid;
-  wire swap_start = engine_free && failover_pending_reg;
-  assign move_start = engine_free && !failover_pending_reg && move_grant_valid;
-  assign idle = step_reg == STEP_IDLE && !failover_pending_reg && !move_grant_valid;
+  wire swap_start = engine_free && failover_grant_valid;
+  assign move_start = engine_free && !failover_grant_valid && move_grant_valid;
+  assign idle = step_reg == STEP_IDLE && !failover_grant_valid && !move_grant_valid;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      failover_pending_reg <= 1'b0;
-    end else if (failover_take) begin
-      failover_pending_reg <= 1'b1;
-    end else if (step_reg == STEP_SWAP_WRITE) begin
-      failover_pending_reg <= 1'b0;
+  // Only the index of a grant is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_DESTS-1:0] failover_grant_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bru_rr_arbiter #(
+      .COUNT(NUM_DESTS)
+  ) failover_arbiter (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (failover_pending_reg),
+      .advance    (swap_start),
+      .grant      (failover_grant_unused),
+      .grant_index(failover_grant_index),
+      .grant_valid(failover_grant_valid)
+  );
+
+  genvar pending_dest;
+  generate
+    for (pending_dest = 0; pending_dest < NUM_DESTS; pending_dest = pending_dest + 1) begin : swap
+      localparam [BRU_DEST_W-1:0] INDEX = pending_dest;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          failover_pending_reg[pending_dest] <= 1'b0;
+        end else if (s_failover_valid && s_failover_dest == INDEX) begin
+          failover_pending_reg[pending_dest] <= 1'b1;
+        end else if (step_reg == STEP_SWAP_WRITE && index_reg == {1'b0, INDEX}) begin
+          failover_pending_reg[pending_dest] <= 1'b0;
+        end
+      end
     end
-  end
-
-  always @(posedge clk) begin
-    if (failover_take) begin
-      failover_dest_reg <= s_failover_dest;
-    end
-  end
-
-  assign s_failover_ready = !rst && !failover_pending_reg;
+  endgenerate
 
   // ROW ASSEMBLY
   reg [DEST_ROW_W-1:0] row_words_reg;
+  reg [DEST_ROW_W-1:0] swapped_row;
   reg [WORD_W-1:0] old_region_reg;
   reg [BRU_PORT_W-1:0] apply_port;
 
@@ -357,6 +394,9 @@ module bru_ctrl_commit #(
   wire [RTO_W-1:0] row_rto_max = row_rto[BRU_DEST_RTO_MAX_LSB+:RTO_W];
   wire [BRU_DEST_WEIGHT_INV_WEIGHT_WIDTH-1:0] row_inv_weight =
       row_weight[BRU_DEST_WEIGHT_INV_WEIGHT_LSB+:BRU_DEST_WEIGHT_INV_WEIGHT_WIDTH];
+  wire [BRU_EPOCH_W-1:0] row_epoch = row_ctrl[BRU_DEST_CTRL_EPOCH_LSB+:BRU_EPOCH_W];
+  wire [RETX_RATE_W-1:0] row_retx_rate =
+      row_words_reg[STANDBY_MAC_HI_WORD*WORD_W+BRU_DEST_STANDBY_MAC_HI_RETX_RATE_LSB+:RETX_RATE_W];
 
   // The active copy carries the port in use, which lags the shadow during a deferred move.
   reg [DEST_ROW_W-1:0] row_with_port;
@@ -378,6 +418,8 @@ module bru_ctrl_commit #(
       end
     end else if (step_reg == STEP_MOVE_LOAD) begin
       row_words_reg <= active_dest_read_data;
+    end else if (swap_valid) begin
+      row_words_reg <= swapped_row;
     end
     if (step_reg == STEP_DEST_READ && quad_reg == QUAD_ONE) begin
       old_region_reg <= active_dest_read_data[REGION_WORD*WORD_W+:WORD_W];
@@ -430,6 +472,10 @@ module bru_ctrl_commit #(
   reg [SUM_W-1:0] candidate_sum_reg;
   reg stream_dest_bad_reg;
   reg stream_over_reg;
+  reg stream_short_reg;
+  reg [NEED_W-1:0] margin_reg;
+  reg [NEED_W-1:0] frame_need_reg;
+  reg [NEED_W-1:0] quota_need_reg;
   reg stream_enable_reg;
   reg [BRU_DEST_W-1:0] stream_dest_reg;
   reg [QUOTA_W-1:0] stream_quota_reg;
@@ -445,9 +491,20 @@ module bru_ctrl_commit #(
       stream_dest_reg <= stream_dest;
       stream_quota_reg <= stream_quota;
     end
-    partial_sum_reg   <= link_sum_reg[link*SUM_W+:SUM_W] - old_share_reg;
+    partial_sum_reg <= link_sum_reg[link*SUM_W+:SUM_W] - old_share_reg;
     candidate_sum_reg <= partial_sum_reg + new_share_reg;
-    stream_over_reg   <= candidate_sum_reg > STAGING_BYTES;
+    stream_over_reg <= candidate_sum_reg > STAGING_BYTES;
+    stream_short_reg  <= stream_enable_reg &&
+        {{(NEED_W - QUOTA_W) {1'b0}}, stream_quota_reg} < quota_need_reg;
+  end
+
+  // An enabled stream needs room for one whole frame besides the skid and the hysteresis,
+  // or XOFF can stay high with an event too short to cut. The sum follows the global
+  // registers two cycles behind, well before a commit that follows their write.
+  always @(posedge clk) begin
+    margin_reg     <= {2'b00, s_skid_bytes} + {2'b00, s_xoff_hysteresis};
+    frame_need_reg <= {{(NEED_W - PAYLOAD_W) {1'b0}}, s_payload_size} + PART_WORDS;
+    quota_need_reg <= margin_reg + frame_need_reg;
   end
 
   // DESTINATION CHECK
@@ -465,6 +522,7 @@ module bru_ctrl_commit #(
   reg timeout_bad_reg;
   reg weight_bad_reg;
   reg port_disabled_reg;
+  reg epoch_reused_reg;
   reg defer_reg;
 
   always @(posedge clk) begin
@@ -478,8 +536,10 @@ module bru_ctrl_commit #(
                           dest_state != BRU_DEST_STATE_DISABLED) ||
         (row_enable && dest_state == BRU_DEST_STATE_DRAINING);
     timeout_bad_reg <= row_rto_min == 0 || row_rto_min > row_rto_max;
-    weight_bad_reg <= row_inv_weight == 0;
+    weight_bad_reg <= row_inv_weight == 0 || row_retx_rate == 0;
     port_disabled_reg <= row_enable && !cfg_port_enable[row_port];
+    epoch_reused_reg <= row_enable && dest_state == BRU_DEST_STATE_DISABLED &&
+        row_epoch == dest_epoch_reg[dest_index*BRU_EPOCH_W+:BRU_EPOCH_W];
     defer_reg <= row_port != dest_old_port && dest_busy_reg[dest_index];
   end
 
@@ -501,6 +561,8 @@ module bru_ctrl_commit #(
           reason = BRU_REFUSE_INDEX_RANGE;
         end else if (stream_over_reg) begin
           reason = BRU_REFUSE_QUOTA_SUM;
+        end else if (stream_short_reg) begin
+          reason = BRU_REFUSE_STREAM_QUOTA;
         end
       end
       default: begin
@@ -518,6 +580,8 @@ module bru_ctrl_commit #(
           reason = BRU_REFUSE_ZERO_WEIGHT;
         end else if (port_disabled_reg) begin
           reason = BRU_REFUSE_PORT_DISABLED;
+        end else if (epoch_reused_reg) begin
+          reason = BRU_REFUSE_EPOCH_REUSED;
         end
       end
     endcase
@@ -598,7 +662,7 @@ module bru_ctrl_commit #(
       if (commit_valid) begin
         index_reg <= commit_index;
       end else if (swap_start) begin
-        index_reg <= {{(INDEX_W - BRU_DEST_W) {1'b0}}, failover_dest_reg};
+        index_reg <= {{(INDEX_W - DEST_INDEX_W) {1'b0}}, failover_grant_index};
       end else begin
         index_reg <= {{(INDEX_W - DEST_INDEX_W) {1'b0}}, move_grant_index};
       end
@@ -635,7 +699,6 @@ module bru_ctrl_commit #(
   wire [WORD_W-1:0] shadow_ctrl = dest_read_data[CTRL_WORD*WORD_W+:WORD_W];
   wire [WORD_W-1:0] shadow_server_mac_hi = dest_read_data[SERVER_MAC_HI_WORD*WORD_W+:WORD_W];
   wire [WORD_W-1:0] standby_mac_bits = active_standby_mac_hi & BRU_DEST_STANDBY_MAC_HI_MAC_MASK;
-  reg [DEST_ROW_W-1:0] swapped_row;
 
   always @* begin
     swapped_row = active_dest_read_data;
@@ -727,7 +790,7 @@ module bru_ctrl_commit #(
       dest_we_reg   <= 1'b0;
     end else begin
       stream_we_reg <= stream_accept;
-      dest_we_reg   <= dest_accept || move_apply;
+      dest_we_reg   <= dest_accept || move_apply || swap_valid;
     end
   end
 
@@ -738,6 +801,9 @@ module bru_ctrl_commit #(
     if (dest_accept || move_apply) begin
       dest_index_reg    <= index_reg[BRU_DEST_W-1:0];
       dest_port_out_reg <= apply_port;
+    end else if (swap_valid) begin
+      dest_index_reg    <= index_reg[BRU_DEST_W-1:0];
+      dest_port_out_reg <= dest_port_reg[swap_index*BRU_PORT_W+:BRU_PORT_W];
     end
   end
 
@@ -793,6 +859,8 @@ module bru_ctrl_commit #(
       row_weight[BRU_DEST_WEIGHT_LOSS_BACKOFF_LSB+:BRU_DEST_WEIGHT_LOSS_BACKOFF_WIDTH];
   assign cfg_dest_loss_dead =
       row_weight[BRU_DEST_WEIGHT_LOSS_DEAD_LSB+:BRU_DEST_WEIGHT_LOSS_DEAD_WIDTH];
+  assign cfg_dest_epoch = row_epoch;
+  assign cfg_dest_retx_rate = row_retx_rate;
   assign m_dest_port_pending = pending_reg;
 
 endmodule

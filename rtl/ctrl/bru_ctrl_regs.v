@@ -32,6 +32,10 @@ module bru_ctrl_regs #(
     s_unexpected,
     s_failover,
     s_halted,
+    s_backoff,
+    s_arp_resolved,
+    s_arp_fail,
+    s_late_expiry,
     cfg_global_enable,
     cfg_payload_size,
     cfg_slot_size_log2,
@@ -44,6 +48,9 @@ module bru_ctrl_regs #(
     cfg_mem_read_weight,
     cfg_junk_rate,
     cfg_arp_rate,
+    cfg_arp_retry_us,
+    cfg_arp_refresh_ms,
+    cfg_arp_attempts,
     m_tick,
     m_time_us,
     irq
@@ -63,7 +70,7 @@ module bru_ctrl_regs #(
   localparam REASON_W = BRU_REFUSE_W;
   localparam STATE_W = BRU_DEST_STATE_W;
   localparam LINKS = 4;
-  localparam STATUS_W = 6;
+  localparam STATUS_W = BRU_GLOBAL_INT_STATUS_ARP_RESOLVED_LSB + 1;
   localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam PAYLOAD_W = BRU_GLOBAL_PAYLOAD_SIZE_SIZE_WIDTH;
   localparam LOG2_W = BRU_GLOBAL_SLOT_SIZE_LOG2_WIDTH;
@@ -74,6 +81,8 @@ module bru_ctrl_regs #(
   localparam BYTES_W = BRU_GLOBAL_SKID_BYTES_WIDTH;
   localparam WEIGHT_W = BRU_GLOBAL_MEM_WEIGHT_WRITE_WIDTH;
   localparam RATE_W = BRU_GLOBAL_RATE_LIMIT_JUNK_WIDTH;
+  localparam ARP_TIME_W = BRU_GLOBAL_ARP_TIMING_RETRY_US_WIDTH;
+  localparam ATTEMPTS_W = BRU_GLOBAL_ARP_ATTEMPTS_COUNT_WIDTH;
   localparam SLOT_BYTES_W = 16;  // slot size up to 2^15
   localparam [PAYLOAD_W-1:0] PAYLOAD_MIN = BRU_MIN_PAYLOAD;
   localparam [PAYLOAD_W-1:0] PAYLOAD_MAX = BRU_MAX_PAYLOAD;
@@ -101,6 +110,8 @@ module bru_ctrl_regs #(
   localparam [OFFSET_W-1:0] HYSTERESIS_OFFSET = BRU_GLOBAL_XOFF_HYSTERESIS_OFFSET;
   localparam [OFFSET_W-1:0] WEIGHT_OFFSET = BRU_GLOBAL_MEM_WEIGHT_OFFSET;
   localparam [OFFSET_W-1:0] RATE_OFFSET = BRU_GLOBAL_RATE_LIMIT_OFFSET;
+  localparam [OFFSET_W-1:0] ARP_TIMING_OFFSET = BRU_GLOBAL_ARP_TIMING_OFFSET;
+  localparam [OFFSET_W-1:0] ARP_ATTEMPTS_OFFSET = BRU_GLOBAL_ARP_ATTEMPTS_OFFSET;
   localparam [OFFSET_W-1:0] INT_STATUS_OFFSET = BRU_GLOBAL_INT_STATUS_OFFSET;
   localparam [OFFSET_W-1:0] INT_MASK_OFFSET = BRU_GLOBAL_INT_MASK_OFFSET;
   localparam [OFFSET_W-1:0] ERR_STATUS_OFFSET = BRU_GLOBAL_ERR_STATUS_OFFSET;
@@ -145,6 +156,10 @@ module bru_ctrl_regs #(
   input wire s_unexpected;
   input wire s_failover;
   input wire s_halted;
+  input wire s_backoff;
+  input wire s_arp_resolved;
+  input wire s_arp_fail;
+  input wire s_late_expiry;
   output wire cfg_global_enable;
   output wire [PAYLOAD_W-1:0] cfg_payload_size;
   output wire [LOG2_W-1:0] cfg_slot_size_log2;
@@ -157,6 +172,9 @@ module bru_ctrl_regs #(
   output wire [WEIGHT_W-1:0] cfg_mem_read_weight;
   output wire [RATE_W-1:0] cfg_junk_rate;
   output wire [RATE_W-1:0] cfg_arp_rate;
+  output wire [ARP_TIME_W-1:0] cfg_arp_retry_us;
+  output wire [ARP_TIME_W-1:0] cfg_arp_refresh_ms;
+  output wire [ATTEMPTS_W-1:0] cfg_arp_attempts;
   output wire m_tick;
   output wire [BRU_TIME_W-1:0] m_time_us;
   output wire irq;
@@ -168,6 +186,8 @@ module bru_ctrl_regs #(
   wire write_skid = write_valid && write_offset == SKID_OFFSET;
   wire write_hysteresis = write_valid && write_offset == HYSTERESIS_OFFSET;
   wire write_rate = write_valid && write_offset == RATE_OFFSET;
+  wire write_arp_timing = write_valid && write_offset == ARP_TIMING_OFFSET;
+  wire write_arp_attempts = write_valid && write_offset == ARP_ATTEMPTS_OFFSET;
   wire write_int_status = write_valid && write_offset == INT_STATUS_OFFSET;
   wire write_int_mask = write_valid && write_offset == INT_MASK_OFFSET;
   wire write_err_status = write_valid && write_offset == ERR_STATUS_OFFSET;
@@ -197,6 +217,9 @@ module bru_ctrl_regs #(
   reg [BYTES_W-1:0] hysteresis_reg;
   reg [RATE_W-1:0] junk_rate_reg;
   reg [RATE_W-1:0] arp_rate_reg;
+  reg [ARP_TIME_W-1:0] arp_retry_reg;
+  reg [ARP_TIME_W-1:0] arp_refresh_reg;
+  reg [ATTEMPTS_W-1:0] arp_attempts_reg;
   reg [STATUS_W-1:0] int_mask_reg;
 
   always @(posedge clk) begin
@@ -208,6 +231,9 @@ module bru_ctrl_regs #(
       hysteresis_reg <= BRU_GLOBAL_XOFF_HYSTERESIS_BYTES_RESET;
       junk_rate_reg <= BRU_GLOBAL_RATE_LIMIT_JUNK_RESET;
       arp_rate_reg <= BRU_GLOBAL_RATE_LIMIT_ARP_RESET;
+      arp_retry_reg <= BRU_GLOBAL_ARP_TIMING_RETRY_US_RESET;
+      arp_refresh_reg <= BRU_GLOBAL_ARP_TIMING_REFRESH_MS_RESET;
+      arp_attempts_reg <= BRU_GLOBAL_ARP_ATTEMPTS_COUNT_RESET;
       int_mask_reg <= {STATUS_W{1'b0}};
     end else begin
       if (write_ctrl) begin
@@ -228,6 +254,13 @@ module bru_ctrl_regs #(
       if (write_rate) begin
         junk_rate_reg <= write_data[BRU_GLOBAL_RATE_LIMIT_JUNK_LSB+:RATE_W];
         arp_rate_reg  <= write_data[BRU_GLOBAL_RATE_LIMIT_ARP_LSB+:RATE_W];
+      end
+      if (write_arp_timing) begin
+        arp_retry_reg   <= write_data[BRU_GLOBAL_ARP_TIMING_RETRY_US_LSB+:ARP_TIME_W];
+        arp_refresh_reg <= write_data[BRU_GLOBAL_ARP_TIMING_REFRESH_MS_LSB+:ARP_TIME_W];
+      end
+      if (write_arp_attempts) begin
+        arp_attempts_reg <= write_data[BRU_GLOBAL_ARP_ATTEMPTS_COUNT_LSB+:ATTEMPTS_W];
       end
       if (write_int_mask) begin
         int_mask_reg <= write_data[STATUS_W-1:0];
@@ -425,6 +458,10 @@ module bru_ctrl_regs #(
   reg unexpected_reg;
   reg failover_reg;
   reg halted_reg;
+  reg backoff_reg;
+  reg arp_resolved_reg;
+  reg arp_fail_reg;
+  reg late_expiry_reg;
   reg [STATUS_W-1:0] int_status_reg;
   reg [STATUS_W-1:0] err_status_reg;
   reg irq_reg;
@@ -441,6 +478,10 @@ module bru_ctrl_regs #(
       unexpected_reg    <= 1'b0;
       failover_reg      <= 1'b0;
       halted_reg        <= 1'b0;
+      backoff_reg       <= 1'b0;
+      arp_resolved_reg  <= 1'b0;
+      arp_fail_reg      <= 1'b0;
+      late_expiry_reg   <= 1'b0;
     end else begin
       truncated_reg     <= s_link_truncated;
       disabled_beat_reg <= s_link_disabled_beat;
@@ -452,6 +493,10 @@ module bru_ctrl_regs #(
       unexpected_reg    <= s_unexpected;
       failover_reg      <= s_failover;
       halted_reg        <= s_halted;
+      backoff_reg       <= s_backoff;
+      arp_resolved_reg  <= s_arp_resolved;
+      arp_fail_reg      <= s_arp_fail;
+      late_expiry_reg   <= s_late_expiry;
     end
   end
 
@@ -471,6 +516,8 @@ module bru_ctrl_regs #(
     err_set[BRU_GLOBAL_ERR_STATUS_WRITE_FAIL_LSB] = write_fail_reg;
     err_set[BRU_GLOBAL_ERR_STATUS_READ_FAIL_LSB] = read_fail_reg;
     err_set[BRU_GLOBAL_ERR_STATUS_UNEXPECTED_LSB] = unexpected_reg;
+    err_set[BRU_GLOBAL_ERR_STATUS_ARP_FAIL_LSB] = arp_fail_reg;
+    err_set[BRU_GLOBAL_ERR_STATUS_LATE_EXPIRY_LSB] = late_expiry_reg;
     int_set = {STATUS_W{1'b0}};
     int_set[BRU_GLOBAL_INT_STATUS_REFUSED_LSB] = refused_event;
     int_set[BRU_GLOBAL_INT_STATUS_ERROR_LSB] = |err_set;
@@ -478,6 +525,8 @@ module bru_ctrl_regs #(
     int_set[BRU_GLOBAL_INT_STATUS_DISABLED_BEAT_LSB] = |disabled_beat_reg;
     int_set[BRU_GLOBAL_INT_STATUS_FAILOVER_LSB] = failover_reg;
     int_set[BRU_GLOBAL_INT_STATUS_HALTED_LSB] = halted_reg;
+    int_set[BRU_GLOBAL_INT_STATUS_BACKOFF_LSB] = backoff_reg;
+    int_set[BRU_GLOBAL_INT_STATUS_ARP_RESOLVED_LSB] = arp_resolved_reg;
   end
 
   always @(posedge clk) begin
@@ -541,6 +590,12 @@ module bru_ctrl_regs #(
         read_data[BRU_GLOBAL_RATE_LIMIT_JUNK_LSB+:RATE_W] = junk_rate_reg;
         read_data[BRU_GLOBAL_RATE_LIMIT_ARP_LSB+:RATE_W]  = arp_rate_reg;
       end
+      ARP_TIMING_OFFSET: begin
+        read_data[BRU_GLOBAL_ARP_TIMING_RETRY_US_LSB+:ARP_TIME_W]   = arp_retry_reg;
+        read_data[BRU_GLOBAL_ARP_TIMING_REFRESH_MS_LSB+:ARP_TIME_W] = arp_refresh_reg;
+      end
+      ARP_ATTEMPTS_OFFSET:
+      read_data[BRU_GLOBAL_ARP_ATTEMPTS_COUNT_LSB+:ATTEMPTS_W] = arp_attempts_reg;
       INT_STATUS_OFFSET: read_data[STATUS_W-1:0] = int_status_reg;
       INT_MASK_OFFSET: read_data[STATUS_W-1:0] = int_mask_reg;
       ERR_STATUS_OFFSET: read_data[STATUS_W-1:0] = err_status_reg;
@@ -568,6 +623,9 @@ module bru_ctrl_regs #(
   assign cfg_mem_read_weight = read_weight_reg;
   assign cfg_junk_rate = junk_rate_reg;
   assign cfg_arp_rate = arp_rate_reg;
+  assign cfg_arp_retry_us = arp_retry_reg;
+  assign cfg_arp_refresh_ms = arp_refresh_reg;
+  assign cfg_arp_attempts = arp_attempts_reg;
   assign m_tick = tick_reg;
   assign m_time_us = time_us_reg;
   // The interrupt is held low in reset from the first cycle, not only after the first edge.

@@ -33,7 +33,20 @@ module bru_stats #(
     s_stat_write_fail,
     s_stat_read_error,
     s_stat_unexpected,
-    s_stat_expire_dropped
+    s_stat_expire_dropped,
+    s_stat_dead_report,
+    s_stat_failover,
+    s_stat_failover_index,
+    s_stat_halt,
+    s_stat_backoff,
+    s_stat_backoff_index,
+    s_stat_late_expiry,
+    s_stat_arp_request,
+    s_stat_arp_reply,
+    s_stat_arp_answered,
+    s_stat_arp_limited,
+    s_stat_arp_fail,
+    s_stat_arp_fail_index
 );
 
   // The shared definitions hold every field of the block and most are not used here.
@@ -44,14 +57,15 @@ module bru_stats #(
 
   // PARAMETERS
   // Counter slot {row, counter} matches the register layout, eight counters per row:
-  // row 0 global, rows 1 to 4 links, rows 5 to 8 ports, then one row per destination.
+  // rows 0 and 1 global, rows 2 to 5 links, rows 6 to 9 ports, then one row per destination.
   localparam WORD_W = 32;
   localparam COUNTER_W = 64;
   localparam ADDRESS_W = 16;
   localparam LINKS = BRU_STAT_LINK_COUNT;
   localparam PORTS = BRU_STAT_PORT_COUNT;
   localparam ROW_GLOBAL = 0;
-  localparam ROW_LINK = 1;
+  localparam GLOBAL_ROWS = 2;
+  localparam ROW_LINK = ROW_GLOBAL + GLOBAL_ROWS;
   localparam ROW_PORT = ROW_LINK + LINKS;
   localparam ROW_DEST = ROW_PORT + PORTS;
   localparam ROWS = ROW_DEST + NUM_DESTS;
@@ -71,9 +85,7 @@ module bru_stats #(
     end
   endfunction
 
-  localparam integer GLOBAL_COUNTERS = counter_of(
-      BRU_STAT_GLOBAL_EXPIRE_DROPPED_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
-  ) + 1;
+  localparam integer GLOBAL_COUNTERS = {25'd0, BRU_STAT_GLOBAL_EXPIRIES_LO_OFFSET} / ROW_SLOTS + 1;
   localparam integer LINK_COUNTERS = counter_of(
       BRU_STAT_LINK_TUSER_ERRORS_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
   ) + 1;
@@ -81,7 +93,7 @@ module bru_stats #(
       BRU_STAT_PORT_FILTERED_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
   ) + 1;
   localparam integer DEST_COUNTERS = counter_of(
-      BRU_STAT_DEST_EXPIRIES_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
+      BRU_STAT_DEST_ARP_FAILURES_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
   ) + 1;
   localparam integer PORT_BYTES_SLOT = counter_of(
       BRU_STAT_PORT_TX_BYTES_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
@@ -101,9 +113,18 @@ module bru_stats #(
   localparam integer DEST_IGNORED_SLOT = counter_of(
       BRU_STAT_DEST_ACKS_IGNORED_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
   );
+  localparam integer DEST_EXPIRIES_SLOT = counter_of(
+      BRU_STAT_DEST_EXPIRIES_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
+  );
+  localparam integer DEST_BACKOFFS_SLOT = counter_of(
+      BRU_STAT_DEST_BACKOFFS_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
+  );
+  localparam integer DEST_FAILOVERS_SLOT = counter_of(
+      BRU_STAT_DEST_FAILOVERS_LO_OFFSET[ROW_OFFSET_W-1:ROW_SLOT_W]
+  );
   // A register read takes one issue cycle and stalls the sweep for at most two,
   // and reads come at least five cycles apart, so every slot is flushed within
-  // 2.5 sweeps (820 cycles at full size). With at most four events, or eight
+  // 2.5 sweeps (840 cycles at full size). With at most four events, or eight
   // bytes on average plus one frame, per cycle, sixteen bits hold what a counter
   // gathers between flushes.
   localparam DELTA_W = 16;
@@ -111,7 +132,9 @@ module bru_stats #(
   localparam [ROW_W-1:0] FIRST_LINK_ROW = ROW_LINK;
   localparam [ROW_W-1:0] FIRST_PORT_ROW = ROW_PORT;
   localparam [ROW_W-1:0] FIRST_DEST_ROW = ROW_DEST;
-  localparam [ROW_SLOT_W:0] GLOBAL_READ_COUNTERS = GLOBAL_COUNTERS[ROW_SLOT_W:0];
+  localparam [ROW_SLOT_W:0] GLOBAL_FIRST_COUNTERS = ROW_SLOTS;
+  localparam integer GLOBAL_SECOND = GLOBAL_COUNTERS - ROW_SLOTS;
+  localparam [ROW_SLOT_W:0] GLOBAL_SECOND_COUNTERS = GLOBAL_SECOND[ROW_SLOT_W:0];
   localparam [ROW_SLOT_W:0] LINK_READ_COUNTERS = LINK_COUNTERS[ROW_SLOT_W:0];
   localparam [ROW_SLOT_W:0] PORT_READ_COUNTERS = PORT_COUNTERS[ROW_SLOT_W:0];
   localparam [ROW_SLOT_W:0] DEST_READ_COUNTERS = DEST_COUNTERS[ROW_SLOT_W:0];
@@ -152,6 +175,19 @@ module bru_stats #(
   input wire s_stat_read_error;
   input wire s_stat_unexpected;
   input wire s_stat_expire_dropped;
+  input wire s_stat_dead_report;
+  input wire s_stat_failover;
+  input wire [BRU_DEST_W-1:0] s_stat_failover_index;
+  input wire s_stat_halt;
+  input wire s_stat_backoff;
+  input wire [BRU_DEST_W-1:0] s_stat_backoff_index;
+  input wire s_stat_late_expiry;
+  input wire s_stat_arp_request;
+  input wire s_stat_arp_reply;
+  input wire s_stat_arp_answered;
+  input wire s_stat_arp_limited;
+  input wire s_stat_arp_fail;
+  input wire [BRU_DEST_W-1:0] s_stat_arp_fail_index;
 
   // EVENT INPUTS
   // Events are registered, grouped as counter-major vectors in register order.
@@ -164,21 +200,41 @@ module bru_stats #(
   reg ack_reg;
   reg ignored_reg;
   reg expiry_reg;
+  reg failover_reg;
+  reg backoff_reg;
+  reg arp_fail_reg;
+  reg [BRU_DEST_W-1:0] failover_index_reg;
+  reg [BRU_DEST_W-1:0] backoff_index_reg;
+  reg [BRU_DEST_W-1:0] arp_fail_index_reg;
   reg [BRU_DEST_W-1:0] frame_index_reg;
   reg [BRU_DEST_W-1:0] ack_index_reg;
   reg [BRU_DEST_W-1:0] expiry_index_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      global_reg  <= {GLOBAL_COUNTERS{1'b0}};
-      link_reg    <= {LINK_COUNTERS * LINKS{1'b0}};
-      port_reg    <= {PORT_COUNTERS * PORTS{1'b0}};
-      frame_reg   <= 1'b0;
-      ack_reg     <= 1'b0;
-      ignored_reg <= 1'b0;
-      expiry_reg  <= 1'b0;
+      global_reg   <= {GLOBAL_COUNTERS{1'b0}};
+      link_reg     <= {LINK_COUNTERS * LINKS{1'b0}};
+      port_reg     <= {PORT_COUNTERS * PORTS{1'b0}};
+      frame_reg    <= 1'b0;
+      ack_reg      <= 1'b0;
+      ignored_reg  <= 1'b0;
+      expiry_reg   <= 1'b0;
+      failover_reg <= 1'b0;
+      backoff_reg  <= 1'b0;
+      arp_fail_reg <= 1'b0;
     end else begin
       global_reg <= {
+        s_stat_dest_expiry,
+        s_stat_arp_fail,
+        s_stat_arp_limited,
+        s_stat_arp_answered,
+        s_stat_arp_reply,
+        s_stat_arp_request,
+        s_stat_late_expiry,
+        s_stat_backoff,
+        s_stat_halt,
+        s_stat_failover,
+        s_stat_dead_report,
         s_stat_expire_dropped,
         s_stat_unexpected,
         s_stat_read_error,
@@ -206,6 +262,9 @@ module bru_stats #(
       ack_reg <= s_stat_dest_ack;
       ignored_reg <= s_stat_dest_ack_ignored;
       expiry_reg <= s_stat_dest_expiry;
+      failover_reg <= s_stat_failover;
+      backoff_reg <= s_stat_backoff;
+      arp_fail_reg <= s_stat_arp_fail;
     end
   end
 
@@ -215,6 +274,9 @@ module bru_stats #(
     frame_index_reg  <= s_stat_dest_frame_index;
     ack_index_reg    <= s_stat_dest_ack_index;
     expiry_index_reg <= s_stat_dest_expiry_index;
+    failover_index_reg <= s_stat_failover_index;
+    backoff_index_reg <= s_stat_backoff_index;
+    arp_fail_index_reg <= s_stat_arp_fail_index;
   end
 
   // FLUSH ISSUE
@@ -278,7 +340,8 @@ module bru_stats #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : counter_slot
       localparam ROW = slot / ROW_SLOTS;
       localparam COUNTER = slot % ROW_SLOTS;
-      localparam IS_GLOBAL = ROW == ROW_GLOBAL && COUNTER < GLOBAL_COUNTERS;
+      localparam GLOBAL_INDEX = (ROW - ROW_GLOBAL) * ROW_SLOTS + COUNTER;
+      localparam IS_GLOBAL = ROW < ROW_LINK && GLOBAL_INDEX < GLOBAL_COUNTERS;
       localparam IS_LINK = ROW >= ROW_LINK && ROW < ROW_PORT && COUNTER < LINK_COUNTERS;
       localparam IS_PORT = ROW >= ROW_PORT && ROW < ROW_DEST && COUNTER < PORT_COUNTERS;
       localparam IS_DEST = ROW >= ROW_DEST && COUNTER < DEST_COUNTERS;
@@ -290,7 +353,7 @@ module bru_stats #(
       wire [INCREMENT_W-1:0] increment;
 
       if (IS_GLOBAL) begin : global_counter
-        assign increment = {{(INCREMENT_W - 1) {1'b0}}, global_reg[COUNTER]};
+        assign increment = {{(INCREMENT_W - 1) {1'b0}}, global_reg[GLOBAL_INDEX]};
       end else if (IS_LINK) begin : link_counter
         assign increment = {{(INCREMENT_W - 1) {1'b0}}, link_reg[COUNTER*LINKS+LINK]};
       end else if (IS_BYTES) begin : byte_counter
@@ -313,7 +376,10 @@ module bru_stats #(
         wire hit = (COUNTER == DEST_FRAMES_SLOT) ? frame_reg && frame_index_reg == INDEX :
             (COUNTER == DEST_ACKS_SLOT) ? ack_reg && ack_index_reg == INDEX :
             (COUNTER == DEST_IGNORED_SLOT) ? ignored_reg && ack_index_reg == INDEX :
-            expiry_reg && expiry_index_reg == INDEX;
+            (COUNTER == DEST_EXPIRIES_SLOT) ? expiry_reg && expiry_index_reg == INDEX :
+            (COUNTER == DEST_BACKOFFS_SLOT) ? backoff_reg && backoff_index_reg == INDEX :
+            (COUNTER == DEST_FAILOVERS_SLOT) ? failover_reg && failover_index_reg == INDEX :
+            arp_fail_reg && arp_fail_index_reg == INDEX;
         assign increment = {{(INCREMENT_W - 1) {1'b0}}, hit};
       end else begin : no_counter
         assign increment = {INCREMENT_W{1'b0}};
@@ -423,8 +489,9 @@ module bru_stats #(
     counters_in_row = {(ROW_SLOT_W + 1) {1'b0}};
     if (read_address >= BRU_STAT_GLOBAL_BASE &&
         read_address < BRU_STAT_GLOBAL_BASE + BRU_STAT_GLOBAL_COUNT * BRU_STAT_GLOBAL_STRIDE) begin
+      row = {{(ROW_W - 1) {1'b0}}, read_address[ROW_OFFSET_W]};
       row_valid = 1'b1;
-      counters_in_row = GLOBAL_READ_COUNTERS;
+      counters_in_row = read_address[ROW_OFFSET_W] ? GLOBAL_SECOND_COUNTERS : GLOBAL_FIRST_COUNTERS;
     end else if (read_address >= BRU_STAT_LINK_BASE &&
                  read_address < BRU_STAT_LINK_BASE + LINKS * BRU_STAT_LINK_STRIDE) begin
       row = FIRST_LINK_ROW + link_row;

@@ -7,7 +7,7 @@ package ctrl_env_pkg;
   localparam int STREAMS = 64;
   localparam int MAX_DESTS = 32;
   localparam int DEST_WORDS = 13;
-  localparam int STATUS_W = 6;
+  localparam int STATUS_W = 8;
 
   typedef struct packed {
     bit [5:0]  index;
@@ -323,6 +323,7 @@ package ctrl_env_pkg;
         end
       end
       if (sum > staging_pages * 256) return BRU_REFUSE_QUOTA_SUM;
+      if (enable && quota < stream_need()) return BRU_REFUSE_STREAM_QUOTA;
       stream_active_enable[index] = enable;
       stream_active_quota[index] = 17'(quota);
       row.index = 6'(index);
@@ -331,6 +332,13 @@ package ctrl_env_pkg;
       row.quota = 17'(quota);
       expected_streams.push_back(row);
       return BRU_REFUSE_NONE;
+    endfunction
+
+    // An enabled stream's quota must hold a frame, the part words, the skid and the hysteresis.
+    function int stream_need();
+      return int'(field(BRU_GLOBAL_PAYLOAD_SIZE, BRU_GLOBAL_PAYLOAD_SIZE_SIZE_MASK, 0)) + 16 +
+          int'(field(BRU_GLOBAL_SKID, BRU_GLOBAL_SKID_BYTES_MASK, 0)) +
+          int'(field(BRU_GLOBAL_XOFF_HYSTERESIS, BRU_GLOBAL_XOFF_HYSTERESIS_BYTES_MASK, 0));
     endfunction
 
     function int dest_commit(int index, output bit deferred);
@@ -364,8 +372,15 @@ package ctrl_env_pkg;
         return BRU_REFUSE_DEST_BUSY;
       end
       if (rto_min == 0 || rto_min > rto_max) return BRU_REFUSE_TIMEOUT_RANGE;
-      if ((words[11] & BRU_DEST_WEIGHT_INV_WEIGHT_MASK) == 0) return BRU_REFUSE_ZERO_WEIGHT;
+      if ((words[11] & BRU_DEST_WEIGHT_INV_WEIGHT_MASK) == 0 ||
+          (words[6] & BRU_DEST_STANDBY_MAC_HI_RETX_RATE_MASK) == 0) begin
+        return BRU_REFUSE_ZERO_WEIGHT;
+      end
       if (enable && !port_active_enable[port]) return BRU_REFUSE_PORT_DISABLED;
+      if (enable && dest_state[index] == BRU_DEST_STATE_DISABLED &&
+          ((words[0] & BRU_DEST_CTRL_EPOCH_MASK) >> BRU_DEST_CTRL_EPOCH_LSB) == dest_epoch[index]) begin
+        return BRU_REFUSE_EPOCH_REUSED;
+      end
       deferred = port != dest_active_port[index] && dest_busy[index];
       for (int word = 0; word < DEST_WORDS; word++) dest_active[index][word] = words[word];
       dest_active_port[index] = deferred ? dest_active_port[index] : 2'(port);
@@ -393,8 +408,10 @@ package ctrl_env_pkg;
       expected_dests.push_back(row);
     endfunction
 
-    // The active standby address becomes the server address in both copies.
+    // The active standby address becomes the server address in both copies, and the
+    // swapped active row is written to the units.
     function void failover(int dest);
+      dest_row_t row;
       bit [31:0] udp = shadow_dest(dest, 3) & BRU_DEST_SERVER_MAC_HI_UDP_PORT_MASK;
       bit [31:0] standby_mac_hi = dest_active[dest][6] & BRU_DEST_STANDBY_MAC_HI_MAC_MASK;
       int address = BRU_DEST_BASE + dest * BRU_DEST_STRIDE;
@@ -407,6 +424,12 @@ package ctrl_env_pkg;
       dest_active[dest][0] = dest_active[dest][0] & ~BRU_DEST_CTRL_STANDBY_VALID_MASK;
       dest_active[dest][1] = dest_active[dest][4];
       dest_active[dest][2] = dest_active[dest][5];
+      row.index = 5'(dest);
+      row.port = dest_active_port[dest];
+      for (int word = 0; word < DEST_WORDS; word++)
+      row.words[word*32+:32] = dest_active[dest][word];
+      row.words[BRU_DEST_CTRL_PORT_LSB+:2] = row.port;
+      expected_dests.push_back(row);
     endfunction
 
     // COUNTERS
@@ -507,6 +530,15 @@ package ctrl_env_pkg;
       vif.unexpected <= 0;
       vif.failover_event <= 0;
       vif.halted_event <= 0;
+      vif.dest_backoff <= 0;
+      vif.dest_backoff_index <= '0;
+      vif.arp_request <= 0;
+      vif.arp_reply <= 0;
+      vif.arp_answered <= 0;
+      vif.arp_limited <= 0;
+      vif.arp_fail <= 0;
+      vif.arp_fail_index <= '0;
+      vif.late_expiry <= 0;
     endtask
 
     // COUNTER ADDRESSES
@@ -556,6 +588,26 @@ package ctrl_env_pkg;
       if (vif.read_error) model.add(BRU_STAT_GLOBAL_DRAM_READ_ERROR_LO, 1);
       if (vif.unexpected) model.add(BRU_STAT_GLOBAL_DRAM_UNEXPECTED_LO, 1);
       if (vif.expire_dropped) model.add(BRU_STAT_GLOBAL_EXPIRE_DROPPED_LO, 1);
+      if (vif.failover_event) model.add(BRU_STAT_GLOBAL_DEAD_REPORTS_LO, 1);
+      if (vif.failover_valid) begin
+        model.add(BRU_STAT_GLOBAL_FAILOVERS_LO, 1);
+        model.add(dest_counter(vif.failover_dest, 6), 1);
+      end
+      if (vif.halted_event) model.add(BRU_STAT_GLOBAL_HALTS_LO, 1);
+      if (vif.dest_backoff) begin
+        model.add(BRU_STAT_GLOBAL_BACKOFFS_LO, 1);
+        model.add(dest_counter(vif.dest_backoff_index, 5), 1);
+      end
+      if (vif.late_expiry) model.add(BRU_STAT_GLOBAL_LATE_EXPIRIES_LO, 1);
+      if (vif.arp_request) model.add(BRU_STAT_GLOBAL_ARP_REQUESTS_LO, 1);
+      if (vif.arp_reply) model.add(BRU_STAT_GLOBAL_ARP_REPLIES_LO, 1);
+      if (vif.arp_answered) model.add(BRU_STAT_GLOBAL_ARP_ANSWERED_LO, 1);
+      if (vif.arp_limited) model.add(BRU_STAT_GLOBAL_ARP_LIMITED_LO, 1);
+      if (vif.arp_fail) begin
+        model.add(BRU_STAT_GLOBAL_ARP_FAILURES_LO, 1);
+        model.add(dest_counter(vif.arp_fail_index, 7), 1);
+      end
+      if (vif.dest_expiry) model.add(BRU_STAT_GLOBAL_EXPIRIES_LO, 1);
       // status bits
       if (|vif.link_framing_error) model.err_status[BRU_GLOBAL_ERR_STATUS_FRAMING_LSB] = 1;
       if (|vif.link_quota_overrun) model.err_status[BRU_GLOBAL_ERR_STATUS_QUOTA_OVERRUN_LSB] = 1;
@@ -563,14 +615,19 @@ package ctrl_env_pkg;
       if (vif.write_fail) model.err_status[BRU_GLOBAL_ERR_STATUS_WRITE_FAIL_LSB] = 1;
       if (vif.read_fail) model.err_status[BRU_GLOBAL_ERR_STATUS_READ_FAIL_LSB] = 1;
       if (vif.unexpected) model.err_status[BRU_GLOBAL_ERR_STATUS_UNEXPECTED_LSB] = 1;
+      if (vif.arp_fail) model.err_status[BRU_GLOBAL_ERR_STATUS_ARP_FAIL_LSB] = 1;
+      if (vif.late_expiry) model.err_status[BRU_GLOBAL_ERR_STATUS_LATE_EXPIRY_LSB] = 1;
       if (|vif.link_framing_error || |vif.link_quota_overrun || |vif.link_staging_full ||
-          vif.write_fail || vif.read_fail || vif.unexpected) begin
+          vif.write_fail || vif.read_fail || vif.unexpected || vif.arp_fail ||
+          vif.late_expiry) begin
         model.int_status[BRU_GLOBAL_INT_STATUS_ERROR_LSB] = 1;
       end
       if (|vif.link_truncated) model.int_status[BRU_GLOBAL_INT_STATUS_TRUNCATED_LSB] = 1;
       if (|vif.link_disabled_beat) model.int_status[BRU_GLOBAL_INT_STATUS_DISABLED_BEAT_LSB] = 1;
       if (vif.failover_event) model.int_status[BRU_GLOBAL_INT_STATUS_FAILOVER_LSB] = 1;
       if (vif.halted_event) model.int_status[BRU_GLOBAL_INT_STATUS_HALTED_LSB] = 1;
+      if (vif.dest_backoff) model.int_status[BRU_GLOBAL_INT_STATUS_BACKOFF_LSB] = 1;
+      if (vif.arp_reply) model.int_status[BRU_GLOBAL_INT_STATUS_ARP_RESOLVED_LSB] = 1;
     endfunction
 
     function bit chance();
@@ -627,6 +684,17 @@ package ctrl_env_pkg;
       vif.expire_dropped <= chance();
       vif.write_fail <= chance();
       vif.unexpected <= chance();
+      vif.failover_event <= chance();
+      vif.halted_event <= chance();
+      vif.dest_backoff <= chance();
+      vif.dest_backoff_index <= 5'($urandom_range(3));
+      vif.arp_request <= chance();
+      vif.arp_reply <= chance();
+      vif.arp_answered <= chance();
+      vif.arp_limited <= chance();
+      vif.arp_fail <= chance();
+      vif.arp_fail_index <= 5'($urandom_range(3));
+      vif.late_expiry <= chance();
     endtask
 
     // MONITOR AND DRIVER
@@ -671,12 +739,13 @@ package ctrl_env_pkg;
       words[0] |= 32'(vif.dest_port) << BRU_DEST_CTRL_PORT_LSB;
       words[0] |= 32'(vif.dest_retry_limit) << BRU_DEST_CTRL_RETRY_LIMIT_LSB;
       words[0] |= 32'(vif.dest_backoff_cap) << BRU_DEST_CTRL_BACKOFF_CAP_LSB;
+      words[0] |= 32'(vif.dest_row_epoch) << BRU_DEST_CTRL_EPOCH_LSB;
       words[1]  = vif.dest_server_ip;
       words[2]  = vif.dest_server_mac[31:0];
       words[3]  = {vif.dest_server_udp, vif.dest_server_mac[47:32]};
       words[4]  = vif.dest_standby_ip;
       words[5]  = vif.dest_standby_mac[31:0];
-      words[6]  = {16'h0, vif.dest_standby_mac[47:32]};
+      words[6]  = {vif.dest_retx_rate, vif.dest_standby_mac[47:32]};
       words[7]  = {12'h0, vif.dest_region_log2, 2'b00, vif.dest_region_base};
       words[8]  = {1'b0, vif.dest_quota, 3'b000, vif.dest_window_limit};
       words[9]  = vif.dest_start_seq;
@@ -887,7 +956,10 @@ package ctrl_env_pkg;
           vif.mem_write_weight !== model.value[BRU_GLOBAL_MEM_WEIGHT][15:0] ||
           vif.mem_read_weight !== model.value[BRU_GLOBAL_MEM_WEIGHT][31:16] ||
           vif.junk_rate !== model.value[BRU_GLOBAL_RATE_LIMIT][15:0] ||
-          vif.arp_rate !== model.value[BRU_GLOBAL_RATE_LIMIT][31:16]) begin
+          vif.arp_rate !== model.value[BRU_GLOBAL_RATE_LIMIT][31:16] ||
+          vif.arp_retry_us !== model.value[BRU_GLOBAL_ARP_TIMING][15:0] ||
+          vif.arp_refresh_ms !== model.value[BRU_GLOBAL_ARP_TIMING][31:16] ||
+          vif.arp_attempts !== model.value[BRU_GLOBAL_ARP_ATTEMPTS][3:0]) begin
         error($sformatf("%s: global levels differ from the registers", step));
       end
     endfunction

@@ -35,6 +35,9 @@ interface ctrl_if (
   logic [  15:0] mem_read_weight;
   logic [  15:0] junk_rate;
   logic [  15:0] arp_rate;
+  logic [  15:0] arp_retry_us;
+  logic [  15:0] arp_refresh_ms;
+  logic [   3:0] arp_attempts;
   logic [   3:0] port_enable;
   logic [   3:0] port_rate_25g;
   logic [  31:0] port_retx_share;
@@ -70,6 +73,8 @@ interface ctrl_if (
   logic [  15:0] dest_intake_burst;
   logic [   7:0] dest_loss_backoff;
   logic [   7:0] dest_loss_dead;
+  logic [   7:0] dest_row_epoch;
+  logic [  15:0] dest_retx_rate;
   logic [  31:0] port_pending;
   logic [  31:0] dest_busy;
   // time and unit status
@@ -83,7 +88,6 @@ interface ctrl_if (
   logic [  31:0] dest_resolved;
   logic [  31:0] dest_nocopy;
   logic          failover_valid;
-  logic          failover_ready;
   logic [   4:0] failover_dest;
   // event pulses
   logic [   3:0] link_event;
@@ -117,6 +121,15 @@ interface ctrl_if (
   logic          unexpected;
   logic          failover_event;
   logic          halted_event;
+  logic          dest_backoff;
+  logic [   4:0] dest_backoff_index;
+  logic          arp_request;
+  logic          arp_reply;
+  logic          arp_answered;
+  logic          arp_limited;
+  logic          arp_fail;
+  logic [   4:0] arp_fail_index;
+  logic          late_expiry;
 endinterface
 
 // One bru_ctrl with its destination vectors cut to NUM_DESTS.
@@ -171,6 +184,9 @@ module ctrl_dut #(
       .cfg_mem_read_weight      (bus.mem_read_weight),
       .cfg_junk_rate            (bus.junk_rate),
       .cfg_arp_rate             (bus.arp_rate),
+      .cfg_arp_retry_us         (bus.arp_retry_us),
+      .cfg_arp_refresh_ms       (bus.arp_refresh_ms),
+      .cfg_arp_attempts         (bus.arp_attempts),
       .cfg_port_enable          (bus.port_enable),
       .cfg_port_rate_25g        (bus.port_rate_25g),
       .cfg_port_retx_share      (bus.port_retx_share),
@@ -205,6 +221,8 @@ module ctrl_dut #(
       .cfg_dest_intake_burst    (bus.dest_intake_burst),
       .cfg_dest_loss_backoff    (bus.dest_loss_backoff),
       .cfg_dest_loss_dead       (bus.dest_loss_dead),
+      .cfg_dest_epoch           (bus.dest_row_epoch),
+      .cfg_dest_retx_rate       (bus.dest_retx_rate),
       .m_dest_port_pending      (bus.port_pending[NUM_DESTS-1:0]),
       .s_dest_busy              (bus.dest_busy[NUM_DESTS-1:0]),
       .m_tick                   (bus.tick),
@@ -217,7 +235,6 @@ module ctrl_dut #(
       .s_dest_resolved          (bus.dest_resolved[NUM_DESTS-1:0]),
       .s_dest_nocopy            (bus.dest_nocopy[NUM_DESTS-1:0]),
       .s_failover_valid         (bus.failover_valid),
-      .s_failover_ready         (bus.failover_ready),
       .s_failover_dest          (bus.failover_dest),
       .s_stat_link_event        (bus.link_event),
       .s_stat_link_truncated    (bus.link_truncated),
@@ -249,7 +266,16 @@ module ctrl_dut #(
       .s_err_read_fail          (bus.read_fail),
       .s_err_unexpected         (bus.unexpected),
       .s_event_failover         (bus.failover_event),
-      .s_event_halted           (bus.halted_event)
+      .s_event_halted           (bus.halted_event),
+      .s_stat_dest_backoff      (bus.dest_backoff),
+      .s_stat_dest_backoff_index(bus.dest_backoff_index),
+      .s_stat_arp_request       (bus.arp_request),
+      .s_stat_arp_reply         (bus.arp_reply),
+      .s_stat_arp_answered      (bus.arp_answered),
+      .s_stat_arp_limited       (bus.arp_limited),
+      .s_err_arp_fail           (bus.arp_fail),
+      .s_err_arp_fail_index     (bus.arp_fail_index),
+      .s_err_late_expiry        (bus.late_expiry)
   );
 
 endmodule

@@ -108,12 +108,16 @@ package ctrl_tests_pkg;
     endtask
 
     // A destination row with random addresses and the given checked fields.
+    // The session epoch differs from the current one, so enabling never hits EPOCH_REUSED.
     task write_dest(int dest, bit enable, int port, int base, int log2, int limit, int rto_min,
                     int rto_max, int inv_weight);
+      bit [7:0] epoch = env.model.dest_epoch[dest] + 8'($urandom_range(255, 1));
       env.write_check(
           dest_address(dest, 0), {
-          17'h0, 3'($urandom), 4'($urandom), 2'b00, 2'(port), 2'b00, 1'($urandom), enable});
-      for (int word = 1; word <= 6; word++) env.write_check(dest_address(dest, word), $urandom);
+          8'h0, epoch, 1'b0, 3'($urandom), 4'($urandom), 2'b00, 2'(port), 2'b00, 1'($urandom),
+          enable});
+      for (int word = 1; word <= 5; word++) env.write_check(dest_address(dest, word), $urandom);
+      env.write_check(dest_address(dest, 6), {16'($urandom_range(65535, 1)), 16'($urandom)});
       env.write_check(dest_address(dest, 7), {12'h0, 4'(log2), 2'b00, 14'(base)});
       env.write_check(dest_address(dest, 8), {1'b0, 15'($urandom), 3'b000, 13'(limit)});
       env.write_check(dest_address(dest, 9), $urandom);
@@ -179,9 +183,9 @@ package ctrl_tests_pkg;
     // UNMAPPED ADDRESSES AND IGNORED LOW BITS
     task test_unmapped();
       holes = '{
-          'h003c,
+          'h005c,
           'h004c,
-          'h0058,
+          'h00f8,
           'h00fc,
           'h0110,
           'h013c,
@@ -191,8 +195,8 @@ package ctrl_tests_pkg;
           'h0408,
           'h040c,
           'h07fc,
-          'h1028,
-          'h103c,
+          'h1080,
+          'h10fc,
           'h1128,
           'h113c,
           'h1300,
@@ -241,10 +245,14 @@ package ctrl_tests_pkg;
 
     // STREAM COMMITS
     // Four streams of a link fill its staging exactly, so one byte more is refused.
+    // The frame rule of test_stream_quota is kept low here so that it does not hide the sum.
     task test_stream_commits();
       int staging = env.model.staging_pages * 256;
       int quota = staging / 4 - 512;
       int dests = env.model.num_dests;
+      env.write_check(BRU_GLOBAL_PAYLOAD_SIZE, 64);
+      env.write_check(BRU_GLOBAL_SKID, 192);
+      env.write_check(BRU_GLOBAL_XOFF_HYSTERESIS, 0);
       for (int stream = 16; stream < 20; stream++) begin
         write_stream(stream, 1, $urandom_range(dests - 1), quota);
         commit_and_check(BRU_COMMIT_KIND_STREAM, stream, "stream fill");
@@ -263,6 +271,9 @@ package ctrl_tests_pkg;
         write_stream(stream, 1, $urandom_range(31), $urandom_range(staging / 8));
         commit_and_check(BRU_COMMIT_KIND_STREAM, stream, "stream random quota");
       end
+      env.write_check(BRU_GLOBAL_PAYLOAD_SIZE, 1400);
+      env.write_check(BRU_GLOBAL_SKID, 512);
+      env.write_check(BRU_GLOBAL_XOFF_HYSTERESIS, 1024);
     endtask
 
     // DESTINATION COMMITS
@@ -408,6 +419,16 @@ package ctrl_tests_pkg;
     endtask
 
     // FAILOVER SWAP
+    // A failover is a pulse that is always taken. The swap waits for the engine and is
+    // written to the units as a row write of the destination.
+    task pulse_failover(int dest);
+      env.vif.failover_valid <= 1;
+      env.vif.failover_dest  <= 5'(dest);
+      @(posedge env.vif.clk);
+      env.vif.failover_valid <= 0;
+      env.model.failover(dest);
+    endtask
+
     task test_failover();
       int dest = 6;
       write_dest(dest, 1, 0, 1024, 9, 100, 200, 10000, 256);
@@ -415,32 +436,18 @@ package ctrl_tests_pkg;
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "destination with standby");
       // A shadow edit of the standby that was never committed does not take part.
       env.write_check(dest_address(dest, 4), $urandom);
-      if (env.vif.failover_ready !== 1'b1) env.error("failover request not ready");
-      env.vif.failover_valid <= 1;
-      env.vif.failover_dest  <= 5'(dest);
-      @(posedge env.vif.clk);
-      while (!env.vif.failover_ready) @(posedge env.vif.clk);
-      env.vif.failover_valid <= 0;
-      env.model.failover(dest);
-      @(posedge env.vif.clk);
-      if (env.vif.failover_ready !== 1'b0) env.error("failover ready while a swap waits");
+      pulse_failover(dest);
       wait_cycles(8);
+      env.check_rows("failover swap");
       for (int word = 0; word < 13; word++) env.read_check(dest_address(dest, word));
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "commit after failover");
-      // A failover request in the cycle of a commit request.
+      // A failover pulse in the cycle of a commit request.
       env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
       env.write_check(dest_address(dest, 5), $urandom);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "standby again");
       fork
         env.commit(BRU_COMMIT_KIND_DEST, 7);
-        begin
-          env.vif.failover_valid <= 1;
-          env.vif.failover_dest  <= 5'(dest);
-          @(posedge env.vif.clk);
-          while (!env.vif.failover_ready) @(posedge env.vif.clk);
-          env.vif.failover_valid <= 0;
-          env.model.failover(dest);
-        end
+        pulse_failover(dest);
       join
       wait_cycles(10);
       read_status();
@@ -454,16 +461,106 @@ package ctrl_tests_pkg;
       env.write_check(dest_address(dest, 0), (env.model.shadow_dest(dest, 0
                       ) & ~BRU_DEST_CTRL_PORT_MASK) | 32'h10);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "move waits");
-      env.vif.failover_valid <= 1;
-      env.vif.failover_dest  <= 5'(dest);
-      @(posedge env.vif.clk);
-      while (!env.vif.failover_ready) @(posedge env.vif.clk);
-      env.vif.failover_valid <= 0;
-      env.model.failover(dest);
+      pulse_failover(dest);
       wait_cycles(8);
       set_busy(dest, 0);
       env.check_rows("move after a failover");
       for (int word = 0; word < 4; word++) env.read_check(dest_address(dest, word));
+    endtask
+
+    // Failover pulses of several destinations in consecutive cycles all wait and are
+    // swapped one after another, in round-robin order from the lowest index.
+    task test_failover_burst();
+      int dests[$] = '{12, 3, 9, 20};
+      foreach (dests[k]) begin
+        if (dests[k] >= env.model.num_dests) continue;
+        write_dest(dests[k], 1, 0, 512 * k, 9, 100, 200, 10000, 256);
+        env.write_check(dest_address(dests[k], 0), env.model.shadow_dest(dests[k], 0) | 32'h2);
+        commit_and_check(BRU_COMMIT_KIND_DEST, dests[k], "standby for the burst");
+      end
+      dests.sort();
+      foreach (dests[k]) begin
+        if (dests[k] >= env.model.num_dests) continue;
+        env.vif.failover_valid <= 1;
+        env.vif.failover_dest  <= 5'(dests[k]);
+        @(posedge env.vif.clk);
+        env.model.failover(dests[k]);
+      end
+      env.vif.failover_valid <= 0;
+      wait_cycles(30);
+      env.check_rows("failover burst");
+      foreach (dests[k]) begin
+        if (dests[k] >= env.model.num_dests) continue;
+        for (int word = 0; word < 7; word++) env.read_check(dest_address(dests[k], word));
+      end
+    endtask
+
+    // SESSION EPOCH
+    // Enabling a DISABLED destination with its current epoch is refused. The same epoch
+    // is accepted for a destination that is not DISABLED, where it is not used.
+    task test_epoch();
+      int dest = 11 % env.model.num_dests;
+      bit [31:0] ctrl;
+      write_dest(dest, 0, 0, 0, 9, 100, 200, 10000, 256);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "epoch row disabled");
+      for (int round = 0; round < 4; round++) begin
+        bit [7:0] current = 8'($urandom);
+        env.model.dest_epoch[dest] = current;
+        env.vif.dest_epoch[dest*8+:8] <= current;
+        wait_cycles(2);
+        ctrl = (env.model.shadow_dest(dest, 0) & ~BRU_DEST_CTRL_EPOCH_MASK) |
+            (32'(current) << BRU_DEST_CTRL_EPOCH_LSB) | 32'h1;
+        env.write_check(dest_address(dest, 0), ctrl);
+        commit_and_check(BRU_COMMIT_KIND_DEST, dest, "session with the current epoch");
+        set_state(dest, BRU_DEST_STATE_ACTIVE);
+        commit_and_check(BRU_COMMIT_KIND_DEST, dest, "current epoch while active");
+        set_state(dest, BRU_DEST_STATE_DISABLED);
+        env.write_check(dest_address(dest, 0), ctrl ^ (32'(8'($urandom_range(255, 1))) <<
+                                                         BRU_DEST_CTRL_EPOCH_LSB));
+        commit_and_check(BRU_COMMIT_KIND_DEST, dest, "session with a new epoch");
+        env.write_check(dest_address(dest, 0), ctrl & ~32'h1);
+        commit_and_check(BRU_COMMIT_KIND_DEST, dest, "disable with the current epoch");
+      end
+      // A zero retransmit rate is refused like a zero weight.
+      env.write_check(dest_address(dest, 6), env.model.shadow_dest(dest, 6) &
+                      ~BRU_DEST_STANDBY_MAC_HI_RETX_RATE_MASK);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "zero retransmit rate");
+      env.write_check(dest_address(dest, 6), env.model.shadow_dest(dest, 6) | 32'h0001_0000);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "retransmit rate one");
+      env.model.dest_epoch[dest] = 0;
+      env.vif.dest_epoch[dest*8+:8] <= 8'h0;
+      wait_cycles(2);
+    endtask
+
+    // STREAM QUOTA FOR ONE FRAME
+    // An enabled stream needs PAYLOAD_SIZE + 16 + SKID + XOFF_HYSTERESIS bytes of quota,
+    // checked at the commit with the global values of the time.
+    task test_stream_quota();
+      int stream = 45;
+      int need;
+      env.write_check(BRU_GLOBAL_PAYLOAD_SIZE, 1400);
+      env.write_check(BRU_GLOBAL_SKID, 512);
+      env.write_check(BRU_GLOBAL_XOFF_HYSTERESIS, 1024);
+      need = env.model.stream_need();
+      write_stream(stream, 1, 0, need - 1);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, stream, "quota one byte short");
+      write_stream(stream, 1, 0, need);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, stream, "quota exactly one frame");
+      write_stream(stream, 0, 0, 0);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, stream, "disabled stream with no quota");
+      for (int round = 0; round < 6; round++) begin
+        env.write_check(BRU_GLOBAL_PAYLOAD_SIZE, $urandom_range(2016, 64));
+        env.write_check(BRU_GLOBAL_SKID, $urandom_range(4096));
+        env.write_check(BRU_GLOBAL_XOFF_HYSTERESIS, $urandom_range(4096));
+        need = env.model.stream_need();
+        write_stream(stream, 1, 0, need + $urandom_range(2) - 1);
+        commit_and_check(BRU_COMMIT_KIND_STREAM, stream, "quota near one frame");
+      end
+      write_stream(stream, 0, 0, 0);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, stream, "stream off");
+      env.write_check(BRU_GLOBAL_PAYLOAD_SIZE, 1400);
+      env.write_check(BRU_GLOBAL_SKID, 512);
+      env.write_check(BRU_GLOBAL_XOFF_HYSTERESIS, 1024);
     endtask
 
     // LIVE STATUS
@@ -479,7 +576,7 @@ package ctrl_tests_pkg;
 
     // COUNTERS
     task read_all_counters();
-      for (int counter = 0; counter < 5; counter++) begin
+      for (int counter = 0; counter < 16; counter++) begin
         env.counter_check(BRU_STAT_GLOBAL_BASE + counter * 8);
       end
       for (int link = 0; link < 4; link++) begin
@@ -491,7 +588,7 @@ package ctrl_tests_pkg;
         env.counter_check(env.port_counter(port, counter));
       end
       for (int dest = 0; dest < env.model.num_dests; dest++) begin
-        for (int counter = 0; counter < 5; counter++)
+        for (int counter = 0; counter < 8; counter++)
         env.counter_check(env.dest_counter(dest, counter));
       end
       env.read_check(env.dest_counter(env.model.num_dests, 0));
@@ -501,10 +598,10 @@ package ctrl_tests_pkg;
       case ($urandom_range(
           3
       ))
-        0: return BRU_STAT_GLOBAL_BASE + $urandom_range(4) * 8;
+        0: return BRU_STAT_GLOBAL_BASE + $urandom_range(15) * 8;
         1: return env.link_counter($urandom_range(3), $urandom_range(4));
         2: return env.port_counter($urandom_range(3), $urandom_range(7));
-        default: return env.dest_counter($urandom_range(3), $urandom_range(4));
+        default: return env.dest_counter($urandom_range(3), $urandom_range(7));
       endcase
     endfunction
 
@@ -527,7 +624,7 @@ package ctrl_tests_pkg;
 
     // INTERRUPTS
     // Event sources in the order of the interrupt test, with their INT_STATUS bit.
-    localparam int SOURCES = 10;
+    localparam int SOURCES = 14;
 
     function int source_bit(int source);
       case (source)
@@ -535,6 +632,8 @@ package ctrl_tests_pkg;
         7: return BRU_GLOBAL_INT_STATUS_DISABLED_BEAT_LSB;
         8: return BRU_GLOBAL_INT_STATUS_FAILOVER_LSB;
         9: return BRU_GLOBAL_INT_STATUS_HALTED_LSB;
+        12: return BRU_GLOBAL_INT_STATUS_BACKOFF_LSB;
+        13: return BRU_GLOBAL_INT_STATUS_ARP_RESOLVED_LSB;
         default: return BRU_GLOBAL_INT_STATUS_ERROR_LSB;
       endcase
     endfunction
@@ -550,7 +649,17 @@ package ctrl_tests_pkg;
         6: env.vif.link_truncated <= 4'b0010;
         7: env.vif.link_disabled_beat <= 4'b0001;
         8: env.vif.failover_event <= 1;
-        default: env.vif.halted_event <= 1;
+        9: env.vif.halted_event <= 1;
+        10: begin
+          env.vif.arp_fail <= 1;
+          env.vif.arp_fail_index <= 5'($urandom_range(env.model.num_dests - 1));
+        end
+        11: env.vif.late_expiry <= 1;
+        12: begin
+          env.vif.dest_backoff <= 1;
+          env.vif.dest_backoff_index <= 5'($urandom_range(env.model.num_dests - 1));
+        end
+        default: env.vif.arp_reply <= 1;
       endcase
       @(posedge env.vif.clk);
       env.quiet_events();
@@ -589,7 +698,7 @@ package ctrl_tests_pkg;
       env.vif.awvalid <= 1;
       env.vif.wvalid <= 1;
       env.vif.awaddr <= 16'(BRU_GLOBAL_INT_STATUS);
-      env.vif.wdata <= 32'h3f;
+      env.vif.wdata <= 32'hff;
       env.vif.wstrb <= 4'hf;
       env.vif.link_disabled_beat <= 4'b0010;
       env.vif.failover_event <= 1;
@@ -602,7 +711,7 @@ package ctrl_tests_pkg;
       @(posedge env.vif.clk);
       while (!env.vif.bvalid) @(posedge env.vif.clk);
       env.vif.bready <= 0;
-      env.model.int_status = 6'b011000;
+      env.model.int_status = 8'b0001_1000;
       wait_cycles(3);
       env.read_check(BRU_GLOBAL_INT_STATUS);
       env.check_irq("set and clear in one cycle");

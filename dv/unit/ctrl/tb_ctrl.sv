@@ -64,13 +64,13 @@ module tb_ctrl;
     int row;
     int slot;
     if (address >= BRU_STAT_DEST_BASE) begin
-      row = 9 + (address - BRU_STAT_DEST_BASE) / BRU_STAT_DEST_STRIDE;
+      row = 10 + (address - BRU_STAT_DEST_BASE) / BRU_STAT_DEST_STRIDE;
     end else if (address >= BRU_STAT_PORT_BASE) begin
-      row = 5 + (address - BRU_STAT_PORT_BASE) / BRU_STAT_PORT_STRIDE;
+      row = 6 + (address - BRU_STAT_PORT_BASE) / BRU_STAT_PORT_STRIDE;
     end else if (address >= BRU_STAT_LINK_BASE) begin
-      row = 1 + (address - BRU_STAT_LINK_BASE) / BRU_STAT_LINK_STRIDE;
+      row = 2 + (address - BRU_STAT_LINK_BASE) / BRU_STAT_LINK_STRIDE;
     end else begin
-      row = 0;
+      row = (address - BRU_STAT_GLOBAL_BASE) / 64;
     end
     slot = row * 8 + (address % 64) / 8;
     // A sweep write-back of the slot may land just after the deposit, so it is
@@ -136,7 +136,7 @@ module tb_ctrl;
     full_env.read(frames_counter + 4, data, resp);
     if (data !== 32'h0000_0003)
       full_env.error($sformatf("high read of another counter gave %08h", data));
-    full_env.read(BRU_STAT_GLOBAL_BASE + 'h3c, data, resp);
+    full_env.read(BRU_STAT_GLOBAL_BASE + 'h80, data, resp);
     full_env.read(frames_counter + 4, data, resp);
     if (data !== 32'h0000_0003) full_env.error("a hole read changed the latch");
   endtask
@@ -151,6 +151,9 @@ module tb_ctrl;
     tests.test_dest_commits();
     tests.test_deferred();
     tests.test_failover();
+    tests.test_failover_burst();
+    tests.test_epoch();
+    tests.test_stream_quota();
     tests.test_concurrent();
     tests.measure_latency();
     $display("full: stream commit to row write %0d cycles, destination %0d cycles", stream_latency,
@@ -176,6 +179,7 @@ module tb_ctrl;
     tests.test_port_commits();
     tests.test_stream_commits();
     tests.test_dest_commits();
+    tests.test_epoch();
     tests.test_live();
     tests.test_counters(3);
     tests.test_random_commits(80);
