@@ -38,11 +38,17 @@ module bru_pkt_builder_chk (
     input logic         new_desc_pop,
     input logic         new_word_pop,
     input logic         retx_words_last,
+    input logic         drain_pop,
+    input logic         retx_words_open,
+    input logic         drain_active,
+    input logic         drain_start,
+    input logic         discard_drop_pending,
     input logic         job_start,
     input logic         job_discard,
     input logic         job_active,
     input logic         job_data,
     input logic         job_retx,
+    input logic         job_retx_next,
     input logic         beat_push,
     input logic         data_ready,
     input logic         slice_ready,
@@ -228,9 +234,25 @@ module bru_pkt_builder_chk (
     s_new_data_valid && s_new_data_ready |-> !last_in)
   else $error("bru_pkt_builder_chk: word after last before the descriptor");
 
+  // DISCARD DRAIN
+  // Drained words follow those of the retransmission in progress, and the next
+  // retransmission starts only once they are gone. A discard's drop waits at most one cycle.
+  a_drain_before_retx :
+  assert property (@(posedge clk) disable iff (rst) job_start && job_retx_next |-> !drain_active)
+  else $error("bru_pkt_builder_chk: retransmission started during a drain");
+
+  a_drain_after_retx_words :
+  assert property (@(posedge clk) disable iff (rst) drain_pop |-> !retx_words_open)
+  else $error("bru_pkt_builder_chk: drain took a word of the retransmission in progress");
+
+  a_discard_drop_bound :
+  assert property (@(posedge clk) disable iff (rst)
+    discard_drop_pending ##1 discard_drop_pending |=> !discard_drop_pending)
+  else $error("bru_pkt_builder_chk: discard drop waited more than one cycle");
+
   a_retx_last :
   assert property (@(posedge clk) disable iff (rst)
-    s_retx_data_valid && s_retx_data_ready |-> s_retx_data_last == retx_words_last)
+    s_retx_data_valid && s_retx_data_ready && !drain_pop |-> s_retx_data_last == retx_words_last)
   else $error("bru_pkt_builder_chk: retransmit last flag off the descriptor length");
 
 endmodule

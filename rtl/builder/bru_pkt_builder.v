@@ -10,8 +10,10 @@ module bru_pkt_builder (
     cfg_dest_we,
     cfg_dest_index,
     cfg_dest_server_ip,
-    cfg_dest_server_mac,
     cfg_dest_server_udp,
+    s_mac_update_valid,
+    s_mac_update_dest,
+    s_mac_update_mac,
     s_dest_base,
     s_dest_epoch,
     s_time_us,
@@ -50,6 +52,7 @@ module bru_pkt_builder (
     m_arm_retries,
     m_read_drop_valid,
     m_read_drop_slot,
+    m_dest_queued,
     m_retx_sent_valid,
     m_retx_sent_dest,
     m_retx_sent_length,
@@ -95,8 +98,11 @@ module bru_pkt_builder (
   input wire cfg_dest_we;
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
   input wire [IP_ADDRESS_W-1:0] cfg_dest_server_ip;
-  input wire [MAC_ADDRESS_W-1:0] cfg_dest_server_mac;
   input wire [UDP_PORT_W-1:0] cfg_dest_server_udp;
+  // SERVER ADDRESS UPDATES
+  input wire s_mac_update_valid;
+  input wire [BRU_DEST_W-1:0] s_mac_update_dest;
+  input wire [MAC_ADDRESS_W-1:0] s_mac_update_mac;
   // WINDOW STATE AND TIME
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] s_dest_base;
   input wire [NUM_DESTS*BRU_EPOCH_W-1:0] s_dest_epoch;
@@ -146,6 +152,7 @@ module bru_pkt_builder (
   output wire [BRU_RETRY_W-1:0] m_arm_retries;
   output wire m_read_drop_valid;
   output wire [BRU_SLOT_W-1:0] m_read_drop_slot;
+  output wire [NUM_DESTS-1:0] m_dest_queued;
   output wire m_retx_sent_valid;
   output wire [BRU_DEST_W-1:0] m_retx_sent_dest;
   output wire [BRU_LEN_W-1:0] m_retx_sent_length;
@@ -218,8 +225,10 @@ module bru_pkt_builder (
       .cfg_dest_we        (cfg_dest_we),
       .cfg_dest_index     (cfg_dest_index),
       .cfg_dest_server_ip (cfg_dest_server_ip),
-      .cfg_dest_server_mac(cfg_dest_server_mac),
       .cfg_dest_server_udp(cfg_dest_server_udp),
+      .s_mac_update_valid (s_mac_update_valid),
+      .s_mac_update_dest  (s_mac_update_dest),
+      .s_mac_update_mac   (s_mac_update_mac),
       .s_dest_base        (s_dest_base),
       .s_dest_epoch       (s_dest_epoch),
       .s_time_us          (s_time_us),
@@ -257,6 +266,8 @@ module bru_pkt_builder (
 
   // BEATS
   wire retx_word_ready;
+  wire frame_done_valid;
+  wire [BRU_DEST_W-1:0] frame_done_dest;
 
   bru_pkt_builder_engine engine (
       .clk                 (clk),
@@ -295,6 +306,8 @@ module bru_pkt_builder (
       .m_queue_credit_words(m_queue_credit_words),
       .m_read_drop_valid   (m_read_drop_valid),
       .m_read_drop_slot    (m_read_drop_slot),
+      .m_frame_done_valid  (frame_done_valid),
+      .m_frame_done_dest   (frame_done_dest),
       .m_retx_sent_valid   (m_retx_sent_valid),
       .m_retx_sent_dest    (m_retx_sent_dest),
       .m_retx_sent_length  (m_retx_sent_length),
@@ -305,5 +318,23 @@ module bru_pkt_builder (
   );
 
   assign s_retx_data_ready = retx_word_ready && !rst;
+
+  // QUEUED FRAMES PER DESTINATION
+  // A frame counts from its descriptor entering this builder until it has left the port or
+  // was drained.
+  bru_pkt_builder_queued #(
+      .NUM_DESTS   (NUM_DESTS),
+      .QUEUE_FRAMES(QUEUE_FRAMES)
+  ) queued (
+      .clk          (clk),
+      .rst          (rst),
+      .s_new_valid  (s_new_desc_valid && s_new_desc_ready),
+      .s_new_dest   (s_new_desc[BRU_META_DEST_LSB+:BRU_DEST_W]),
+      .s_retx_valid (s_retx_desc_valid && s_retx_desc_ready),
+      .s_retx_dest  (s_retx_desc[BRU_META_DEST_LSB+:BRU_DEST_W]),
+      .s_done_valid (frame_done_valid),
+      .s_done_dest  (frame_done_dest),
+      .m_dest_queued(m_dest_queued)
+  );
 
 endmodule

@@ -36,6 +36,8 @@ module bru_pkt_builder_engine (
     m_queue_credit_words,
     m_read_drop_valid,
     m_read_drop_slot,
+    m_frame_done_valid,
+    m_frame_done_dest,
     m_retx_sent_valid,
     m_retx_sent_dest,
     m_retx_sent_length,
@@ -71,10 +73,9 @@ module bru_pkt_builder_engine (
   localparam SLICE_W = TAG_LSB + TAG_W;
 
   // JOB KINDS
-  localparam KIND_W = 2;
-  localparam [KIND_W-1:0] KIND_DATA = 2'd0;
-  localparam [KIND_W-1:0] KIND_CONTROL = 2'd1;
-  localparam [KIND_W-1:0] KIND_DRAIN = 2'd2;  // retransmission of an old epoch
+  localparam KIND_W = 1;
+  localparam [KIND_W-1:0] KIND_DATA = 1'd0;
+  localparam [KIND_W-1:0] KIND_CONTROL = 1'd1;
 
   // A frame may be launched into insertion once the current one has this many beats left,
   // which covers the four cycles of insertion and one of margin.
@@ -132,6 +133,8 @@ module bru_pkt_builder_engine (
   output wire [CREDIT_W-1:0] m_queue_credit_words;
   output wire m_read_drop_valid;
   output wire [BRU_SLOT_W-1:0] m_read_drop_slot;
+  output wire m_frame_done_valid;
+  output wire [BRU_DEST_W-1:0] m_frame_done_dest;
   output wire m_retx_sent_valid;
   output wire [BRU_DEST_W-1:0] m_retx_sent_dest;
   output wire [BRU_LEN_W-1:0] m_retx_sent_length;
@@ -229,7 +232,6 @@ module bru_pkt_builder_engine (
 
   wire job_data = job_kind_reg == KIND_DATA;
   wire job_control = job_kind_reg == KIND_CONTROL;
-  wire job_drain = job_kind_reg == KIND_DRAIN;
 
   // BEAT
   // Payload byte j goes out in lane (j + 2) mod 8, so each tail beat is the two bytes carried
@@ -263,33 +265,81 @@ module bru_pkt_builder_engine (
 
   assign control_pop = advance && job_control;
 
-  // JOB START
-  // Control frames go first at a frame boundary. A discarded retransmission starts only
-  // when the output slice is empty, so its read drop follows the drops of earlier frames.
-  wire drain_end = job_active_reg && job_drain && words_left_reg == WORDS_ZERO;
-  wire job_end = (advance && beat_last) || drain_end;
-  wire engine_free = !job_active_reg || job_end;
-  wire slice_empty = !slice_valid && !push;
-  wire start_control = !rst && engine_free && control_ready;
-  wire start_job = !rst && engine_free && !control_ready && s_job_valid &&
-      (!s_job_discard || slice_empty);
+  // DISCARD DRAIN
+  // A retransmission of an old epoch is taken at once and its words are drained beside the
+  // frames that go on being sent, one word per cycle. The words of every discarded frame are
+  // already in the retransmit queue, so the read reference is dropped when the frame is taken.
+  // Drained words follow those of a retransmission already started, and a later
+  // retransmission starts only once they are all gone.
+  // The counter holds every word of the retransmit queue, which sends a descriptor only after
+  // the frame's last word, so the limit is never reached in practice. It keeps room for one
+  // more maximum frame.
+  localparam DRAIN_W = 14;
+  localparam [DRAIN_W-1:0] DRAIN_ZERO = 0;
+  localparam [DRAIN_W-1:0] DRAIN_ONE = 1;
+  localparam [DRAIN_W-1:0] DRAIN_LIMIT = 15872;
 
-  assign s_job_ready = start_job;
+  reg [DRAIN_W-1:0] drain_words_reg;
+  reg discard_drop_valid_reg;
+  reg [BRU_SLOT_W-1:0] discard_slot_reg;
+  reg [BRU_DEST_W-1:0] discard_dest_reg;
+  wire frame_sent;
+
+  wire retx_words_open = job_active_reg && job_data && job_retx_reg && words_left_reg != WORDS_ZERO;
+  wire drain_busy = drain_words_reg != DRAIN_ZERO;
+  wire drain_pop = drain_busy && !retx_words_open && s_retx_valid;
+  wire start_drain = !rst && s_job_valid && s_job_discard && !discard_drop_valid_reg &&
+      drain_words_reg < DRAIN_LIMIT;
+  // the drop of a discard waits while a sent frame drops
+  wire discard_drop = discard_drop_valid_reg && !frame_sent;
+  wire [DRAIN_W-1:0] drain_added = start_drain ?
+      {{(DRAIN_W - WORDS_W) {1'b0}}, s_job_words} : DRAIN_ZERO;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_words_reg        <= DRAIN_ZERO;
+      discard_drop_valid_reg <= 1'b0;
+    end else begin
+      drain_words_reg <= drain_words_reg + drain_added - (drain_pop ? DRAIN_ONE : DRAIN_ZERO);
+      if (start_drain) begin
+        discard_drop_valid_reg <= 1'b1;
+      end else if (discard_drop) begin
+        discard_drop_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_drain) begin
+      discard_slot_reg <= s_job_slot;
+      discard_dest_reg <= s_job_dest;
+    end
+  end
+
+  // JOB START
+  // Control frames go first at a frame boundary.
+  wire job_end = advance && beat_last;
+  wire engine_free = !job_active_reg || job_end;
+  wire start_control = !rst && engine_free && control_ready;
+  wire start_job = !rst && engine_free && !control_ready && s_job_valid && !s_job_discard &&
+      !(s_job_retx && drain_busy);
+
+  assign s_job_ready = start_job || start_drain;
   assign m_launch_allowed = !job_active_reg || !job_data || beats_left_reg <= LAUNCH_BEATS;
 
   // PAYLOAD WORDS
   // A word is taken once the previous one is used up, so the source never runs ahead by more
-  // than one word. A discarded frame takes one word per cycle and sends nothing.
+  // than one word.
   wire source_valid = job_retx_reg ? s_retx_valid : s_new_valid;
   wire [BRU_DATA_W-1:0] source_data = job_retx_reg ? s_retx_data : s_new_data;
   wire consume = advance && job_data && !in_header && (quarter_reg == QUARTER_LAST || tail_last);
-  wire want_word = job_active_reg && words_left_reg != WORDS_ZERO &&
-      (job_drain || (job_data && (!word_valid_reg || consume)));
+  wire want_word = job_active_reg && job_data && words_left_reg != WORDS_ZERO &&
+      (!word_valid_reg || consume);
   wire pop = want_word && source_valid;
-  wire load = pop && job_data;
+  wire load = pop;
 
   assign s_new_ready  = pop && !job_retx_reg;
-  assign s_retx_ready = pop && job_retx_reg;
+  assign s_retx_ready = (pop && job_retx_reg) || drain_pop;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -303,7 +353,7 @@ module bru_pkt_builder_engine (
         job_kind_reg   <= KIND_CONTROL;
       end else if (start_job) begin
         job_active_reg <= 1'b1;
-        job_kind_reg   <= s_job_discard ? KIND_DRAIN : KIND_DATA;
+        job_kind_reg   <= KIND_DATA;
       end else if (job_end) begin
         job_active_reg <= 1'b0;
       end
@@ -423,16 +473,17 @@ module bru_pkt_builder_engine (
   assign m_mac_tx_tlast  = out_last;
 
   // FRAME PULSES
-  // Frame pulses follow the last beat taken by the MAC. A discarded retransmission runs only
-  // while the slice is empty, so its read drop never meets one of a sent frame.
+  // Frame pulses follow the last beat taken by the MAC. Every data frame, new or
+  // retransmitted, drops its read reference then, after the wheel took its arm.
   reg stat_frame_reg;
   reg stat_retx_reg;
   reg read_drop_valid_reg;
   reg [BRU_DEST_W-1:0] stat_dest_reg;
   reg [BRU_LEN_W-1:0] stat_bytes_reg;
   reg [BRU_SLOT_W-1:0] read_drop_slot_reg;
+  reg [BRU_DEST_W-1:0] done_dest_reg;
 
-  wire frame_sent = slice_valid && m_mac_tx_tready && out_last && out_data;
+  assign frame_sent = slice_valid && m_mac_tx_tready && out_last && out_data;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -442,7 +493,7 @@ module bru_pkt_builder_engine (
     end else begin
       stat_frame_reg      <= frame_sent;
       stat_retx_reg       <= frame_sent && out_retx;
-      read_drop_valid_reg <= (frame_sent && out_retx) || drain_end;
+      read_drop_valid_reg <= frame_sent || discard_drop;
     end
   end
 
@@ -451,10 +502,12 @@ module bru_pkt_builder_engine (
       stat_dest_reg  <= out_dest;
       stat_bytes_reg <= out_length;
     end
-    if (drain_end) begin
-      read_drop_slot_reg <= job_slot_reg;
+    if (discard_drop) begin
+      read_drop_slot_reg <= discard_slot_reg;
+      done_dest_reg      <= discard_dest_reg;
     end else if (frame_sent) begin
       read_drop_slot_reg <= out_slot;
+      done_dest_reg      <= out_dest;
     end
   end
 
@@ -462,6 +515,8 @@ module bru_pkt_builder_engine (
   assign m_queue_credit_words = queue_credit_words_reg;
   assign m_read_drop_valid = read_drop_valid_reg && !rst;
   assign m_read_drop_slot = read_drop_slot_reg;
+  assign m_frame_done_valid = read_drop_valid_reg && !rst;
+  assign m_frame_done_dest = done_dest_reg;
   assign m_retx_sent_valid = stat_retx_reg && !rst;
   assign m_retx_sent_dest = stat_dest_reg;
   assign m_retx_sent_length = stat_bytes_reg;

@@ -8,8 +8,10 @@ module bru_pkt_builder_header (
     cfg_dest_we,
     cfg_dest_index,
     cfg_dest_server_ip,
-    cfg_dest_server_mac,
     cfg_dest_server_udp,
+    s_mac_update_valid,
+    s_mac_update_dest,
+    s_mac_update_mac,
     s_dest_base,
     s_dest_epoch,
     s_time_us,
@@ -60,7 +62,7 @@ module bru_pkt_builder_header (
   localparam MAC_ADDRESS_W = 48;
   localparam IP_ADDRESS_W = 32;
   localparam UDP_PORT_W = 16;
-  localparam ROW_W = MAC_ADDRESS_W + IP_ADDRESS_W + UDP_PORT_W;
+  localparam ROW_W = IP_ADDRESS_W + UDP_PORT_W;
   localparam FIELD_W = 16;
   localparam HEADER_BYTES = 74;
   localparam HEADER_W = 8 * HEADER_BYTES;
@@ -120,8 +122,10 @@ module bru_pkt_builder_header (
   input wire cfg_dest_we;
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
   input wire [IP_ADDRESS_W-1:0] cfg_dest_server_ip;
-  input wire [MAC_ADDRESS_W-1:0] cfg_dest_server_mac;
   input wire [UDP_PORT_W-1:0] cfg_dest_server_udp;
+  input wire s_mac_update_valid;
+  input wire [BRU_DEST_W-1:0] s_mac_update_dest;
+  input wire [MAC_ADDRESS_W-1:0] s_mac_update_mac;
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] s_dest_base;
   input wire [NUM_DESTS*BRU_EPOCH_W-1:0] s_dest_epoch;
   input wire [BRU_TIME_W-1:0] s_time_us;
@@ -261,7 +265,24 @@ module bru_pkt_builder_header (
   assign m_charge_length = desc_length;
 
   // DESTINATION ROWS
+  // The server MAC comes only from the address updates (static or resolved), the server IP
+  // and UDP port from the row.
   wire [ROW_W-1:0] row;
+  wire [MAC_ADDRESS_W-1:0] row_mac;
+
+  bru_ram_1r1w #(
+      .WIDTH(MAC_ADDRESS_W),
+      .DEPTH(NUM_DESTS)
+  ) dest_macs (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (s_mac_update_valid),
+      .write_address(s_mac_update_dest[DEST_INDEX_W-1:0]),
+      .write_data   (s_mac_update_mac),
+      .read_enable  (issue),
+      .read_address (desc_dest[DEST_INDEX_W-1:0]),
+      .read_data    (row_mac)
+  );
 
   bru_ram_1r1w #(
       .WIDTH(ROW_W),
@@ -271,7 +292,7 @@ module bru_pkt_builder_header (
       .rst          (rst),
       .write_enable (cfg_dest_we),
       .write_address(cfg_dest_index[DEST_INDEX_W-1:0]),
-      .write_data   ({cfg_dest_server_mac, cfg_dest_server_ip, cfg_dest_server_udp}),
+      .write_data   ({cfg_dest_server_ip, cfg_dest_server_udp}),
       .read_enable  (issue),
       .read_address (desc_dest[DEST_INDEX_W-1:0]),
       .read_data    (row)
@@ -304,6 +325,7 @@ module bru_pkt_builder_header (
   reg [KEEP_W-1:0] chosen_last_keep_reg;
   reg chosen_carry_only_reg;
   reg [ROW_W-1:0] chosen_row_reg;
+  reg [MAC_ADDRESS_W-1:0] chosen_mac_reg;
   wire launch;
   wire static_udp_valid;
   wire static_ip_valid;
@@ -354,6 +376,7 @@ module bru_pkt_builder_header (
     // past the last whole beat; one or two bytes means the carry alone.
     if (chosen_lookup_reg) begin
       chosen_row_reg <= row;
+      chosen_mac_reg <= row_mac;
       chosen_beats_reg <= chosen_tail_beats_reg + HEADER_BEATS_COUNT;
       chosen_last_keep_reg <= (chosen_length_reg[LANE_W-1:0] + LANE_SHIFT == LANE_ZERO) ?
           KEEP_ALL : ~(KEEP_ALL << (chosen_length_reg[LANE_W-1:0] + LANE_SHIFT));
@@ -463,6 +486,7 @@ module bru_pkt_builder_header (
   reg [KEEP_W-1:0] insert_last_keep_reg;
   reg insert_carry_only_reg;
   reg [ROW_W-1:0] insert_row_reg;
+  reg [MAC_ADDRESS_W-1:0] insert_mac_reg;
   reg [FIELD_W-1:0] insert_static_udp_reg;
   reg [FIELD_W-1:0] insert_static_ip_reg;
   reg [BRU_SEQ_W-1:0] insert_base_reg;
@@ -479,7 +503,20 @@ module bru_pkt_builder_header (
   wire take_job = m_job_ready && m_job_valid;
   wire discard = insert_retx_reg && insert_desc_epoch_reg != insert_epoch_reg;
 
-  assign launch = chosen_ready_reg && !insert_valid_reg && s_launch_allowed;
+  // A retransmission already of an old epoch is launched without waiting for the end of the
+  // frame on the wire, so its discard passes while that frame is still being sent.
+  reg chosen_stale_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      chosen_stale_reg <= 1'b0;
+    end else begin
+      chosen_stale_reg <= chosen_valid_reg && chosen_retx_reg &&
+          chosen_epoch_reg != epoch_row[chosen_dest_reg[DEST_INDEX_W-1:0]];
+    end
+  end
+
+  assign launch = chosen_ready_reg && !insert_valid_reg && (s_launch_allowed || chosen_stale_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -535,6 +572,7 @@ module bru_pkt_builder_header (
       insert_last_keep_reg  <= chosen_last_keep_reg;
       insert_carry_only_reg <= chosen_carry_only_reg;
       insert_row_reg        <= chosen_row_reg;
+      insert_mac_reg        <= chosen_mac_reg;
       insert_static_udp_reg <= static_udp_sum;
       insert_static_ip_reg  <= static_ip_sum;
       insert_base_reg       <= base_row[chosen_dest_reg[DEST_INDEX_W-1:0]];
@@ -582,7 +620,7 @@ module bru_pkt_builder_header (
   // A UDP checksum that comes out as zero is sent as all ones.
   wire [FIELD_W-1:0] udp_check = (udp_sum == {FIELD_W{1'b1}}) ? {FIELD_W{1'b1}} : ~udp_sum;
   wire [FIELD_W-1:0] ip_check = ~ip_sum;
-  wire [MAC_ADDRESS_W-1:0] insert_mac = insert_row_reg[ROW_W-1-:MAC_ADDRESS_W];
+  wire [MAC_ADDRESS_W-1:0] insert_mac = insert_mac_reg;
   wire [IP_ADDRESS_W-1:0] insert_ip = insert_row_reg[UDP_PORT_W+:IP_ADDRESS_W];
   wire [UDP_PORT_W-1:0] insert_udp = insert_row_reg[0+:UDP_PORT_W];
   wire [HEADER_W-1:0] header;

@@ -51,8 +51,10 @@ module tb_builder;
   logic cfg_dest_we = 0;
   logic [4:0] cfg_dest_index = 0;
   logic [31:0] cfg_dest_server_ip = 0;
-  logic [47:0] cfg_dest_server_mac = 0;
   logic [15:0] cfg_dest_server_udp = 0;
+  logic s_mac_update_valid = 0;
+  logic [4:0] s_mac_update_dest = 0;
+  logic [47:0] s_mac_update_mac = 0;
   logic [NUM_DESTS*32-1:0] s_dest_base = '0;
   logic [NUM_DESTS*8-1:0] s_dest_epoch = '0;
   logic [31:0] s_time_us = 0;
@@ -91,6 +93,7 @@ module tb_builder;
   logic [3:0] m_arm_retries;
   logic m_read_drop_valid;
   logic [13:0] m_read_drop_slot;
+  logic [NUM_DESTS-1:0] m_dest_queued;
   logic m_retx_sent_valid;
   logic [4:0] m_retx_sent_dest;
   logic [13:0] m_retx_sent_length;
@@ -115,8 +118,10 @@ module tb_builder;
       .cfg_dest_we         (cfg_dest_we),
       .cfg_dest_index      (cfg_dest_index),
       .cfg_dest_server_ip  (cfg_dest_server_ip),
-      .cfg_dest_server_mac (cfg_dest_server_mac),
       .cfg_dest_server_udp (cfg_dest_server_udp),
+      .s_mac_update_valid  (s_mac_update_valid),
+      .s_mac_update_dest   (s_mac_update_dest),
+      .s_mac_update_mac    (s_mac_update_mac),
       .s_dest_base         (s_dest_base),
       .s_dest_epoch        (s_dest_epoch),
       .s_time_us           (s_time_us),
@@ -155,6 +160,7 @@ module tb_builder;
       .m_arm_retries       (m_arm_retries),
       .m_read_drop_valid   (m_read_drop_valid),
       .m_read_drop_slot    (m_read_drop_slot),
+      .m_dest_queued       (m_dest_queued),
       .m_retx_sent_valid   (m_retx_sent_valid),
       .m_retx_sent_dest    (m_retx_sent_dest),
       .m_retx_sent_length  (m_retx_sent_length),
@@ -186,7 +192,11 @@ module tb_builder;
   change_t time_history[$];
   change_t base_history[NUM_DESTS][$];
   change_t epoch_history[NUM_DESTS][$];
+  change_t mac_low_history[NUM_DESTS][$];  // low 32 bits of the server MAC; the high 16 stay
   int row_writes[$];
+  int mac_writes[$];
+  int queued_count[NUM_DESTS];  // frames between descriptor and read drop, per destination
+  builder_frame new_sent[$];  // new frames sent, read drop not yet seen
 
   // Test knobs, written by the phase sequence and read by the cycle process
   int mac_ready_percent = 100;
@@ -199,6 +209,7 @@ module tb_builder;
   int base_change_per_mille = 0;
   int epoch_change_per_10k = 0;
   int stale_percent = 0;
+  int mac_change_per_mille = 0;
   int retx_queue_limit = 4;
   int reset_cycles_left = 0;
   bit first_cycle_check = 0;
@@ -239,6 +250,10 @@ module tb_builder;
   int frames_retx = 0;
   int frames_ctl = 0;
   int discards = 0;
+  int mac_changes = 0;
+  int queued_checks = 0;
+  bit measure_discard = 0;
+  int discard_idle = 0;
   longint latency_min = -1;
   longint arm_lead_min = -1;
   longint arm_lead_max = 0;
@@ -426,6 +441,8 @@ module tb_builder;
     arms.delete();
     rx_bytes.delete();
     ident_model = 0;
+    new_sent.delete();
+    foreach (queued_count[d]) queued_count[d] = 0;
   endtask
 
   // RECEIVED FRAMES
@@ -452,6 +469,7 @@ module tb_builder;
     bytes_t expected;
     logic [31:0] time_us, base;
     logic [7:0] epoch;
+    logic [47:0] server_mac;
     bit retx;
     int index = -1;
     if (frame.size() < HEADER_BYTES) begin
@@ -505,6 +523,23 @@ module tb_builder;
            f.offer_cycle,
            arm.cycle
            ));
+    begin
+      logic [47:0] mac;
+      bit mac_seen = 0;
+      for (int i = 0; i < 6; i++) mac[47-8*i-:8] = frame[i];
+      if (mac[47:32] != row_mac[f.dest][47:32])
+        fail($sformatf("frame %0d server MAC %h", f.id, mac));
+      if (value_at(mac_low_history[f.dest], f.offer_cycle) == mac[31:0]) mac_seen = 1;
+      foreach (mac_low_history[f.dest][i]) begin
+        if (mac_low_history[f.dest][i].cycle > f.offer_cycle &&
+            mac_low_history[f.dest][i].cycle <= arm.cycle &&
+            mac_low_history[f.dest][i].value == mac[31:0])
+          mac_seen = 1;
+      end
+      if (!mac_seen)
+        fail($sformatf("frame %0d server MAC %h not in use between offer and arm", f.id, mac));
+      server_mac = mac;
+    end
     if (retx && epoch != f.epoch)
       fail($sformatf(
            "retransmission %0d sent under epoch %0d, popped under %0d", f.id, epoch, f.epoch));
@@ -515,7 +550,7 @@ module tb_builder;
         cfg_port_mac,
         cfg_port_ip,
         cfg_local_udp_port,
-        row_mac[f.dest],
+        server_mac,
         row_ip[f.dest],
         row_udp[f.dest],
         time_us,
@@ -548,6 +583,7 @@ module tb_builder;
     f.arm_cycle = arm.cycle;
     f.end_cycle = finish;
     sent_stats.push_back(f);
+    if (!retx) new_sent.push_back(f);
     data_start_cycles.push_back(start);
     if (start - f.offer_cycle < latency_min || latency_min < 0) latency_min = start - f.offer_cycle;
     if (measure_rate && rate_first >= 0 && arm.cycle > rate_first) begin
@@ -572,9 +608,24 @@ module tb_builder;
   // OBSERVE
   // Handshakes and pulses of the cycle that ends at this edge.
   task automatic observe();
+    // queued frames per destination, as counted up to the previous edge
+    if (!rst) begin
+      queued_checks++;
+      for (int d = 0; d < NUM_DESTS; d++) begin
+        if (m_dest_queued[d] != (queued_count[d] != 0))
+          fail($sformatf(
+               "dest %0d queued %0b with %0d frames between descriptor and drop",
+               d,
+               m_dest_queued[d],
+               queued_count[d]
+               ));
+      end
+    end
+
     // new-frame writer
     if (s_new_data_valid && s_new_data_ready) new_word_index++;
     if (s_new_desc_valid && s_new_desc_ready) begin
+      queued_count[new_current.dest]++;
       new_current.offer_cycle = cycle;
       new_expected.push_back(new_current);
       credit_expected.push_back(new_current);
@@ -589,6 +640,7 @@ module tb_builder;
       builder_frame f = retx_desc_queue.pop_front();
       f.offer_cycle = cycle;
       retx_entries.push_back(f);
+      queued_count[f.dest]++;
     end
     if (s_retx_data_valid && s_retx_data_ready) void'(retx_word_queue.pop_front());
 
@@ -678,24 +730,43 @@ module tb_builder;
       fail("retransmission pulse without a frame pulse");
     end
 
-    // read drops, in retransmit queue order
+    // read drops: every data frame after its arm and last beat, and every discarded
+    // retransmission, found by slot
     if (m_read_drop_valid) begin
-      if (retx_entries.size() == 0) begin
-        fail("read drop with no retransmission taken");
+      int index = -1;
+      builder_frame f;
+      foreach (new_sent[i]) if (index < 0 && new_sent[i].slot == m_read_drop_slot) index = i;
+      if (index >= 0) begin
+        f = new_sent[index];
+        new_sent.delete(index);
+        if (cycle <= f.arm_cycle || cycle <= f.end_cycle)
+          fail($sformatf("read drop of new frame %0d before its arm or its last beat", f.id));
       end else begin
-        builder_frame f = retx_entries.pop_front();
-        if (m_read_drop_slot != f.slot)
-          fail($sformatf("read drop of slot %0d, expected %0d", m_read_drop_slot, f.slot));
-        if (f.sent) begin
-          if (cycle <= f.arm_cycle || cycle <= f.end_cycle)
-            fail($sformatf("read drop of frame %0d before its arm or its last beat", f.id));
+        foreach (retx_entries[i])
+        if (index < 0 && retx_entries[i].slot == m_read_drop_slot) index = i;
+        if (index < 0) begin
+          fail($sformatf("read drop of slot %0d, which no frame holds", m_read_drop_slot));
         end else begin
-          if (!epoch_differed(f.dest, f.offer_cycle, cycle, f.epoch))
-            fail($sformatf("retransmission %0d of the current epoch %0d discarded", f.id, f.epoch));
-          discards++;
+          f = retx_entries[index];
+          retx_entries.delete(index);
+          if (f.sent) begin
+            if (cycle <= f.arm_cycle || cycle <= f.end_cycle)
+              fail($sformatf("read drop of frame %0d before its arm or its last beat", f.id));
+          end else begin
+            if (!epoch_differed(f.dest, f.offer_cycle, cycle, f.epoch))
+              fail($sformatf("retransmission %0d of the current epoch %0d discarded", f.id, f.epoch
+                   ));
+            discards++;
+          end
         end
       end
+      if (index >= 0) queued_count[f.dest]--;
     end
+
+    // idle wire while a new frame waits whole in the builder, during the discard phase
+    if (measure_discard && !m_mac_tx_tvalid && rx_bytes.size() == 0 && new_expected.size() > 0 &&
+        new_expected[0].offer_cycle <= cycle - WAIT_BOUND)
+      discard_idle++;
   endtask
 
   // DRIVE
@@ -844,12 +915,29 @@ module tb_builder;
     s_dest_base <= base_vector;
     s_dest_epoch <= epoch_vector;
 
+    // server MAC updates, one at a time
+    if (rand_range(0, 999) < mac_change_per_mille) begin
+      int dest = rand_range(0, NUM_DESTS - 1);
+      row_mac[dest][31:0] = rand32();
+      mac_writes.push_back(dest);
+      mac_changes++;
+    end
+    if (mac_writes.size() > 0) begin
+      int dest = mac_writes.pop_front();
+      s_mac_update_valid <= 1;
+      s_mac_update_dest  <= 5'(dest);
+      s_mac_update_mac   <= row_mac[dest];
+      change.value = row_mac[dest][31:0];
+      mac_low_history[dest].push_back(change);
+    end else begin
+      s_mac_update_valid <= 0;
+    end
+
     if (row_writes.size() > 0) begin
       int dest = row_writes.pop_front();
       cfg_dest_we <= 1;
       cfg_dest_index <= 5'(dest);
       cfg_dest_server_ip <= row_ip[dest];
-      cfg_dest_server_mac <= row_mac[dest];
       cfg_dest_server_udp <= row_udp[dest];
     end else begin
       cfg_dest_we <= 0;
@@ -914,6 +1002,7 @@ module tb_builder;
     base_change_per_mille = 0;
     epoch_change_per_10k = 0;
     stale_percent = 0;
+    mac_change_per_mille = 0;
   endtask
 
   // Sends back-to-back traffic with the MAC always ready and counts idle cycles on the wire.
@@ -951,6 +1040,33 @@ module tb_builder;
       fail($sformatf(
            "%0d idle cycles with the MAC always ready", rate_last - rate_first + 1 - rate_beats));
     if (builder_idle != 0) fail($sformatf("%0d idle cycles while a frame waited", builder_idle));
+  endtask
+
+  // Old-epoch retransmissions of maximum size are discarded while 1,400-byte new frames wait,
+  // and the wire must not idle for them.
+  task automatic discard_case();
+    int discards_before = discards;
+    phase = "discard beside new frames";
+    calm();
+    cfg_port_retx_share = 8'd255;
+    stale_percent = 100;
+    mac_ready_percent = 0;
+    queue_new(60, 2);
+    for (int i = 0; i < 20; i++) gen_retx.push_back(make_frame(1, MAX_PAYLOAD));
+    wait_cycles(300);
+    mac_ready_percent = 100;
+    discard_idle = 0;
+    measure_discard = 1;
+    while (gen_retx.size() > 0 || retx_desc_queue.size() > 0 || retx_entries.size() > 0)
+      @(posedge clk);
+    measure_discard = 0;
+    drain();
+    $display("INFO %s: %0d frames discarded, %0d idle cycles while a new frame waited", phase,
+             discards - discards_before, discard_idle);
+    if (discards - discards_before != 20)
+      fail($sformatf("%0d of 20 stale retransmissions discarded", discards - discards_before));
+    if (discard_idle != 0) fail($sformatf("%0d idle cycles for 20 discards", discard_idle));
+    cfg_port_retx_share = 8'd64;
   endtask
 
   // Measures the retransmit share with both queues backlogged and the MAC always ready.
@@ -1011,6 +1127,7 @@ module tb_builder;
       s_dest_base[32*d+:32] = base_now[d];
       s_dest_epoch[8*d+:8]  = epoch_now[d];
       row_writes.push_back(d);
+      mac_writes.push_back(d);
     end
     begin
       change_t change;
@@ -1047,6 +1164,8 @@ module tb_builder;
     // only idle cycles while a frame was waiting in the builder count.
     rate_case("rate with maximum frames", 3, 0);
 
+    discard_case();
+
     share_case(64, 1, 100);
     share_case(128, 0, 100);
     share_case(0, 1, 60);
@@ -1073,6 +1192,7 @@ module tb_builder;
     base_change_per_mille = 50;
     epoch_change_per_10k = 40;
     stale_percent = 30;
+    mac_change_per_mille = 30;
     for (int i = 0; i < 6; i++) begin
       queue_new(40, 3);
       queue_retx(15, 3);
@@ -1107,6 +1227,8 @@ module tb_builder;
     $display("INFO latency: descriptor taken to first beat at least %0d cycles", latency_min);
     $display("INFO control: at most %0d data frames started after a waiting control frame",
              max_overtake);
+    $display("INFO server MAC updates %0d, queued checks %0d", mac_changes, queued_checks);
+    if (mac_changes == 0) fail("no server MAC update under traffic");
     if (discards == 0) fail("no old-epoch retransmission was discarded");
     if (first_cycle_checks != 2)
       fail($sformatf("%0d of 2 resets were followed by a first-cycle offer", first_cycle_checks));
