@@ -1,0 +1,829 @@
+// Unit test of the ARP unit against host models and a model of the resolution rules.
+`timescale 1ns / 1ps
+
+module tb_arp;
+
+  localparam int NUM_DESTS = 32;
+  localparam int PORTS = 4;
+  localparam int TICK_CYCLES = 8;  // clock cycles per microsecond in this test
+  localparam int RETRY_US = 20;
+  localparam int REFRESH_MS = 1;
+  localparam int ATTEMPTS = 3;
+  localparam int RATE = 4;
+  localparam int SCAN_CYCLES = 2 * NUM_DESTS;
+  localparam int SETTLE = 8;  // cycles a row write may take to show
+  localparam int WATCHDOG_CYCLES = 600000;
+
+  typedef byte unsigned bytes_t[$];
+  typedef longint unsigned key_t;  // port in bits 33:32, IPv4 address in bits 31:0
+
+  bit clk = 0;
+  bit rst = 1;
+  always #1 clk = ~clk;
+
+  // DUT
+  logic s_tick = 0;
+  logic [31:0] s_time_us = 0;
+  logic [3:0] cfg_port_enable = 4'hf;
+  logic [4*48-1:0] cfg_port_mac;
+  logic [4*32-1:0] cfg_port_ip;
+  logic [15:0] cfg_arp_rate = 16'(RATE);
+  logic [15:0] cfg_arp_retry_us = 16'(RETRY_US);
+  logic [15:0] cfg_arp_refresh_ms = 16'(REFRESH_MS);
+  logic [3:0] cfg_arp_attempts = 4'(ATTEMPTS);
+  logic cfg_dest_we = 0;
+  logic [4:0] cfg_dest_index = 0;
+  logic cfg_dest_enable = 0;
+  logic [1:0] cfg_dest_port = 0;
+  logic [31:0] cfg_dest_server_ip = 0;
+  logic [47:0] cfg_dest_server_mac = 0;
+  logic [31:0] cfg_dest_standby_ip = 0;
+  logic [47:0] cfg_dest_standby_mac = 0;
+  logic cfg_dest_standby_valid = 0;
+  logic [3:0] s_arp_valid = 0;
+  logic [3:0] s_arp_ready;
+  logic [4*512-1:0] s_arp_frame = '0;
+  logic [4*7-1:0] s_arp_length = '0;
+  logic [3:0] m_ctl_tvalid;
+  logic [3:0] m_ctl_tready = 4'hf;
+  logic [4*64-1:0] m_ctl_tdata;
+  logic [4*8-1:0] m_ctl_tkeep;
+  logic [3:0] m_ctl_tlast;
+  logic m_mac_update_valid;
+  logic [4:0] m_mac_update_dest;
+  logic [47:0] m_mac_update_mac;
+  logic [NUM_DESTS-1:0] m_dest_resolved;
+  logic m_stat_request, m_stat_reply, m_stat_answered, m_stat_limited;
+  logic m_err_arp_fail;
+  logic [4:0] m_err_arp_fail_dest;
+
+  bru_arp #(
+      .NUM_DESTS(NUM_DESTS)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .s_tick(s_tick),
+      .s_time_us(s_time_us),
+      .cfg_port_enable(cfg_port_enable),
+      .cfg_port_mac(cfg_port_mac),
+      .cfg_port_ip(cfg_port_ip),
+      .cfg_arp_rate(cfg_arp_rate),
+      .cfg_arp_retry_us(cfg_arp_retry_us),
+      .cfg_arp_refresh_ms(cfg_arp_refresh_ms),
+      .cfg_arp_attempts(cfg_arp_attempts),
+      .cfg_dest_we(cfg_dest_we),
+      .cfg_dest_index(cfg_dest_index),
+      .cfg_dest_enable(cfg_dest_enable),
+      .cfg_dest_port(cfg_dest_port),
+      .cfg_dest_server_ip(cfg_dest_server_ip),
+      .cfg_dest_server_mac(cfg_dest_server_mac),
+      .cfg_dest_standby_ip(cfg_dest_standby_ip),
+      .cfg_dest_standby_mac(cfg_dest_standby_mac),
+      .cfg_dest_standby_valid(cfg_dest_standby_valid),
+      .s_arp_valid(s_arp_valid),
+      .s_arp_ready(s_arp_ready),
+      .s_arp_frame(s_arp_frame),
+      .s_arp_length(s_arp_length),
+      .m_ctl_tvalid(m_ctl_tvalid),
+      .m_ctl_tready(m_ctl_tready),
+      .m_ctl_tdata(m_ctl_tdata),
+      .m_ctl_tkeep(m_ctl_tkeep),
+      .m_ctl_tlast(m_ctl_tlast),
+      .m_mac_update_valid(m_mac_update_valid),
+      .m_mac_update_dest(m_mac_update_dest),
+      .m_mac_update_mac(m_mac_update_mac),
+      .m_dest_resolved(m_dest_resolved),
+      .m_stat_request(m_stat_request),
+      .m_stat_reply(m_stat_reply),
+      .m_stat_answered(m_stat_answered),
+      .m_stat_limited(m_stat_limited),
+      .m_err_arp_fail(m_err_arp_fail),
+      .m_err_arp_fail_dest(m_err_arp_fail_dest)
+  );
+
+  // MODEL STATE
+  // Rows as last written, hosts on the networks and the replies they gave.
+  typedef struct {
+    bit enable;
+    bit [1:0] port;
+    bit [31:0] server_ip;
+    bit [47:0] server_mac;
+    bit [31:0] standby_ip;
+    bit [47:0] standby_mac;
+    bit standby_valid;
+  } row_t;
+
+  row_t row[NUM_DESTS];
+  bit [47:0] previous_expected[NUM_DESTS];
+  longint row_written_at[NUM_DESTS];
+  bit [47:0] host_mac[key_t];
+  int host_drop[key_t];  // requests still to be ignored
+  bit host_silent[key_t];
+  bit [47:0] replied_mac[key_t];  // MAC of the last reply injected for the address
+  longint request_times[key_t][$];
+  longint unwanted_since[key_t];
+  bit [47:0] update_mac[NUM_DESTS];
+  int update_count[NUM_DESTS];
+  int fail_count[NUM_DESTS];
+  longint fail_time[NUM_DESTS];
+  bit [79:0] expected_answers[PORTS][$];  // requester MAC and IPv4 address
+  int answers_seen[PORTS];
+  int requests_seen[PORTS];
+  int stat_request, stat_reply, stat_answered, stat_limited;
+  longint cycle = 0;
+  int reply_delay = 30;
+  bit loose_answers = 0;  // back-to-back flood, where any of the requests may be answered
+  int ready_percent = 70;
+  int errors = 0;
+  int seed = 1;
+  bit trace = 0;
+  string failure = "";
+
+  task automatic fail(string message);
+    if (errors == 0) failure = message;
+    errors++;
+    $display("ERROR [%0d] %s", cycle, message);
+  endtask
+
+  function automatic key_t key_of(int port, bit [31:0] ip);
+    return (key_t'(port) << 32) | key_t'(ip);
+  endfunction
+
+  function automatic bit [47:0] port_mac(int port);
+    return cfg_port_mac[48*port+:48];
+  endfunction
+
+  function automatic bit [31:0] port_ip(int port);
+    return cfg_port_ip[32*port+:32];
+  endfunction
+
+  function automatic bit [47:0] expected_mac(int dest);
+    key_t key = key_of(row[dest].port, row[dest].server_ip);
+    if (row[dest].server_mac != 0) return row[dest].server_mac;
+    if (replied_mac.exists(key)) return replied_mac[key];
+    return 48'hdead_dead_dead;
+  endfunction
+
+  function automatic bit wanted(key_t key);
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      if (!row[d].enable || key_of(row[d].port, row[d].server_ip) == key && row[d].server_mac != 0)
+        continue;
+      if (key_of(row[d].port, row[d].server_ip) == key && row[d].server_mac == 0) return 1;
+      if (row[d].standby_valid && row[d].standby_mac == 0 &&
+          key_of(row[d].port, row[d].standby_ip) == key)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // CLOCK AND TIME
+  int tick_count = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (tick_count == TICK_CYCLES - 1) begin
+      tick_count <= 0;
+      s_tick <= 1;
+      s_time_us <= s_time_us + 1;
+    end else begin
+      tick_count <= tick_count + 1;
+      s_tick <= 0;
+    end
+  end
+
+  // ROW WRITES
+  // A driver process puts the writes on the bus, one per cycle, back to back when queued so.
+  bit [5+1+2+32+48+32+48+1-1:0] row_queue[$];
+
+  bit row_hold = 0;  // a scenario drives the bus itself
+
+  always @(posedge clk) begin
+    if (row_hold) begin
+    end else if (row_queue.size() != 0) begin
+      cfg_dest_we <= 1;
+      {cfg_dest_index, cfg_dest_enable, cfg_dest_port, cfg_dest_server_ip, cfg_dest_server_mac,
+       cfg_dest_standby_ip, cfg_dest_standby_mac, cfg_dest_standby_valid} <= row_queue.pop_front();
+    end else begin
+      cfg_dest_we <= 0;
+    end
+  end
+
+  task automatic write_row(int dest, row_t value);
+    previous_expected[dest] = expected_mac(dest);
+    for (int k = 0; k < 2; k++) begin
+      key_t old_key = k == 0 ? key_of(row[dest].port, row[dest].server_ip) :
+          key_of(row[dest].port, row[dest].standby_ip);
+      unwanted_since[old_key] = cycle;
+    end
+    row[dest] = value;
+    row_written_at[dest] = cycle;
+    row_queue.push_back({5'(dest), value.enable, value.port, value.server_ip, value.server_mac,
+                         value.standby_ip, value.standby_mac, value.standby_valid});
+    @(posedge clk);
+  endtask
+
+  function automatic row_t make_row(bit enable, int port, bit [31:0] server_ip,
+                                    bit [47:0] server_mac = 0, bit standby_valid = 0,
+                                    bit [31:0] standby_ip = 0, bit [47:0] standby_mac = 0);
+    row_t value;
+    value.enable = enable;
+    value.port = 2'(port);
+    value.server_ip = server_ip;
+    value.server_mac = server_mac;
+    value.standby_valid = standby_valid;
+    value.standby_ip = standby_ip;
+    value.standby_mac = standby_mac;
+    return value;
+  endfunction
+
+  task automatic add_host(int port, bit [31:0] ip, bit [47:0] mac, int drop = 0, bit silent = 0);
+    key_t key = key_of(port, ip);
+    host_mac[key] = mac;
+    host_drop[key] = drop;
+    host_silent[key] = silent;
+  endtask
+
+  // RECEIVED FRAMES
+  // Frames reach the unit as the parser hands them over: the first 64 bytes, byte n in bits
+  // 8 n + 7 to 8 n, and bytes past the frame are left over from an earlier frame.
+  bit [511:0] rx_queue[PORTS][$];
+  int rx_length[PORTS][$];
+  int rx_wait[PORTS];
+
+  function automatic bit [511:0] arp_frame(bit [47:0] eth_destination, bit [47:0] eth_source,
+                                           int opcode, bit [47:0] sender_mac,
+                                           bit [31:0] sender_ip, bit [47:0] target_mac,
+                                           bit [31:0] target_ip);
+    bytes_t b;
+    bit [511:0] frame;
+    for (int i = 5; i >= 0; i--) b.push_back(eth_destination[8*i+:8]);
+    for (int i = 5; i >= 0; i--) b.push_back(eth_source[8*i+:8]);
+    b.push_back(8'h08);
+    b.push_back(8'h06);
+    b.push_back(8'h00);
+    b.push_back(8'h01);
+    b.push_back(8'h08);
+    b.push_back(8'h00);
+    b.push_back(8'h06);
+    b.push_back(8'h04);
+    b.push_back(8'h00);
+    b.push_back(8'(opcode));
+    for (int i = 5; i >= 0; i--) b.push_back(sender_mac[8*i+:8]);
+    for (int i = 3; i >= 0; i--) b.push_back(sender_ip[8*i+:8]);
+    for (int i = 5; i >= 0; i--) b.push_back(target_mac[8*i+:8]);
+    for (int i = 3; i >= 0; i--) b.push_back(target_ip[8*i+:8]);
+    for (int i = 0; i < 64; i++) frame[8*i+:8] = i < b.size() ? b[i] : (i < 60 ? 8'h00 : 8'($urandom));
+    return frame;
+  endfunction
+
+  task automatic inject(int port, bit [511:0] frame, int length = 60);
+    rx_queue[port].push_back(frame);
+    rx_length[port].push_back(length);
+  endtask
+
+  task automatic inject_reply(int port, bit [31:0] ip, bit [47:0] mac, bit gratuitous = 0);
+    replied_mac[key_of(port, ip)] = mac;
+    inject(port, arp_frame(gratuitous ? 48'hffff_ffff_ffff : port_mac(port), mac, 2, mac, ip,
+                           gratuitous ? 48'hffff_ffff_ffff : port_mac(port),
+                           gratuitous ? ip : port_ip(port)));
+  endtask
+
+  task automatic inject_request(int port, bit [47:0] mac, bit [31:0] ip, bit [31:0] target,
+                                bit expect_answer);
+    inject(port, arp_frame(48'hffff_ffff_ffff, mac, 1, mac, ip, 48'd0, target));
+    if (expect_answer) expected_answers[port].push_back({mac, ip});
+  endtask
+
+  // The source holds a frame until it is taken, also across a reset, so a frame waits in the
+  // first cycle after a reset ends. The parser gives the unit one frame per 8 cycles at most,
+  // and the unit must take it within 4 cycles.
+  for (genvar gp = 0; gp < PORTS; gp++) begin : driver
+    always @(posedge clk) begin
+      if (s_arp_valid[gp] && s_arp_ready[gp]) begin
+        s_arp_valid[gp] <= 0;
+        rx_wait[gp] <= 0;
+      end else if (s_arp_valid[gp]) begin
+        if (!rst) rx_wait[gp] <= rx_wait[gp] + 1;
+        if (rx_wait[gp] > 4) fail($sformatf("port %0d: an ARP frame waited %0d cycles", gp, rx_wait[gp]));
+      end
+      if ((!s_arp_valid[gp] || s_arp_ready[gp]) && rx_queue[gp].size() != 0) begin
+        s_arp_valid[gp] <= 1;
+        s_arp_frame[512*gp+:512] <= rx_queue[gp].pop_front();
+        s_arp_length[7*gp+:7] <= 7'(rx_length[gp].pop_front());
+      end
+    end
+  end
+
+  // TRANSMITTED FRAMES
+  bytes_t tx_bytes[PORTS];
+  int tx_beats[PORTS];
+
+  task automatic host_answer(int port, bit [31:0] ip);
+    key_t key = key_of(port, ip);
+    if (!host_mac.exists(key) || host_silent[key]) return;
+    if (host_drop[key] > 0) begin
+      host_drop[key]--;
+      return;
+    end
+    fork
+      begin
+        repeat (reply_delay) @(posedge clk);
+        inject_reply(port, ip, host_mac[key]);
+      end
+    join_none
+  endtask
+
+  function automatic bit [47:0] get48(bytes_t b, int at);
+    return {b[at], b[at+1], b[at+2], b[at+3], b[at+4], b[at+5]};
+  endfunction
+
+  function automatic bit [31:0] get32(bytes_t b, int at);
+    return {b[at], b[at+1], b[at+2], b[at+3]};
+  endfunction
+
+  task automatic check_frame(int port, bytes_t b);
+    string where = $sformatf("port %0d frame", port);
+    bit [47:0] destination = get48(b, 0);
+    bit [15:0] opcode = {b[20], b[21]};
+    bit [47:0] target_mac = get48(b, 32);
+    bit [31:0] target_ip = get32(b, 38);
+    if (b.size() != 60) begin
+      fail($sformatf("%s: %0d bytes, not 60", where, b.size()));
+      return;
+    end
+    if (get48(b, 6) != port_mac(port)) fail($sformatf("%s: Ethernet source %h", where, get48(b, 6)));
+    if ({b[12], b[13]} != 16'h0806) fail($sformatf("%s: EtherType %h", where, {b[12], b[13]}));
+    if ({b[14], b[15], b[16], b[17], b[18], b[19]} != 48'h0001_0800_0604)
+      fail($sformatf("%s: hardware and protocol fields %h", where, get48(b, 14)));
+    if (get48(b, 22) != port_mac(port)) fail($sformatf("%s: sender MAC %h", where, get48(b, 22)));
+    if (get32(b, 28) != port_ip(port)) fail($sformatf("%s: sender IP %h", where, get32(b, 28)));
+    for (int i = 42; i < 60; i++) if (b[i] != 0) fail($sformatf("%s: pad byte %0d is %h", where, i, b[i]));
+    if (trace) $display("[%0d] port %0d sends opcode %0d for %h", cycle, port, opcode, target_ip);
+    if (opcode == 1) begin
+      key_t key = key_of(port, target_ip);
+      requests_seen[port]++;
+      if (destination != 48'hffff_ffff_ffff) fail($sformatf("%s: request to %h", where, destination));
+      if (target_mac != 0) fail($sformatf("%s: request target MAC %h", where, target_mac));
+      if (!wanted(key) && !(unwanted_since.exists(key) && cycle - unwanted_since[key] < 300))
+        fail($sformatf("%s: request for %h, which no row resolves", where, target_ip));
+      request_times[key].push_back(cycle);
+      host_answer(port, target_ip);
+    end else if (opcode == 2) begin
+      bit [79:0] expected;
+      answers_seen[port]++;
+      if (loose_answers && destination[47:8] == 40'h0200_00ef_00 && target_mac == destination &&
+          target_ip == (32'h0a00_d000 | 32'(destination[7:0])))
+        return;
+      if (expected_answers[port].size() == 0) begin
+        fail($sformatf("%s: an answer that no request asked for", where));
+        return;
+      end
+      expected = expected_answers[port].pop_front();
+      if (destination != expected[79:32] || target_mac != expected[79:32] ||
+          target_ip != expected[31:0])
+        fail($sformatf("%s: answer to %h %h %h, expected %h", where, destination, target_mac,
+                       target_ip, expected));
+    end else begin
+      fail($sformatf("%s: opcode %0d", where, opcode));
+    end
+  endtask
+
+  for (genvar gp = 0; gp < PORTS; gp++) begin : collector
+    always @(posedge clk) begin
+      m_ctl_tready[gp] <= ($urandom % 100) < ready_percent;
+      if (rst) begin
+        tx_bytes[gp] = {};
+        tx_beats[gp] = 0;
+      end else if (m_ctl_tvalid[gp] && m_ctl_tready[gp]) begin
+        bit [7:0] keep;
+        keep = m_ctl_tkeep[8*gp+:8];
+        tx_beats[gp]++;
+        if (m_ctl_tlast[gp] ? keep != 8'h0f || tx_beats[gp] != 8 : keep != 8'hff)
+          fail($sformatf("port %0d: beat %0d keep %h last %0d", gp, tx_beats[gp], keep,
+                         m_ctl_tlast[gp]));
+        for (int i = 0; i < 8; i++) if (keep[i]) tx_bytes[gp].push_back(m_ctl_tdata[64*gp+8*i+:8]);
+        if (m_ctl_tlast[gp]) begin
+          check_frame(gp, tx_bytes[gp]);
+          tx_bytes[gp] = {};
+          tx_beats[gp] = 0;
+        end
+      end
+    end
+  end
+
+  // UPDATES, RESOLVED AND PULSES
+  logic [NUM_DESTS-1:0] resolved_before = 0;
+
+  function automatic bit mac_ok(int dest, bit [47:0] mac);
+    return mac == expected_mac(dest) ||
+        (cycle - row_written_at[dest] < SETTLE && mac == previous_expected[dest]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      resolved_before <= 0;
+    end else begin
+      if (m_mac_update_valid) begin
+        int d;
+        d = int'(m_mac_update_dest);
+        update_mac[d] = m_mac_update_mac;
+        update_count[d]++;
+        if (!mac_ok(d, m_mac_update_mac))
+          fail($sformatf("dest %0d: update with MAC %h, expected %h", d, m_mac_update_mac,
+                         expected_mac(d)));
+      end
+      for (int d = 0; d < NUM_DESTS; d++) begin
+        if (m_dest_resolved[d] && !resolved_before[d] && !mac_ok(d, update_mac[d]))
+          fail($sformatf("dest %0d: resolved before its MAC %h was sent (last sent %h)", d,
+                         expected_mac(d), update_mac[d]));
+      end
+      resolved_before <= m_dest_resolved;
+      if (m_err_arp_fail) begin
+        fail_count[m_err_arp_fail_dest]++;
+        fail_time[m_err_arp_fail_dest] = cycle;
+      end
+      stat_request += m_stat_request;
+      stat_reply += m_stat_reply;
+      stat_answered += m_stat_answered;
+      stat_limited += m_stat_limited;
+    end
+  end
+
+  // FIRST CYCLE AFTER RESET
+  bit rst_before = 1;
+  bit first_cycle_row = 0;
+  bit first_cycle_frame = 0;
+
+  always @(posedge clk) begin
+    rst_before <= rst;
+    if (rst_before && !rst) begin
+      first_cycle_row   <= cfg_dest_we;
+      first_cycle_frame <= s_arp_valid[1] && s_arp_ready[1];
+    end
+  end
+
+  // HELPERS
+  task automatic wait_resolved(int dest, bit value, int limit, string name);
+    int waited = 0;
+    while (m_dest_resolved[dest] !== value) begin
+      @(posedge clk);
+      if (++waited > limit) begin
+        fail($sformatf("%s: dest %0d resolved not %0d after %0d cycles", name, dest, value, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  function automatic bit [31:0] server_ip_of(int dest);
+    return 32'h0a00_0000 | (32'(dest) << 8) | 32'd10;
+  endfunction
+
+  function automatic bit [47:0] server_mac_of(int dest, int version = 0);
+    return 48'h0200_0000_0000 | (48'(version) << 16) | (48'(dest) << 8) | 48'h0a;
+  endfunction
+
+  // One request for the key has been seen at each of the given gaps, each at least the retry
+  // time and at most one microsecond and a scan round longer.
+  task automatic check_retry_gaps(key_t key, int first, int count, string name);
+    for (int i = first + 1; i < first + count; i++) begin
+      longint gap;
+      if (request_times[key].size() <= i) begin
+        fail($sformatf("%s: %0d requests, expected %0d", name, request_times[key].size(),
+                       first + count));
+        return;
+      end
+      gap = request_times[key][i] - request_times[key][i-1];
+      if (gap < RETRY_US * TICK_CYCLES - 2 * TICK_CYCLES || gap > (RETRY_US + 2) * TICK_CYCLES + SCAN_CYCLES + 60)
+        fail($sformatf("%s: retry gap %0d cycles", name, gap));
+    end
+  endtask
+
+  // SCENARIOS
+  task automatic reset_model();
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      row[d] = make_row(0, 0, 0);
+      update_mac[d] = 0;
+      row_written_at[d] = -1000;
+    end
+    foreach (expected_answers[p]) expected_answers[p] = {};
+  endtask
+
+  // Eight dynamic rows over the four ports and one static row.
+  task automatic start_resolution();
+    for (int d = 0; d < 8; d++) begin
+      add_host(d % 4, server_ip_of(d), server_mac_of(d));
+      write_row(d, make_row(1, d % 4, server_ip_of(d)));
+    end
+    write_row(8, make_row(1, 1, server_ip_of(8), server_mac_of(8)));
+    for (int d = 0; d <= 8; d++) wait_resolved(d, 1, 3000, "start_resolution");
+    for (int d = 0; d <= 8; d++)
+      if (update_mac[d] != expected_mac(d)) fail($sformatf("start_resolution: dest %0d MAC %h", d, update_mac[d]));
+    if (request_times.exists(key_of(1, server_ip_of(8))))
+      fail("start_resolution: a static row was resolved by ARP");
+    $display("start_resolution: done");
+  endtask
+
+  task automatic lost_reply();
+    key_t key = key_of(2, server_ip_of(9));
+    add_host(2, server_ip_of(9), server_mac_of(9), 1);
+    write_row(9, make_row(1, 2, server_ip_of(9)));
+    wait_resolved(9, 1, 3000, "lost_reply");
+    check_retry_gaps(key, 0, 2, "lost_reply");
+    if (request_times[key].size() != 2) fail($sformatf("lost_reply: %0d requests", request_times[key].size()));
+    $display("lost_reply: done");
+  endtask
+
+  task automatic resolution_failure();
+    key_t key = key_of(3, server_ip_of(10));
+    int fails = fail_count[10];
+    longint round_end;
+    add_host(3, server_ip_of(10), server_mac_of(10), 0, 1);
+    write_row(10, make_row(1, 3, server_ip_of(10)));
+    idle((ATTEMPTS * RETRY_US + 4) * TICK_CYCLES + 2 * SCAN_CYCLES);
+    if (fail_count[10] != fails + 1) fail($sformatf("resolution_failure: %0d failures", fail_count[10] - fails));
+    check_retry_gaps(key, 0, ATTEMPTS, "resolution_failure");
+    if (request_times[key].size() != ATTEMPTS)
+      fail($sformatf("resolution_failure: %0d requests", request_times[key].size()));
+    if (m_dest_resolved[10]) fail("resolution_failure: resolved");
+    round_end = request_times[key][ATTEMPTS-1];
+    if (fail_time[10] - round_end < RETRY_US * TICK_CYCLES - TICK_CYCLES)
+      fail("resolution_failure: failure reported before the last retry time");
+    // attempts start again after the refresh time, and now the host answers
+    host_silent[key] = 0;
+    wait_resolved(10, 1, ((REFRESH_MS + 1) * 1000 + RETRY_US + 4) * TICK_CYCLES + 2 * SCAN_CYCLES,
+                  "resolution_failure");
+    if (request_times[key][ATTEMPTS] - fail_time[10] < REFRESH_MS * 1000 * TICK_CYCLES - 2 * TICK_CYCLES)
+      fail("resolution_failure: next round before the refresh time");
+    $display("resolution_failure: done");
+  endtask
+
+  // A gratuitous reply, then a change picked up by the refresh.
+  task automatic mac_change();
+    key_t key1 = key_of(1, server_ip_of(1));
+    int count0 = update_count[0];
+    int requests1 = request_times[key1].size();
+    host_mac[key_of(0, server_ip_of(0))] = server_mac_of(0, 1);
+    inject_reply(0, server_ip_of(0), server_mac_of(0, 1), 1);
+    for (int i = 0; i < 100 && update_count[0] == count0; i++) @(posedge clk);
+    if (update_mac[0] != server_mac_of(0, 1)) fail($sformatf("mac_change: gratuitous update %h", update_mac[0]));
+    if (!m_dest_resolved[0]) fail("mac_change: unresolved by a gratuitous reply");
+    host_mac[key1] = server_mac_of(1, 1);
+    for (int i = 0; i < ((REFRESH_MS + 1) * 1000 + 50) * TICK_CYCLES && update_mac[1] != server_mac_of(1, 1); i++)
+      @(posedge clk);
+    if (update_mac[1] != server_mac_of(1, 1)) fail("mac_change: the refresh did not pick up the new MAC");
+    if (request_times[key1].size() == requests1) fail("mac_change: no refresh request");
+    $display("mac_change: done");
+  endtask
+
+  task automatic refresh_failure();
+    key_t key = key_of(2, server_ip_of(2));
+    int fails = fail_count[2];
+    host_silent[key] = 1;
+    wait_resolved(2, 0, (2 * REFRESH_MS * 1000 + (ATTEMPTS + 2) * RETRY_US) * TICK_CYCLES, "refresh_failure");
+    idle(4);
+    if (fail_count[2] != fails + 1) fail("refresh_failure: no failure pulse");
+    host_silent[key] = 0;
+    $display("refresh_failure: done");
+  endtask
+
+  task automatic static_rows();
+    int count = update_count[8];
+    // a new static MAC is sent at once and resolved never falls
+    write_row(8, make_row(1, 1, server_ip_of(8), server_mac_of(8, 2)));
+    for (int i = 0; i < 3 * NUM_DESTS; i++) begin
+      @(posedge clk);
+      if (!m_dest_resolved[8]) fail("static_rows: resolved fell");
+    end
+    if (update_count[8] == count || update_mac[8] != server_mac_of(8, 2)) fail("static_rows: no update");
+    // the same address without a MAC is resolved by ARP
+    add_host(1, server_ip_of(8), server_mac_of(8, 3));
+    write_row(8, make_row(1, 1, server_ip_of(8)));
+    wait_resolved(8, 0, 10, "static_rows");
+    wait_resolved(8, 1, 2000, "static_rows");
+    if (update_mac[8] != server_mac_of(8, 3)) fail("static_rows: ARP MAC not sent");
+    // a static standby is never requested
+    write_row(12, make_row(1, 2, server_ip_of(12), server_mac_of(12), 1, server_ip_of(13),
+                           server_mac_of(13)));
+    wait_resolved(12, 1, 200, "static_rows");
+    idle(4 * SCAN_CYCLES);
+    if (request_times.exists(key_of(2, server_ip_of(13)))) fail("static_rows: static standby requested");
+    $display("static_rows: done");
+  endtask
+
+  // The standby is resolved ahead, and the failover row write keeps the destination resolved.
+  task automatic standby_failover();
+    key_t standby_key = key_of(2, server_ip_of(21));
+    add_host(2, server_ip_of(11), server_mac_of(11));
+    add_host(2, server_ip_of(21), server_mac_of(21));
+    write_row(11, make_row(1, 2, server_ip_of(11), 0, 1, server_ip_of(21)));
+    wait_resolved(11, 1, 3000, "standby_failover");
+    for (int i = 0; i < 2000 && !request_times.exists(standby_key); i++) @(posedge clk);
+    idle(reply_delay + 200);
+    if (!request_times.exists(standby_key)) fail("standby_failover: standby not requested");
+    write_row(11, make_row(1, 2, server_ip_of(21)));
+    for (int i = 0; i < 3 * NUM_DESTS; i++) begin
+      @(posedge clk);
+      if (!m_dest_resolved[11]) fail("standby_failover: resolved fell at the failover");
+    end
+    if (update_mac[11] != server_mac_of(21)) fail($sformatf("standby_failover: update %h", update_mac[11]));
+    // a failover to a standby that never answered leaves the destination unresolved
+    add_host(3, server_ip_of(14), server_mac_of(14));
+    add_host(3, server_ip_of(24), server_mac_of(24), 0, 1);
+    write_row(14, make_row(1, 3, server_ip_of(14), 0, 1, server_ip_of(24)));
+    wait_resolved(14, 1, 3000, "standby_failover");
+    idle((ATTEMPTS * RETRY_US + 4) * TICK_CYCLES + 2 * SCAN_CYCLES);
+    if (fail_count[14] != 1) fail($sformatf("standby_failover: %0d standby failures", fail_count[14]));
+    host_silent[key_of(3, server_ip_of(24))] = 0;
+    write_row(14, make_row(1, 3, server_ip_of(24)));
+    wait_resolved(14, 0, 10, "standby_failover");
+    wait_resolved(14, 1, 3000, "standby_failover");
+    $display("standby_failover: done");
+  endtask
+
+  task automatic own_requests();
+    int answered = stat_answered;
+    int limited = stat_limited;
+    // wait for a fresh rate window
+    while (s_time_us[9:0] != 10'd1) @(posedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      inject_request(p, 48'h0200_00aa_0000 | 48'(p), 32'h0a00_f000 | 32'(p), port_ip(p), 1);
+      inject_request(p, 48'h0200_00bb_0000 | 48'(p), 32'h0a00_f100 | 32'(p), port_ip(p) + 1, 0);
+    end
+    idle(300);
+    for (int p = 0; p < PORTS; p++)
+      if (expected_answers[p].size() != 0) fail($sformatf("own_requests: port %0d not answered", p));
+    if (stat_answered - answered != PORTS || stat_limited != limited)
+      fail($sformatf("own_requests: answered %0d limited %0d", stat_answered - answered,
+                     stat_limited - limited));
+    // a disabled port answers nothing and sends no request
+    cfg_port_enable <= 4'b0111;
+    idle(2);
+    inject_request(3, 48'h0200_00cc_0003, 32'h0a00_f203, port_ip(3), 0);
+    add_host(3, server_ip_of(15), server_mac_of(15));
+    write_row(15, make_row(1, 3, server_ip_of(15)));
+    idle(RETRY_US * TICK_CYCLES * 2);
+    if (request_times.exists(key_of(3, server_ip_of(15)))) fail("own_requests: request on a disabled port");
+    if (m_dest_resolved[15]) fail("own_requests: resolved on a disabled port");
+    cfg_port_enable <= 4'b1111;
+    wait_resolved(15, 1, 2000, "own_requests");
+    $display("own_requests: done");
+  endtask
+
+  // Spaced requests find the answer slot free, so only the rate limit drops them.
+  task automatic flood();
+    int answered = stat_answered;
+    int limited = stat_limited;
+    int answers0 = answers_seen[0];
+    int answers1 = answers_seen[1];
+    while (s_time_us[9:0] != 10'd1) @(posedge clk);
+    for (int i = 0; i < 3 * RATE; i++) begin
+      inject_request(0, 48'h0200_00dd_0000 | 48'(i), 32'h0a00_e000 | 32'(i), port_ip(0), i < RATE);
+      if (i < 2) inject_request(1, 48'h0200_00de_0000 | 48'(i), 32'h0a00_e100 | 32'(i), port_ip(1), 1);
+      idle(60);
+    end
+    idle(100);
+    if (answers_seen[0] - answers0 != RATE || answers_seen[1] - answers1 != 2)
+      fail($sformatf("flood: answers %0d and %0d", answers_seen[0] - answers0,
+                     answers_seen[1] - answers1));
+    if (stat_answered - answered != RATE + 2 || stat_limited - limited != 2 * RATE)
+      fail($sformatf("flood: answered %0d limited %0d", stat_answered - answered, stat_limited - limited));
+    // back to back in a new window: every request is answered or counted
+    while (s_time_us[9:0] != 10'd1) @(posedge clk);
+    answered = stat_answered;
+    limited = stat_limited;
+    ready_percent = 100;
+    for (int i = 0; i < 20; i++)
+      inject(0, arp_frame(48'hffff_ffff_ffff, 48'h0200_00ef_0000 | 48'(i), 1, 48'h0200_00ef_0000 | 48'(i),
+                          32'h0a00_d000 | 32'(i), 0, port_ip(0)));
+    loose_answers = 1;
+    idle(300);
+    if (stat_answered - answered + stat_limited - limited != 20)
+      fail($sformatf("flood: back to back %0d answered %0d limited", stat_answered - answered,
+                     stat_limited - limited));
+    if (stat_answered - answered > RATE) fail("flood: rate exceeded back to back");
+    loose_answers = 0;
+    ready_percent = 70;
+    $display("flood: done (%0d answered back to back)", stat_answered - answered);
+  endtask
+
+  // Two rows with one server address are resolved by the same replies, and broken replies
+  // teach nothing.
+  task automatic shared_and_malformed();
+    bit [31:0] ip = server_ip_of(18);
+    bit [511:0] frame;
+    add_host(0, ip, server_mac_of(18));
+    write_row(18, make_row(1, 0, ip));
+    write_row(19, make_row(1, 0, ip));
+    wait_resolved(18, 1, 3000, "shared_and_malformed");
+    wait_resolved(19, 1, 3000, "shared_and_malformed");
+    if (update_mac[19] != server_mac_of(18)) fail("shared_and_malformed: shared MAC not sent");
+    add_host(1, server_ip_of(20), server_mac_of(20), 0, 1);
+    write_row(20, make_row(1, 1, server_ip_of(20)));
+    idle(200);
+    // multicast and zero sender addresses
+    inject(1, arp_frame(port_mac(1), 48'h0300_0000_0001, 2, 48'h0300_0000_0001, server_ip_of(20),
+                        port_mac(1), port_ip(1)));
+    inject(1, arp_frame(port_mac(1), 48'h0200_0000_0001, 2, 48'h0, server_ip_of(20), port_mac(1),
+                        port_ip(1)));
+    // short frame, wrong hardware length, wrong opcode, wrong port
+    frame = arp_frame(port_mac(1), server_mac_of(20), 2, server_mac_of(20), server_ip_of(20),
+                      port_mac(1), port_ip(1));
+    inject(1, frame, 41);
+    frame[8*18+:8] = 8'd8;
+    inject(1, frame);
+    frame[8*18+:8] = 8'd6;
+    frame[8*21+:8] = 8'd3;
+    inject(1, frame);
+    frame[8*21+:8] = 8'd2;
+    inject(2, frame);
+    idle(100);
+    if (m_dest_resolved[20] || update_count[20] != 0) fail("shared_and_malformed: learned from a broken reply");
+    inject(1, frame);
+    replied_mac[key_of(1, server_ip_of(20))] = server_mac_of(20);
+    wait_resolved(20, 1, 200, "shared_and_malformed");
+    $display("shared_and_malformed: done");
+  endtask
+
+  task automatic mid_traffic_reset();
+    // requests and answers in flight, then reset
+    for (int p = 0; p < PORTS; p++) inject_request(p, 48'h0200_00fa_0000, 32'h0a00_fa00, port_ip(p), 0);
+    write_row(16, make_row(1, 0, server_ip_of(16)));
+    add_host(0, server_ip_of(16), server_mac_of(16));
+    idle(12);
+    rst <= 1;
+    idle(3);
+    reset_model();
+    // a row write and a received frame wait for the first cycle after reset
+    inject_request(1, 48'h0200_00fb_0001, 32'h0a00_fb01, port_ip(1), 1);
+    add_host(1, server_ip_of(17), server_mac_of(17));
+    row_hold = 1;
+    idle(2);
+    cfg_dest_we <= 1;
+    {cfg_dest_index, cfg_dest_enable, cfg_dest_port, cfg_dest_server_ip, cfg_dest_server_mac,
+     cfg_dest_standby_valid} <= {5'd17, 1'b1, 2'd1, server_ip_of(17), 48'd0, 1'b0};
+    row[17] = make_row(1, 1, server_ip_of(17));
+    row_written_at[17] = cycle;
+    rst <= 0;
+    @(posedge clk);
+    cfg_dest_we <= 0;
+    row_hold = 0;
+    idle(2);
+    if (!first_cycle_row || !first_cycle_frame)
+      fail($sformatf("mid_traffic_reset: first cycle row %0d frame %0d", first_cycle_row, first_cycle_frame));
+    if (m_dest_resolved != 0) fail("mid_traffic_reset: resolved after reset");
+    wait_resolved(17, 1, 2000, "mid_traffic_reset");
+    idle(200);
+    if (expected_answers[1].size() != 0) fail("mid_traffic_reset: first-cycle request not answered");
+    if (m_dest_resolved != (32'd1 << 17)) fail($sformatf("mid_traffic_reset: resolved %h", m_dest_resolved));
+    $display("mid_traffic_reset: done");
+  endtask
+
+  task automatic check_counts();
+    int requests = 0;
+    foreach (requests_seen[p]) requests += requests_seen[p];
+    if (stat_request < requests) fail($sformatf("counts: %0d requests counted, %0d sent", stat_request, requests));
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    trace = $test$plusargs("trace");
+    process::self().srandom(seed);
+    for (int p = 0; p < PORTS; p++) begin
+      cfg_port_mac[48*p+:48] = 48'h0200_0000_0100 | 48'(p);
+      cfg_port_ip[32*p+:32] = 32'h0a00_0001 + (32'(p) << 16);
+    end
+    // random start time, with a wrap of the microsecond count in some runs
+    s_time_us = seed % 2 ? 32'hffff_ffff - 32'($urandom % 30000) : $urandom;
+    reply_delay = 20 + $urandom % 40;
+    reset_model();
+    repeat (5) @(posedge clk);
+    rst <= 0;
+    @(posedge clk);
+    start_resolution();
+    lost_reply();
+    resolution_failure();
+    mac_change();
+    refresh_failure();
+    static_rows();
+    standby_failover();
+    own_requests();
+    flood();
+    shared_and_malformed();
+    check_counts();
+    mid_traffic_reset();
+    if (errors == 0) $display("TEST arp PASS");
+    else $display("TEST arp FAIL %s", failure);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST arp FAIL watchdog");
+    $finish;
+  end
+
+endmodule
