@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/tb
 +incdir+dv/top/env
++incdir+dv/top/tests
 dv/tb/bru_regs_pkg.sv
 dv/top/env/bru_tb_ifs.sv
 dv/top/env/bru_tb_pkg.sv

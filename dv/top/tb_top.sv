@@ -56,6 +56,7 @@ module tb_top;
   logic [  3:0] s_mac_rx_tlast;
   logic [  3:0] s_mac_rx_tuser;
   logic         irq;
+  assign ctl.irq = irq;
 
   for (genvar i = 0; i < 4; i++) begin : g_port
     assign s_link_tvalid[i]         = link_if[i].tvalid;

@@ -1,3 +1,4 @@
+typedef class bru_env_hook;
 // TOP-LEVEL ENVIRONMENT
 class bru_env;
   string              name;
@@ -12,6 +13,9 @@ class bru_env;
   bru_mac_model       mac       [ 4];
   bru_network         net       [ 4];
   bru_server          servers   [32];
+  bru_server          standbys  [32];  // server that takes over at a failover
+  int                 reads_at_failover[32];
+  longint             failover_cycle[32];
   bru_dram_model      dram;
   bru_ref_model       ref_model;
   bru_scoreboard      sb;
@@ -53,9 +57,64 @@ class bru_env;
     foreach (servers[d]) begin
       servers[d] = new(d, cfg);
       servers[d].sink = sb;
-      servers[d].net = net[cfg.dests[d].port];
-      net[cfg.dests[d].port].servers.push_back(servers[d]);
+      sb.srv[d] = servers[d];
+      standbys[d] = new(d, cfg);
+      standbys[d].sink = sb;
+      standbys[d].mac = cfg.dests[d].standby_mac;
+      standbys[d].ip = cfg.dests[d].standby_ip;
+      standbys[d].udp = cfg.dests[d].server_udp;
+      failover_cycle[d] = -1;
     end
+    attach_servers();
+    begin
+      bru_env_hook h = new(this);
+      sb.hook = h;
+    end
+  endfunction
+
+  // The block switched destination d to its standby address under a new
+  // epoch, with base as the new server's first cumulative point
+  function void failover(int d, bit [31:0] base);
+    bru_dest_cfg dc = cfg.dests[d];
+    bru_server old = servers[d];
+    bru_server next = standbys[d];
+    int reads = 0;
+    foreach (dram.rd_q[i]) begin
+      int n = sb.slot_of(dram.rd_q[i].addr);
+      if (n >= 0 && sb.slots.exists(n) && sb.slots[n].dest == d) reads++;
+    end
+    reads_at_failover[d] = reads;
+    failover_cycle[d] = bru_cycle();
+    $display("[%0t] destination %0d switches to %s under epoch %0d at base %0h, %0d reads of it outstanding",
+             $time, d, bru_ip_str(dc.standby_ip), 8'(dc.epoch + 1), base, reads);
+    dc.prev_mac = dc.wire_mac();
+    dc.prev_ip = dc.server_ip;
+    dc.prev_open = 1;
+    dc.server_mac = dc.standby_mac;
+    dc.server_ip = dc.standby_ip;
+    dc.standby_valid = 0;
+    dc.restart_armed = 0;
+    dc.epoch++;
+    sb.failover(d, base);
+    old.retire();
+    next.net = old.net;
+    servers[d] = next;
+    sb.srv[d] = next;
+    standbys[d] = new(d, cfg);
+    standbys[d].sink = sb;
+    standbys[d].ip = 0;
+  endfunction
+
+  // A new standby server at the given address, for the row's STANDBY fields
+  function void new_standby(int d, bit [47:0] mac, bit [31:0] ip);
+    bru_server s = new(d, cfg);
+    s.sink = sb;
+    cfg.dests[d].standby_mac = mac;
+    cfg.dests[d].standby_ip = ip;
+    s.start_standby(mac, ip, cfg.dests[d].server_udp);
+    standbys[d] = s;
+    s.net = net[cfg.dests[d].port];
+    net[cfg.dests[d].port].servers.push_back(s);
   endfunction
 
   // One thread runs every model: handshakes at the rising edge, new
@@ -99,6 +158,7 @@ class bru_env;
     ref_model.clear();
     sb.clear();
     foreach (servers[d]) servers[d].stop_session();
+    foreach (servers[d]) sb.srv[d] = servers[d];
     // the block forgets every row; bring_up writes the wanted ones again
     foreach (cfg.dests[d]) cfg.dests[d].epoch = 0;
     cfg.payload_size = 1400;
@@ -107,7 +167,12 @@ class bru_env;
     @(posedge ctl.clk);
     reset_end = bru_cycle();
     sb.time_origin = reset_end;
+    cfg.time_origin = reset_end;
   endtask
+
+  function logic irq_level();
+    return ctl.irq;
+  endfunction
 
   // CONFIGURATION
   task bring_up();
@@ -140,8 +205,11 @@ class bru_env;
     if (!dc.enable) begin
       dc.enable = 1;
       dc.epoch++;
-      servers[d].start_session();
+      // a server that keeps its state finds the new session from the epoch
+      if (!servers[d].keep_state || !servers[d].active) servers[d].start_session();
       sb.start_session(d);
+      if (dc.standby_valid)
+        standbys[d].start_standby(dc.standby_mac, dc.standby_ip, dc.server_udp);
     end
     regs.config_dest(d);
   endtask
@@ -163,6 +231,8 @@ class bru_env;
     foreach (servers[d]) begin
       servers[d].net = net[cfg.dests[d].port];
       net[cfg.dests[d].port].servers.push_back(servers[d]);
+      standbys[d].net = net[cfg.dests[d].port];
+      net[cfg.dests[d].port].servers.push_back(standbys[d]);
     end
   endfunction
 
@@ -176,7 +246,7 @@ class bru_env;
     if (!sources_idle()) return 0;
     foreach (net[p]) if (net[p].busy() || mac[p].rx_busy()) return 0;
     if (!sb.all_delivered()) return 0;
-    if (sb.unacked_total() != 0) return 0;
+    if (sb.unacked_live() != 0) return 0;
     return 1;
   endfunction
 
@@ -247,5 +317,15 @@ class bru_env;
         "events: %0d expected, %0d dropped at a disabled stream; DRAM %0d writes (%0d errors), %0d reads (%0d errors), %0d slot copies checked",
         ref_model.events, ref_model.dropped, dram.writes, dram.wr_errors, dram.reads,
         dram.rd_errors, sb.slot_checked);
+  endfunction
+endclass
+
+class bru_env_hook extends bru_failover_hook;
+  bru_env env;
+  function new(bru_env env);
+    this.env = env;
+  endfunction
+  virtual function void failover(int d, bit [31:0] base);
+    env.failover(d, base);
   endfunction
 endclass

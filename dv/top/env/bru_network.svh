@@ -2,8 +2,8 @@
 // One per port. Frames from the MAC reach the servers after a random delay,
 // so frames overtake each other, and may be duplicated, lost or corrupted.
 // Acks go back the same way to the MAC receive side with their own delay,
-// duplication and loss. The network also answers ARP requests for the
-// addresses of the servers.
+// duplication, loss and corruption. The network also answers ARP requests
+// for the addresses of the servers, unless a server is set to ignore them.
 class bru_net_item;
   longint t;
   bytes_t f;
@@ -27,7 +27,10 @@ class bru_network extends bru_frame_sink;
   int           ack_delay_max     = 400;
   int           ack_dup_ppm       = 0;
   int           ack_loss_ppm      = 0;
+  int           ack_corrupt_ppm   = 0;
   bit           arp_reply         = 1;
+  bit           stray_ok          = 0;  // frames to an address nobody holds are lost quietly
+  bit           drop_first[bit [39:0]];  // {dest, seq} whose next copy is lost
 
   // STATE
   bru_net_item  fwd          [$];
@@ -41,7 +44,10 @@ class bru_network extends bru_frame_sink;
   longint       acks              = 0;
   longint       acks_lost         = 0;
   longint       arp_requests      = 0;
+  longint       arp_replies       = 0;
+  longint       acks_corrupted    = 0;
   longint       stray             = 0;
+  longint       data_frames       = 0;
 
   function new(int port, bru_cfg cfg, bru_mac_model mac);
     this.port = port;
@@ -84,11 +90,15 @@ class bru_network extends bru_frame_sink;
       if (p.arp_op == 1 && arp_reply) begin
         s = find_server(p.arp_tpa);
         arp_requests++;
-        if (s >= 0) begin
+        if (s >= 0 && !servers[s].arp_ignore) begin
           bytes_t r = bru_build_arp(
               2, p.arp_sha, servers[s].mac, servers[s].ip, p.arp_sha, p.arp_spa
           );
-          send_reverse(r, 0);
+          if (servers[s].arp_drop > 0) servers[s].arp_drop--;
+          else begin
+            arp_replies++;
+            send_reverse(r, 0, 1);
+          end
         end
       end
       return;
@@ -97,9 +107,21 @@ class bru_network extends bru_frame_sink;
     s = find_server(p.ip_dst);
     if (s < 0) begin
       stray++;
-      bru_log::error($sformatf(
+      if (!stray_ok) bru_log::error($sformatf(
                      "network %0d: frame to %s, no server there", port, bru_ip_str(p.ip_dst)));
       return;
+    end
+    data_frames++;
+    if (p.payload_len >= BRU_HDR_BYTES && drop_first.size() != 0) begin
+      bru_data_hdr h = new();
+      bit [39:0] key;
+      h.unpack(f, PAYLOAD_OFF);
+      key = {h.dest, h.seq};
+      if (drop_first.exists(key)) begin
+        drop_first.delete(key);
+        lost++;
+        return;
+      end
     end
     if (bru_chance(loss_ppm)) begin
       lost++;
@@ -113,15 +135,20 @@ class bru_network extends bru_frame_sink;
   endfunction
 
   // Ack or ARP reply towards the block
-  function void send_reverse(bytes_t f, int extra_delay);
+  function void send_reverse(bytes_t f, int extra_delay, bit is_arp = 0);
     bru_net_item it;
-    if (bru_chance(ack_loss_ppm)) begin
+    if (!is_arp && bru_chance(ack_loss_ppm)) begin
       acks_lost++;
       return;
     end
     it   = new();
     it.t = bru_cycle() + extra_delay + bru_urange(ack_delay_min, ack_delay_max);
     it.f = f;
+    if (!is_arp && bru_chance(ack_corrupt_ppm)) begin
+      int at = bru_urange(IP_OFF, f.size() - 1);
+      it.f[at] ^= 8'(bru_urange(1, 255));
+      acks_corrupted++;
+    end
     insert(rev, it);
     acks++;
     if (bru_chance(ack_dup_ppm)) begin
@@ -148,7 +175,7 @@ class bru_network extends bru_frame_sink;
     end
     while (fwd.size() != 0 && fwd[0].t <= bru_cycle()) begin
       bru_net_item it = fwd.pop_front();
-      servers[it.server].receive(it.f, it.corrupted);
+      servers[it.server].receive(it.f, it.corrupted, this);
     end
     while (rev.size() != 0 && rev[0].t <= bru_cycle()) begin
       bru_net_item it = rev.pop_front();

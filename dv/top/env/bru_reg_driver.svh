@@ -174,6 +174,8 @@ class bru_reg_driver;
     wr_checked(bru_regs_pkg::BRU_GLOBAL_DRAM_BASE_HI, 32'(cfg.dram_base[39:32]), reason);
     if (reason != 0) bru_log::error($sformatf("DRAM base refused, reason %0d", reason));
     set_payload(cfg.payload_size);
+    wr(bru_regs_pkg::BRU_GLOBAL_ARP_TIMING,
+       32'(cfg.arp_retry_us) | (32'(cfg.arp_refresh_ms) << bru_regs_pkg::BRU_GLOBAL_ARP_TIMING_REFRESH_MS_LSB));
   endtask
 
   // Settings are noted before the write, because they may apply from it on
@@ -232,23 +234,39 @@ class bru_reg_driver;
        32'(dc.server_mac[47:32]) | (32'(dc.server_udp) << bru_regs_pkg::BRU_DEST_SERVER_MAC_HI_UDP_PORT_LSB));
     wr(a + bru_regs_pkg::BRU_DEST_STANDBY_IP_OFFSET, dc.standby_ip);
     wr(a + bru_regs_pkg::BRU_DEST_STANDBY_MAC_LO_OFFSET, dc.standby_mac[31:0]);
-    wr(a + bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_OFFSET, 32'(dc.standby_mac[47:32]));
+    wr(a + bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_OFFSET,
+       32'(dc.standby_mac[47:32]) | (32'(dc.retx_rate) << bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_RETX_RATE_LSB));
     wr(a + bru_regs_pkg::BRU_DEST_REGION_OFFSET,
        32'(dc.region_base) | (32'(region_log2) << bru_regs_pkg::BRU_DEST_REGION_LOG2_LSB));
     wr(a + bru_regs_pkg::BRU_DEST_WINDOW_OFFSET,
        32'(dc.window) | (32'(dc.quota) << bru_regs_pkg::BRU_DEST_WINDOW_QUOTA_LSB));
     wr(a + bru_regs_pkg::BRU_DEST_START_SEQ_OFFSET, dc.init_seq);
     wr(a + bru_regs_pkg::BRU_DEST_WEIGHT_OFFSET,
-       32'(65536 / dc.weight) | bru_regs_pkg::BRU_DEST_WEIGHT_RESET & ~bru_regs_pkg::BRU_DEST_WEIGHT_INV_WEIGHT_MASK);
+       32'(dc.inv()) | (32'(dc.loss_backoff) << bru_regs_pkg::BRU_DEST_WEIGHT_LOSS_BACKOFF_LSB) |
+       (32'(dc.loss_dead) << bru_regs_pkg::BRU_DEST_WEIGHT_LOSS_DEAD_LSB));
+    wr(a + bru_regs_pkg::BRU_DEST_RTO_OFFSET,
+       32'(dc.rto_min_us) | (32'(dc.rto_max_us) << bru_regs_pkg::BRU_DEST_RTO_MAX_LSB));
     if (dc.intake_mbps != 0)
       wr(a + bru_regs_pkg::BRU_DEST_INTAKE_OFFSET,
-         32'(dc.intake_mbps / 8) | bru_regs_pkg::BRU_DEST_INTAKE_RESET & ~bru_regs_pkg::BRU_DEST_INTAKE_RATE_MASK);
-    wr(a + bru_regs_pkg::BRU_DEST_CTRL_OFFSET,
-       (32'(dc.enable) << bru_regs_pkg::BRU_DEST_CTRL_ENABLE_LSB) |
-       (32'(dc.port) << bru_regs_pkg::BRU_DEST_CTRL_PORT_LSB) |
-       (bru_regs_pkg::BRU_DEST_CTRL_RESET & (bru_regs_pkg::BRU_DEST_CTRL_RETRY_LIMIT_MASK |
-                                            bru_regs_pkg::BRU_DEST_CTRL_BACKOFF_CAP_MASK)));
+         32'(dc.intake_mbps / 8) | (32'(dc.intake_burst) << bru_regs_pkg::BRU_DEST_INTAKE_BURST_LSB));
+    wr(a + bru_regs_pkg::BRU_DEST_CTRL_OFFSET, dest_ctrl(dc));
     commit_ok(bru_regs_pkg::BRU_COMMIT_KIND_DEST, d);
+  endtask
+
+  function bit [31:0] dest_ctrl(bru_dest_cfg dc);
+    return (32'(dc.enable) << bru_regs_pkg::BRU_DEST_CTRL_ENABLE_LSB) |
+        (32'(dc.standby_valid) << bru_regs_pkg::BRU_DEST_CTRL_STANDBY_VALID_LSB) |
+        (32'(dc.port) << bru_regs_pkg::BRU_DEST_CTRL_PORT_LSB) |
+        (32'(dc.retry_limit) << bru_regs_pkg::BRU_DEST_CTRL_RETRY_LIMIT_LSB) |
+        (32'(dc.backoff_cap) << bru_regs_pkg::BRU_DEST_CTRL_BACKOFF_CAP_LSB) |
+        (32'(dc.epoch) << bru_regs_pkg::BRU_DEST_CTRL_EPOCH_LSB);
+  endfunction
+
+  // Destination STATUS fields
+  task dest_status(int d, output int state, output int epoch, output bit [31:0] raw);
+    rd(bru_regs_pkg::BRU_DEST_STATUS + d * bru_regs_pkg::BRU_DEST_STRIDE, raw);
+    state = int'((raw & bru_regs_pkg::BRU_DEST_STATUS_STATE_MASK) >> bru_regs_pkg::BRU_DEST_STATUS_STATE_LSB);
+    epoch = int'((raw & bru_regs_pkg::BRU_DEST_STATUS_EPOCH_MASK) >> bru_regs_pkg::BRU_DEST_STATUS_EPOCH_LSB);
   endtask
 
   task config_stream(int s);

@@ -24,6 +24,34 @@ class bru_slot_st;
   int        reads_out;
 endclass
 
+// One frame a server released, kept until base passes it so that a failover
+// can take back what the dead server received beyond the new base
+class bru_rel_rec;
+  bit [31:0] seq;
+  bru_exp    e;
+  int        offset;
+  int        length;
+  int        port;
+  bit        set_started;
+  bit        set_done;
+  int        prev_psize;
+  bit        had_last;
+  bit [31:0] prev_last;
+endclass
+
+// First transmission of a frame, against which its retransmissions are checked
+class bru_tx_rec;
+  bit [63:0] sig;
+  bit [15:0] sum;
+  bit [31:0] time_us;
+  int        retries;
+  bit [ 7:0] epoch;
+endclass
+
+virtual class bru_failover_hook;
+  pure virtual function void failover(int d, bit [31:0] base);
+endclass
+
 class bru_scoreboard extends bru_delivery_sink;
   bru_cfg cfg;
   bru_ref_model ref_model;
@@ -36,6 +64,12 @@ class bru_scoreboard extends bru_delivery_sink;
   longint time_origin = 0;  // cycle the microsecond counter started
   int cycles_per_us = 533;
   bit check_slots = 1;
+  bit log_grants = 0;  // keep the destination and wire bytes of every data frame
+  bit measure_latency = 0;  // deadline to first beat of each retransmission
+  bit log_tx_times = 0;  // time field of every transmission of every frame
+  bru_failover_hook hook;
+  bru_server srv[32];  // current server of each destination
+  bit excused[32];  // destination halted on purpose, its events need not arrive
 
   // PORT STATE
   bit [15:0] ip_id_last[4];
@@ -50,6 +84,12 @@ class bru_scoreboard extends bru_delivery_sink;
   longint rel_bytes[4];
   longint acks_in[4];
   bit port_enabled[4];  // a disabled port drops what it receives
+  longint tx_spurious[4];  // retransmissions of frames the server already held
+  int grant_dest[4][$];
+  int grant_bytes[4][$];
+  longint grant_cycle[4][$];
+  real retx_lat_ns[4][$];
+  int retx_lat_dest[4][$];
 
   // DESTINATION STATE
   bit cum_valid[32];
@@ -62,6 +102,22 @@ class bru_scoreboard extends bru_delivery_sink;
   longint dest_frames[32];
   int open_scan[64];
   bit [31:0] last_started[int];  // stream * 32 + dest
+  bru_rel_rec rel_log[32][$];
+  bru_tx_rec tx_first[32][bit [31:0]];
+  bit [31:0] tx_order[32][$];  // first transmissions in sequence order
+  longint dest_tx[32];
+  longint dest_tx_new_bytes[32];
+  longint dest_retx[32];
+  longint max_tx_count[32];
+  int tx_count[32][bit [31:0]];
+  bit [31:0] tx_times[32][bit [31:0]][$];
+  longint arp_last_us[bit [63:0]];  // {port, target IP} to the time of its last request
+  bru_pkt arp_out[4][$];  // ARP frames the block sent
+  longint arp_requests[4];
+  longint arp_replies[4];
+  longint ack_during_read = 0;  // acks covering a frame whose slot had a read out
+  longint failovers = 0;
+  longint retx_bad = 0;
 
   bru_slot_st slots[int];
   longint slot_frames = 0;
@@ -89,6 +145,15 @@ class bru_scoreboard extends bru_delivery_sink;
       rel_bytes[p] = 0;
       acks_in[p] = 0;
       port_enabled[p] = 0;
+      tx_spurious[p] = 0;
+      arp_out[p].delete();
+      arp_requests[p] = 0;
+      arp_replies[p] = 0;
+      grant_dest[p].delete();
+      grant_bytes[p].delete();
+      grant_cycle[p].delete();
+      retx_lat_ns[p].delete();
+      retx_lat_dest[p].delete();
     end
     foreach (cum_valid[d]) begin
       cum_valid[d] = 0;
@@ -98,9 +163,19 @@ class bru_scoreboard extends bru_delivery_sink;
       max_occupancy[d] = 0;
       dest_bytes[d] = 0;
       dest_frames[d] = 0;
+      rel_log[d].delete();
+      tx_first[d].delete();
+      tx_order[d].delete();
+      tx_count[d].delete();
+      dest_tx[d] = 0;
+      dest_tx_new_bytes[d] = 0;
+      dest_retx[d] = 0;
+      max_tx_count[d] = 0;
     end
     foreach (open_scan[s]) open_scan[s] = 0;
     last_started.delete();
+    arp_last_us.delete();
+    foreach (tx_times[d]) tx_times[d].delete();
     slots.delete();
   endfunction
 
@@ -111,6 +186,53 @@ class bru_scoreboard extends bru_delivery_sink;
     cum[d] = cfg.dests[d].init_seq;
     sacked[d].delete();
     unacked[d].delete();
+    rel_log[d].delete();
+    tx_first[d].delete();
+    tx_order[d].delete();
+    tx_count[d].delete();
+  endfunction
+
+  // FAILOVER
+  // The block has switched destination d to its standby with a new epoch
+  // and base. Frames the old server released from base on are taken back,
+  // because the standby receives them again, and every slot of the
+  // destination from base on is unacknowledged again.
+  function void failover(int d, bit [31:0] base);
+    failovers++;
+    while (rel_log[d].size() != 0 && !bru_seq_lt(rel_log[d][$].seq, base)) begin
+      bru_rel_rec r = rel_log[d].pop_back();
+      bru_exp e = r.e;
+      int key = e.ev.stream * 32 + d;
+      e.next_off = r.offset;
+      e.frames--;
+      if (r.set_done) begin
+        e.done = 0;
+        e.truncated = 0;
+      end
+      e.psize = r.prev_psize;
+      if (r.set_started) begin
+        e.started  = 0;
+        e.got_dest = -1;
+        if (r.had_last) last_started[key] = r.prev_last;
+        else if (last_started.exists(key)) last_started.delete(key);
+      end
+      rel_frames[r.port]--;
+      rel_bytes[r.port] -= r.length;
+      dest_bytes[d] -= r.length;
+      dest_frames[d]--;
+    end
+    rel_log[d].delete();
+    if (!cum_valid[d] || bru_seq_lt(base, cum[d])) cum[d] = base;
+    cum_valid[d] = 1;
+    sacked[d].delete();
+    unacked[d].delete();
+    foreach (slots[n]) begin
+      bru_slot_st st = slots[n];
+      if (st.has_frame && st.dest == d && st.session == session[d] && !bru_seq_lt(st.seq, base) &&
+          (st.seq - base) < 65536)
+        unacked[d][st.seq] = n;
+    end
+    foreach (tx_first[d][s]) tx_first[d][s].retries = -1;
   endfunction
 
   // A disabled destination releases its frames without acks
@@ -146,6 +268,23 @@ class bru_scoreboard extends bru_delivery_sink;
       if (f.size() != 60) bru_log::error($sformatf("%s: ARP frame of %0d bytes", who, f.size()));
       if (p.arp_sha != cfg.ports[port].mac || p.arp_spa != cfg.ports[port].ip)
         bru_log::error($sformatf("%s: ARP sender %012h %s", who, p.arp_sha, bru_ip_str(p.arp_spa)));
+      arp_out[port].push_back(p);
+      if (p.arp_op == 1) begin
+        longint start = macs[port] != null ? macs[port].frame_start : bru_cycle();
+        longint now_us = (start - time_origin) / cycles_per_us;
+        bit [63:0] key = {32'(port), p.arp_tpa};
+        arp_requests[port]++;
+        if (p.eth_dst != MAC_BROADCAST)
+          bru_log::error($sformatf("%s: ARP request to %012h, not broadcast", who, p.eth_dst));
+        if (arp_last_us.exists(key) && now_us - arp_last_us[key] < cfg.arp_retry_us - 1)
+          bru_log::error($sformatf("%s: ARP requests for %s %0d us apart, ARP_TIMING.RETRY_US %0d",
+                                   who, bru_ip_str(p.arp_tpa), now_us - arp_last_us[key], cfg.arp_retry_us));
+        arp_last_us[key] = now_us;
+      end else if (p.arp_op == 2) begin
+        arp_replies[port]++;
+        if (p.eth_dst != p.arp_tha)
+          bru_log::error($sformatf("%s: ARP reply to %012h for %012h", who, p.eth_dst, p.arp_tha));
+      end else bru_log::error($sformatf("%s: ARP operation %0d", who, p.arp_op));
       return;
     end
     if (ip_id_valid[port] && p.ip_id != 16'(ip_id_last[port] + 1))
@@ -183,12 +322,28 @@ class bru_scoreboard extends bru_delivery_sink;
       bru_log::error($sformatf("%s: destination %0d", who, d));
       return;
     end
-    if (cfg.dests[d].port != port)
+    // the epoch changes a few cycles before the address, so the first frame
+    // of the new epoch may still go to the old server
+    if ((cfg.dests[d].standby_valid || cfg.dests[d].restart_armed) && hook != null &&
+        h.epoch == 8'(cfg.dests[d].epoch + 1))
+      hook.failover(d, h.base);
+    if (cfg.dests[d].port_moving && port == cfg.dests[d].port) cfg.dests[d].port_moving = 0;
+    if (cfg.dests[d].port != port && !(cfg.dests[d].port_moving && cfg.dests[d].prev_port == port))
       bru_log::error($sformatf(
                      "%s: frame of destination %0d, which is on port %0d", who, d, cfg.dests[d].port
                      ));
-    if (p.eth_dst != cfg.dests[d].server_mac || p.ip_dst != cfg.dests[d].server_ip ||
-        p.udp_dst != cfg.dests[d].server_udp)
+    if (h.epoch != cfg.dests[d].epoch)
+      bru_log::error($sformatf(
+                     "%s: %s under epoch %0d, the current epoch is %0d",
+                     who,
+                     h.sprint(),
+                     h.epoch,
+                     cfg.dests[d].epoch
+                     ));
+    if ((p.eth_dst != cfg.dests[d].wire_mac() || p.ip_dst != cfg.dests[d].server_ip ||
+         p.udp_dst != cfg.dests[d].server_udp) &&
+        !((bru_cycle() < cfg.dests[d].prev_until || cfg.dests[d].prev_open) &&
+          p.eth_dst == cfg.dests[d].prev_mac && p.ip_dst == cfg.dests[d].prev_ip))
       bru_log::error($sformatf(
                      "%s: destination %0d sent to %012h %s:%0d",
                      who,
@@ -199,6 +354,9 @@ class bru_scoreboard extends bru_delivery_sink;
                      ),
                      p.udp_dst
                      ));
+    if (cfg.dests[d].prev_open && p.ip_dst == cfg.dests[d].server_ip &&
+        p.eth_dst == cfg.dests[d].wire_mac())
+      cfg.dests[d].prev_open = 0;
     if (h.length != p.payload_len - BRU_HDR_BYTES)
       bru_log::error($sformatf(
                      "%s: header length %0d, UDP payload %0d", who, h.length, p.payload_len));
@@ -221,6 +379,73 @@ class bru_scoreboard extends bru_delivery_sink;
     tx_data_bytes[port] += f.size();
     tx_payload[port] += h.length;
     if (h.flags[BRU_FLAG_RETX]) tx_retx[port]++;
+    dest_tx[d]++;
+    if (log_grants) begin
+      grant_dest[port].push_back(d);
+      grant_bytes[port].push_back(h.length + 98);
+      grant_cycle[port].push_back(macs[port] != null ? macs[port].frame_start : bru_cycle());
+    end
+    track_retx(port, d, h, f);
+    while (rel_log[d].size() != 0 && bru_seq_lt(rel_log[d][0].seq, h.base)) void'(rel_log[d].pop_front());
+    while (tx_order[d].size() != 0 && bru_seq_lt(tx_order[d][0], h.base)) begin
+      bit [31:0] s = tx_order[d].pop_front();
+      if (tx_first[d].exists(s)) tx_first[d].delete(s);
+      if (tx_count[d].exists(s)) tx_count[d].delete(s);
+    end
+  endfunction
+
+  // RETRANSMISSIONS
+  // A retransmission carries the fields and payload of the first
+  // transmission. It is spurious when the current server already holds the
+  // frame. With RTO.MIN equal to RTO.MAX the deadline of each transmission is
+  // its time field plus RTO, so the delay from the deadline to the first beat
+  // of the retransmission is measured exactly.
+  function void track_retx(int port, int d, bru_data_hdr h, ref bytes_t f);
+    bru_tx_rec r;
+    bit [63:0] sig = {h.stream, h.event_no[23:0], h.offset[23:0], h.flags & 8'hef};
+    bit [15:0] sum = bru_fold(bru_sum16(f, PAYLOAD_OFF + BRU_HDR_BYTES, h.length, 32'(h.length)));
+    if (log_tx_times) tx_times[d][h.seq].push_back(h.time_us);
+    if (!tx_count[d].exists(h.seq)) tx_count[d][h.seq] = 0;
+    tx_count[d][h.seq]++;
+    if (tx_count[d][h.seq] > max_tx_count[d]) max_tx_count[d] = tx_count[d][h.seq];
+    if (!h.flags[BRU_FLAG_RETX]) begin
+      if (h.retries != 0) bru_log::error($sformatf("port %0d TX: first copy with retries: %s", port, h.sprint()));
+      if (tx_first[d].exists(h.seq))
+        bru_log::error($sformatf("port %0d TX: sequence number sent twice as new: %s", port, h.sprint()));
+      r = new();
+      r.sig = sig;
+      r.sum = sum;
+      r.time_us = h.time_us;
+      r.retries = 0;
+      r.epoch = h.epoch;
+      tx_first[d][h.seq] = r;
+      tx_order[d].push_back(h.seq);
+      dest_tx_new_bytes[d] += h.length;
+      return;
+    end
+    dest_retx[d]++;
+    if (srv[d] != null && srv[d].epoch_seen && srv[d].epoch == h.epoch && srv[d].received(h.seq))
+      tx_spurious[port]++;
+    if (!tx_first[d].exists(h.seq)) begin
+      if (cum_valid[d] && !bru_seq_lt(h.seq, cum[d]))
+        bru_log::error($sformatf("port %0d TX: retransmission of a frame never sent: %s", port, h.sprint()));
+      return;
+    end
+    r = tx_first[d][h.seq];
+    if (r.sig != sig || r.sum != sum) begin
+      retx_bad++;
+      bru_log::error($sformatf("port %0d TX: retransmission differs from the first copy: %s", port, h.sprint()));
+    end
+    if (measure_latency && r.retries >= 0 && h.epoch == r.epoch && h.retries == r.retries + 1 &&
+        cfg.dests[d].rto_min_us == cfg.dests[d].rto_max_us) begin
+      longint deadline = time_origin + (longint'(r.time_us) + cfg.dests[d].rto_max_us) * cycles_per_us;
+      longint start = macs[port] != null ? macs[port].frame_start : bru_cycle();
+      retx_lat_ns[port].push_back(real'(start - deadline) * real'(BRU_CLK_PS) / 1000.0);
+      retx_lat_dest[port].push_back(d);
+    end
+    r.time_us = h.time_us;
+    r.retries = h.retries;
+    r.epoch = h.epoch;
   endfunction
 
   // Acks the block took in
@@ -239,15 +464,19 @@ class bru_scoreboard extends bru_delivery_sink;
     if (f[PAYLOAD_OFF] != {BRU_VERSION, BRU_TYPE_ACK}) return;
     a.unpack(f, PAYLOAD_OFF);
     d = a.dest;
-    if (d >= 32 || cfg.dests[d].port != port) return;
-    if (p.ip_src != cfg.dests[d].server_ip || p.udp_src != cfg.dests[d].server_udp) return;
+    if (d >= 32) return;
+    if (cfg.dests[d].port != port && !(cfg.dests[d].port_moving && cfg.dests[d].prev_port == port))
+      return;
+    if ((p.ip_src != cfg.dests[d].server_ip || p.udp_src != cfg.dests[d].server_udp) &&
+        !(bru_cycle() < cfg.dests[d].prev_until && p.ip_src == cfg.dests[d].prev_ip))
+      return;
     acks_in[port]++;
     if (!cum_valid[d] || a.epoch != cfg.dests[d].epoch) return;
     if (bru_seq_lt(cum[d], a.cum)) begin
       bit [31:0] s = cum[d];
       while (s != a.cum && s - cum[d] < 65536) begin
         if (sacked[d].exists(s)) sacked[d].delete(s);
-        if (unacked[d].exists(s)) unacked[d].delete(s);
+        if (unacked[d].exists(s)) ack_slot(d, s);
         s++;
       end
       cum[d] = a.cum;
@@ -257,9 +486,15 @@ class bru_scoreboard extends bru_delivery_sink;
       bit [31:0] s = a.trigger - i;
       if (!bru_seq_lt(s, cum[d])) begin
         sacked[d][s] = 1;
-        if (unacked[d].exists(s)) unacked[d].delete(s);
+        if (unacked[d].exists(s)) ack_slot(d, s);
       end
     end
+  endfunction
+
+  function void ack_slot(int d, bit [31:0] s);
+    int n = unacked[d][s];
+    if (slots.exists(n) && slots[n].reads_out > 0) ack_during_read++;
+    unacked[d].delete(s);
   endfunction
 
   // RELEASED FRAMES
@@ -340,6 +575,7 @@ class bru_scoreboard extends bru_delivery_sink;
     bit last = h.flags[BRU_FLAG_LAST];
     bit trunc = h.flags[BRU_FLAG_TRUNC];
     bit err = h.flags[BRU_FLAG_ERROR];
+    bru_rel_rec rec;
     rel_frames[port]++;
     rel_bytes[port] += len;
     dest_bytes[d] += len;
@@ -353,11 +589,22 @@ class bru_scoreboard extends bru_delivery_sink;
       bru_log::error($sformatf("%s: %s already complete, got %s", who, e.sprint(), h.sprint()));
       return;
     end
+    rec = new();
+    rec.seq = h.seq;
+    rec.e = e;
+    rec.offset = e.next_off;
+    rec.length = len;
+    rec.port = port;
+    rec.prev_psize = e.psize;
     if (!e.started) begin
+      int key = e.ev.stream * 32 + d;
       if (h.offset != 0) begin
         bru_log::error($sformatf("%s: %s starts at offset %0d", who, e.sprint(), h.offset));
         return;
       end
+      rec.set_started = 1;
+      rec.had_last = last_started.exists(key);
+      if (rec.had_last) rec.prev_last = last_started[key];
       start_event(d, e, who);
     end else begin
       if (d != e.got_dest)
@@ -413,7 +660,9 @@ class bru_scoreboard extends bru_delivery_sink;
     if (last) begin
       e.done = 1;
       e.truncated = trunc;
+      rec.set_done = 1;
     end
+    rel_log[d].push_back(rec);
   endfunction
 
   // DRAM SLOTS
@@ -636,11 +885,23 @@ class bru_scoreboard extends bru_delivery_sink;
     end
   endfunction
 
+  function bit excused_exp(bru_exp e);
+    foreach (e.dests[i]) if (!excused[e.dests[i]]) return 0;
+    return 1;
+  endfunction
+
+  function int unacked_live();
+    int t = 0;
+    foreach (unacked[d]) if (!excused[d]) t += unacked[d].size();
+    return t;
+  endfunction
+
   function bit all_delivered();
     foreach (ref_model.order[s])
     foreach (ref_model.order[s][i]) begin
       bru_exp e = ref_model.order[s][i];
-      if (e.ev.complete && !e.dropped && !e.done && !(e.may_trunc && !e.started)) return 0;
+      if (e.ev.complete && !e.dropped && !e.done && !(e.may_trunc && !e.started) && !excused_exp(e))
+        return 0;
     end
     return 1;
   endfunction
@@ -653,6 +914,7 @@ class bru_scoreboard extends bru_delivery_sink;
       if (e.dropped || e.done) continue;
       if (e.ev.aborted) continue;
       if (e.may_trunc && !e.started) continue;
+      if (excused_exp(e)) continue;
       missing++;
       if (missing <= 5)
         bru_log::error(

@@ -22,6 +22,34 @@ class bru_dest_cfg;
   int        region_base  = 0;
   int        region_log2  = 9;
   int        intake_mbps  = 0;  // zero is unpaced
+  int        inv_weight   = 0;  // INV_WEIGHT when nonzero, else from weight
+  bit        standby_valid = 0;
+  bit        restart_armed = 0;  // a halted row restarts at the standby fields' address
+  int        retry_limit  = 8;
+  int        backoff_cap  = 4;
+  int        rto_min_us   = 200;
+  int        rto_max_us   = 10000;
+  int        loss_backoff = 32;
+  int        loss_dead    = 128;
+  int        intake_burst = 16384;
+  int        retx_rate    = 3125;  // retransmit bucket, wire bytes per us
+  // a port change waits for the old port to empty, frames may use either
+  bit        port_moving  = 0;
+  int        prev_port    = 0;
+  // a server address change applies from a frame boundary after the commit
+  bit [47:0] prev_mac;
+  bit [31:0] prev_ip;
+  longint    prev_until   = -1;
+  bit        prev_open    = 0;  // old address allowed until a frame uses the new one
+  bit [47:0] resolved_mac;  // what ARP gives for a zero server MAC
+
+  function bit [47:0] wire_mac();
+    return server_mac != 0 ? server_mac : resolved_mac;
+  endfunction
+
+  function int inv();
+    return inv_weight != 0 ? inv_weight : 65536 / weight;
+  endfunction
 endclass
 
 class bru_stream_cfg;
@@ -39,8 +67,12 @@ class bru_cfg;
   int                   slot_log2         = 11;
   int                   num_slots         = 16384;
   int                   payload_size      = 1400;
+  int                   arp_retry_us      = 1000;
+  int                   arp_refresh_ms    = 1000;
   int                   clk_mhz           = 533;
   real                  clk_ns            = 1.876;
+  longint               time_origin       = 0;  // cycle TIME_US started from zero
+  int                   cycles_per_us     = 533;
 
   function new();
     foreach (ports[p]) begin

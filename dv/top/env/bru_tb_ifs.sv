@@ -101,4 +101,5 @@ interface bru_ctl_if (
 );
   logic rst;
   logic rst_next;
+  logic irq;
 endinterface

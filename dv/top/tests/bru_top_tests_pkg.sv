@@ -17,6 +17,13 @@ package bru_top_tests_pkg;
         "streams64", "reset_traffic", "reg_traffic": return 600000;
         "random_traffic": return 900000;
         "payload_change": return 600000;
+        "goodput_loss", "retx_latency", "retx_latency_10g": return 900000;
+        "stalled_dest", "stalled_retx_isolation", "fairness", "loss_backoff": return 900000;
+        "arp_resolve", "arp_mac_change": return 1300000;
+        "reset_keep_state", "reset_retx", "port_change_reads", "retx_seq_wrap": return 900000;
+        "ack_during_read", "ack_at_expiry", "arp_own_ip", "arp_flood": return 800000;
+        "failover_full_window", "failover_read_inflight", "failover_twice": return 900000;
+        "silent_standby", "sack_hole_failover", "backoff_limit": return 900000;
         default: return 300000;
       endcase
     endfunction
@@ -37,6 +44,30 @@ package bru_top_tests_pkg;
         "throughput": t_throughput();
         "rx_junk": t_rx_junk();
         "random_traffic": t_random_traffic();
+        "goodput_loss": t_goodput_loss();
+        "retx_latency": t_retx_latency(0);
+        "retx_latency_10g": t_retx_latency(1);
+        "stalled_dest": t_stalled_dest();
+        "fairness": t_fairness();
+        "ack_during_read": t_ack_during_read();
+        "ack_at_expiry": t_ack_at_expiry();
+        "retx_seq_wrap": t_retx_seq_wrap();
+        "port_change_reads": t_port_change_reads();
+        "backoff_limit": t_backoff_limit();
+        "failover_full_window": t_failover_full_window();
+        "failover_read_inflight": t_failover_read_inflight();
+        "failover_twice": t_failover_twice();
+        "silent_standby": t_silent_standby();
+        "sack_hole_failover": t_sack_hole_failover();
+        "loss_backoff": t_loss_backoff();
+        "reset_keep_state": t_reset_keep_state();
+        "epoch_reused": t_epoch_reused();
+        "stalled_retx_isolation": t_stalled_retx_isolation();
+        "reset_retx": t_reset_retx();
+        "arp_resolve": t_arp_resolve();
+        "arp_mac_change": t_arp_mac_change();
+        "arp_own_ip": t_arp_own_ip();
+        "arp_flood": t_arp_flood();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
@@ -72,6 +103,8 @@ package bru_top_tests_pkg;
 
     task settle(longint max_cycles, string what);
       bit ok;
+      // traffic that is already stuck will not settle either
+      if (fail_reason != "") return;
       env.wait_settled(max_cycles, ok);
       if (!ok && fail_reason == "")
         fail_reason = $sformatf(
@@ -169,6 +202,7 @@ package bru_top_tests_pkg;
 
     task wait_sources_or_fail(longint cycles);
       bit ok;
+      if (fail_reason != "") return;
       env.wait_sources(cycles, ok);
       if (!ok && fail_reason == "")
         fail_reason = $sformatf("sources still busy after %0d cycles", cycles);
@@ -743,5 +777,8 @@ package bru_top_tests_pkg;
       settle(300000, "random traffic");
       check_link_counters();
     endtask
+
+`include "bru_top_retx_tests.svh"
+`include "bru_top_arp_tests.svh"
   endclass
 endpackage

@@ -1,0 +1,945 @@
+    // LOSS, TIMERS AND NETWORK SETTINGS
+    // One-way delay of frames and acks, so the round trip is rtt_us with
+    // jitter_us of spread, which also reorders frames.
+    function void set_rtt(int rtt_us, int jitter_us);
+      int half = rtt_us * 533 / 2;
+      int spread = jitter_us * 533 / 4;
+      foreach (env.net[p]) begin
+        env.net[p].delay_min = half - spread;
+        env.net[p].delay_max = half + spread;
+        env.net[p].ack_delay_min = half - spread;
+        env.net[p].ack_delay_max = half + spread;
+      end
+    endfunction
+
+    function void set_loss(int data_ppm, int ack_ppm);
+      foreach (env.net[p]) begin
+        env.net[p].loss_ppm = data_ppm;
+        env.net[p].ack_loss_ppm = ack_ppm;
+      end
+    endfunction
+
+    function void set_rto(int d, int min_us, int max_us);
+      env.cfg.dests[d].rto_min_us = min_us;
+      env.cfg.dests[d].rto_max_us = max_us;
+    endfunction
+
+    // Backlogged 8,192-byte events from 64 streams to four destinations, one
+    // per port, with a window sized for the round trip and the timeout
+    function void full_load_map(int window = 1024);
+      map_streams(64, 4, 4);
+      for (int d = 0; d < 4; d++) begin
+        env.cfg.dests[d].window = window;
+        env.cfg.dests[d].quota  = window;
+      end
+    endfunction
+
+    function void full_load_start();
+      foreach (used[i]) begin
+        bru_stream_gen g = gen_of(used[i]);
+        g.size_min = 8192;
+        g.size_max = 8192;
+        g.count = 1000000;
+      end
+      foreach (env.src[l]) env.src[l].idle_ppm = 0;
+    endfunction
+
+    // Stops the sources, lets the network go lossless and waits for every
+    // event to be delivered and acknowledged
+    task drain(longint cycles, string what);
+      set_loss(0, 0);
+      foreach (env.net[p]) env.net[p].corrupt_ppm = 0;
+      for (int s = 0; s < 64; s++) env.src[s/16].gen[s%16].count = 0;
+      wait_sources_or_fail(cycles);
+      settle(cycles, what);
+    endtask
+
+    // Payload goodput of each port over the next cycles
+    task measure_goodput(longint cycles, output real gbps[4], output longint spurious[4],
+                         output longint retx[4]);
+      longint b0[4];
+      longint s0[4];
+      longint r0[4];
+      longint t0 = bru_cycle();
+      foreach (b0[p]) begin
+        b0[p] = env.sb.rel_bytes[p];
+        s0[p] = env.sb.tx_spurious[p];
+        r0[p] = env.sb.tx_retx[p];
+      end
+      repeat (cycles) @(posedge env.ctl.clk);
+      foreach (b0[p]) begin
+        gbps[p] = real'(env.sb.rel_bytes[p] - b0[p]) * 8.0 /
+            (real'(bru_cycle() - t0) * real'(BRU_CLK_PS) / 1000.0);
+        spurious[p] = env.sb.tx_spurious[p] - s0[p];
+        retx[p] = env.sb.tx_retx[p] - r0[p];
+      end
+    endtask
+
+    // Latency distribution of the retransmissions measured on the given ports
+    // and destinations, checked against the bound
+    function void latency_report(string tag, int ports_mask, int dests_mask, real bound_ns,
+                                 int min_samples);
+      real v[$];
+      real worst = -1.0e9;
+      int over = 0;
+      for (int p = 0; p < 4; p++)
+        if (ports_mask[p])
+          foreach (env.sb.retx_lat_ns[p][i])
+            if (dests_mask[env.sb.retx_lat_dest[p][i]]) v.push_back(env.sb.retx_lat_ns[p][i]);
+      v.sort();
+      foreach (v[i]) begin
+        if (v[i] > worst) worst = v[i];
+        if (v[i] > bound_ns) over++;
+      end
+      if (v.size() == 0) begin
+        bru_log::error($sformatf("%s: no retransmission was measured", tag));
+        return;
+      end
+      $display(
+          "%s: %0d retransmissions, deadline to first beat p50 %0.0f ns, p90 %0.0f ns, p99 %0.0f ns, worst %0.0f ns, %0d over %0.0f ns (target 2 us)",
+          tag, v.size(), v[v.size()/2], v[(v.size()*9)/10], v[(v.size()*99)/100], worst, over,
+          bound_ns);
+      if (v.size() < min_samples)
+        bru_log::error($sformatf("%s: %0d retransmissions measured, the test needs %0d", tag,
+                                 v.size(), min_samples));
+      if (worst > bound_ns)
+        bru_log::error($sformatf("%s: worst deadline to retransmission %0.0f ns above %0.0f ns",
+                                 tag, worst, bound_ns));
+      if (v[0] < -600.0)
+        bru_log::error($sformatf("%s: a retransmission left %0.0f ns before its deadline", tag, v[0]));
+    endfunction
+
+    task read_dest_counters(int d, output bit [63:0] expiries, output bit [63:0] retx,
+                            output bit [63:0] ignored);
+      env.regs.stat_dest(d, BRU_STAT_DEST_EXPIRIES_LO_OFFSET, expiries);
+      env.regs.stat_dest(d, BRU_STAT_DEST_RETX_FRAMES_LO_OFFSET, retx);
+      env.regs.stat_dest(d, BRU_STAT_DEST_ACKS_IGNORED_LO_OFFSET, ignored);
+    endtask
+
+    task expect_state(int d, int state, string what);
+      int st;
+      int ep;
+      bit [31:0] raw;
+      env.regs.dest_status(d, st, ep, raw);
+      if (st != state)
+        bru_log::error($sformatf("%s: destination %0d in state %0d, expected %0d", what, d, st, state));
+      if (ep != env.cfg.dests[d].epoch)
+        bru_log::error($sformatf("%s: destination %0d epoch %0d, expected %0d", what, d, ep,
+                                 env.cfg.dests[d].epoch));
+    endtask
+
+    // Waits up to the given cycles for a destination state, 0 on timeout
+    task wait_state(int d, int state, longint cycles, output bit ok);
+      int st;
+      int ep;
+      bit [31:0] raw;
+      longint t0 = bru_cycle();
+      ok = 0;
+      while (bru_cycle() - t0 < cycles) begin
+        env.regs.dest_status(d, st, ep, raw);
+        if (st == state) begin
+          ok = 1;
+          return;
+        end
+        repeat (200) @(posedge env.ctl.clk);
+      end
+    endtask
+
+    task wait_failover(int d, longint cycles, output bit ok);
+      longint t0 = bru_cycle();
+      ok = 0;
+      while (bru_cycle() - t0 < cycles) begin
+        if (env.failover_cycle[d] >= 0) begin
+          ok = 1;
+          return;
+        end
+        repeat (50) @(posedge env.ctl.clk);
+      end
+    endtask
+
+    function void need(bit cond, string what);
+      if (!cond && fail_reason == "") fail_reason = what;
+    endfunction
+
+    function void stream_events(int s, int size_min, int size_max, int count, int period = 0);
+      bru_stream_gen g = gen_of(s);
+      g.sizes.delete();
+      g.size_min = size_min;
+      g.size_max = size_max;
+      g.count = count;
+      g.period = period;
+    endfunction
+
+    // GOODPUT UNDER LOSS
+    // 1% random loss of data frames and of acks, a 50 us round trip (above 64
+    // frame times of 0.48 us), full load on all four ports. The spurious
+    // retransmissions are those of frames the server already held.
+    task t_goodput_loss();
+      real gbps[4];
+      longint spurious[4];
+      longint retx[4];
+      full_load_map(1024);
+      for (int d = 0; d < 4; d++) set_rto(d, 100, 10000);
+      set_rtt(50, 4);
+      set_loss(10000, 10000);
+      start_block();
+      full_load_start();
+      repeat (90000) @(posedge env.ctl.clk);
+      measure_goodput(150000, gbps, spurious, retx);
+      for (int p = 0; p < 4; p++) begin
+        $display(
+            "goodput_loss: port %0d payload goodput %0.2f Gb/s (target 22.5), %0d retransmissions, %0d spurious, %0d frames lost, %0d acks lost",
+            p, gbps[p], retx[p], spurious[p], env.net[p].lost, env.net[p].acks_lost);
+        if (gbps[p] < 22.5)
+          bru_log::error($sformatf("port %0d goodput %0.2f Gb/s below the 22.5 Gb/s target", p,
+                                   gbps[p]));
+      end
+      need(env.net[0].lost != 0, "goodput_loss: the network lost no frame");
+      drain(200000, "goodput_loss");
+    endtask
+
+    // RETRANSMISSION LATENCY
+    // The same full load with RTO.MIN equal to RTO.MAX, so every deadline is
+    // the time field of the previous transmission plus RTO. Loss is 3% to
+    // collect enough retransmissions in the run.
+    task t_retx_latency(bit slow_port);
+      string tag = slow_port ? "retx_latency_10g" : "retx_latency";
+      full_load_map(1024);
+      for (int d = 0; d < 4; d++) set_rto(d, 60, 60);
+      if (slow_port) env.cfg.ports[3].rate_gbps = 10;
+      set_rtt(20, 2);
+      set_loss(30000, 10000);
+      env.sb.measure_latency = 1;
+      start_block();
+      full_load_start();
+      repeat (250000) @(posedge env.ctl.clk);
+      latency_report($sformatf("%s 25 Gb/s ports", tag), slow_port ? 4'b0111 : 4'b1111, -1, 2000.0,
+                     30);
+      if (slow_port) latency_report($sformatf("%s 10 Gb/s port", tag), 4'b1000, -1, 2000.0, 5);
+      drain(200000, tag);
+    endtask
+
+    // STALLED DESTINATION
+    // Four destinations on port 0 with weights 2:1:1:1. Destination 1 stops
+    // acknowledging. Its streams share links with the healthy ones and stay
+    // backlogged. The healthy streams offer more than their share among all
+    // four and less than the port, so none of them may see XOFF.
+    longint xoff_cycles[64];
+    bit measuring = 0;
+    bit [31:0] hole;
+
+    task t_stalled_dest();
+      int w[4] = '{2, 1, 1, 1};
+      real offer_gbps[4] = '{10.5, 0.0, 5.5, 5.5};
+      real cap = 25.0 * 8192.0 / (8192.0 + 6.0 * 98.0);
+      longint b0[4];
+      int stalled = 1;
+      longint t0;
+      longint t1;
+      used.delete();
+      for (int d = 0; d < 4; d++) begin
+        env.cfg.dests[d].enable = 1;
+        env.cfg.dests[d].port = 0;
+        env.cfg.dests[d].inv_weight = 512 / w[d];
+        env.cfg.dests[d].window = 512;
+        env.cfg.dests[d].quota = 256;
+        set_rto(d, 50, 200);
+        env.cfg.dests[d].retry_limit = 15;
+        env.cfg.dests[d].loss_dead = 0;
+      end
+      // two streams per destination, on links 0 and 1, next to each other
+      for (int d = 0; d < 4; d++)
+        for (int k = 0; k < 2; k++) begin
+          int s = k * 16 + d;
+          used.push_back(s);
+          env.cfg.streams[s].enable = 1;
+          env.cfg.streams[s].dest = d;
+          env.cfg.streams[s].quota_bytes = 12288;
+        end
+      env.attach_servers();
+      start_block();
+      foreach (used[i]) begin
+        int s = used[i];
+        int d = env.cfg.streams[s].dest;
+        if (d == stalled) stream_events(s, 8192, 8192, 1000000);
+        else stream_events(s, 8192, 8192, 1000000, int'(8192.0 * 8.0 / (offer_gbps[d] / 2.0) / 1.876));
+      end
+      foreach (env.src[l]) env.src[l].idle_ppm = 0;
+      foreach (xoff_cycles[s]) xoff_cycles[s] = 0;
+      fork
+        forever begin
+          @(posedge env.ctl.clk);
+          if (measuring)
+            foreach (used[i]) if (env.link_vif[used[i]/16].xoff[used[i]%16] === 1'b1) xoff_cycles[used[i]]++;
+        end
+      join_none
+      repeat (30000) @(posedge env.ctl.clk);
+      env.servers[stalled].silent_from = bru_cycle();
+      repeat (40000) @(posedge env.ctl.clk);
+      foreach (b0[d]) b0[d] = env.sb.dest_bytes[d];
+      t0 = bru_cycle();
+      measuring = 1;
+      repeat (160000) @(posedge env.ctl.clk);
+      measuring = 0;
+      t1 = bru_cycle();
+      for (int d = 0; d < 4; d++) begin
+        real g = real'(env.sb.dest_bytes[d] - b0[d]) * 8.0 / (real'(t1 - t0) * 1.876);
+        real share = cap * real'(w[d]) / 5.0;
+        longint xc = xoff_cycles[d] + xoff_cycles[16 + d];
+        if (d == stalled) begin
+          $display("stalled_dest: destination %0d stalled, %0d slots held at most against a quota of %0d, %0d retransmissions",
+                   d, env.sb.max_occupancy[d], env.cfg.dests[d].quota, env.sb.dest_retx[d]);
+          if (env.sb.max_occupancy[d] > env.cfg.dests[d].quota)
+            bru_log::error($sformatf("stalled destination held %0d slots, quota %0d",
+                                     env.sb.max_occupancy[d], env.cfg.dests[d].quota));
+          continue;
+        end
+        $display("stalled_dest: destination %0d goodput %0.2f Gb/s, %0.1f%% of its weighted share %0.2f Gb/s (target 95%%), offered %0.2f, %0d cycles of XOFF on its streams",
+                 d, g, 100.0 * g / share, share, offer_gbps[d], xc);
+        if (g < 0.95 * share)
+          bru_log::error($sformatf("destination %0d kept %0.1f%% of its weighted share", d, 100.0 * g / share));
+        if (xc != 0)
+          bru_log::error($sformatf("a stream of healthy destination %0d saw XOFF for %0d cycles", d, xc));
+      end
+      env.servers[stalled].silent_from = -1;
+      drain(300000, "stalled_dest");
+    endtask
+
+    // FAIRNESS
+    // Eight backlogged destinations on port 0. Over every 64 consecutive
+    // data frames each destination's wire bytes stay within one maximum frame
+    // (1,400 + 98 bytes) of its weighted share of the run.
+    task check_fairness(string tag, int weights[8], longint from_cycle, longint to_cycle,
+                        output int windows, output real worst_dev);
+      int q_d[$];
+      int q_b[$];
+      real wsum = 0;
+      int max_frame = env.cfg.payload_size + 98;
+      worst_dev = 0;
+      windows = 0;
+      foreach (env.sb.grant_dest[0][i])
+        if (env.sb.grant_cycle[0][i] >= from_cycle && env.sb.grant_cycle[0][i] < to_cycle) begin
+          q_d.push_back(env.sb.grant_dest[0][i]);
+          q_b.push_back(env.sb.grant_bytes[0][i]);
+        end
+      foreach (weights[k]) wsum += real'(weights[k]);
+      for (int start = 0; start + 64 <= q_d.size(); start++) begin
+        longint bytes[8];
+        longint total = 0;
+        foreach (bytes[k]) bytes[k] = 0;
+        for (int i = start; i < start + 64; i++) begin
+          bytes[q_d[i]] += q_b[i];
+          total += q_b[i];
+        end
+        for (int k = 0; k < 8; k++) begin
+          real dev = real'(bytes[k]) - real'(total) * real'(weights[k]) / wsum;
+          if (dev < 0) dev = -dev;
+          if (dev > worst_dev) worst_dev = dev;
+        end
+        windows++;
+      end
+      $display("fairness: weights %s, %0d windows of 64 frames, worst deviation %0.0f wire bytes against a bound of %0d",
+               tag, windows, worst_dev, max_frame);
+      if (windows < 100)
+        bru_log::error($sformatf("fairness %s: only %0d windows measured", tag, windows));
+      if (worst_dev > real'(max_frame))
+        bru_log::error($sformatf("fairness %s: a destination is %0.0f wire bytes off its share, bound %0d",
+                                 tag, worst_dev, max_frame));
+    endtask
+
+    task set_weights(int weights[8]);
+      for (int d = 0; d < 8; d++) begin
+        env.cfg.dests[d].inv_weight = 1024 / weights[d];
+        env.regs.config_dest(d);
+      end
+    endtask
+
+    task t_fairness();
+      int w1[8] = '{3, 1, 1, 1, 1, 1, 1, 1};
+      int w2[8] = '{8, 4, 2, 1, 1, 1, 1, 1};
+      int windows;
+      real worst;
+      longint t0;
+      used.delete();
+      for (int d = 0; d < 8; d++) begin
+        env.cfg.dests[d].enable = 1;
+        env.cfg.dests[d].port = 0;
+        env.cfg.dests[d].inv_weight = 1024 / w1[d];
+        for (int k = 0; k < 2; k++) begin
+          int s = (d % 4) * 16 + (d / 4) * 2 + k;
+          used.push_back(s);
+          env.cfg.streams[s].enable = 1;
+          env.cfg.streams[s].dest = d;
+          env.cfg.streams[s].quota_bytes = 12288;
+        end
+      end
+      env.attach_servers();
+      env.sb.log_grants = 1;
+      start_block();
+      full_load_start();
+      repeat (20000) @(posedge env.ctl.clk);
+      t0 = bru_cycle();
+      repeat (100000) @(posedge env.ctl.clk);
+      check_fairness("3:1:1:1:1:1:1:1", w1, t0, bru_cycle(), windows, worst);
+      set_weights(w2);
+      repeat (20000) @(posedge env.ctl.clk);
+      t0 = bru_cycle();
+      repeat (100000) @(posedge env.ctl.clk);
+      check_fairness("8:4:2:1:1:1:1:1", w2, t0, bru_cycle(), windows, worst);
+      drain(200000, "fairness");
+    endtask
+
+    // ACK DURING THE RETRANSMISSION READ
+    // Every ack is held back past the fixed 20 us timeout and DRAM reads take
+    // 6 to 8 us, so acks keep arriving while the frame's own retransmission
+    // read is in flight. The retransmission is still sent and discarded by
+    // the server, and no slot is reused while its read is out.
+    task t_ack_during_read();
+      map_streams(2, 1, 1);
+      set_rto(0, 20, 20);
+      env.cfg.dests[0].loss_dead = 0;
+      env.cfg.dests[0].loss_backoff = 0;
+      env.servers[0].ack_delay_min = 21 * 533;
+      env.servers[0].ack_delay_max = 25 * 533;
+      env.dram.r_lat_min = 3200;
+      env.dram.r_lat_max = 4300;
+      start_block();
+      foreach (used[i]) stream_events(used[i], 1, 6000, 25, 9000);
+      wait_sources_or_fail(400000);
+      settle(300000, "ack during read");
+      $display("ack_during_read: %0d acks covered a frame with its read out, %0d DRAM reads, %0d retransmissions, %0d duplicates at the server",
+               env.sb.ack_during_read, env.dram.reads, env.sb.dest_retx[0], env.servers[0].dups);
+      need(env.sb.ack_during_read != 0, "ack_during_read: no ack arrived while a read of its frame was out");
+    endtask
+
+    // ACK AND EXPIRY IN THE SAME CYCLE
+    // The server times each ack to enter the block at the frame's deadline,
+    // within 40 cycles either way. Either order is allowed, but a frame is
+    // sent at most twice and every byte arrives once.
+    task t_ack_at_expiry();
+      bit [63:0] expiries;
+      bit [63:0] retx;
+      bit [63:0] ignored;
+      bit [63:0] dropped;
+      map_streams(4, 2, 2);
+      for (int d = 0; d < 2; d++) begin
+        set_rto(d, 30, 30);
+        env.cfg.dests[d].loss_dead = 0;
+        env.cfg.dests[d].loss_backoff = 0;
+        env.servers[d].ack_at_deadline_us = 30;
+        env.servers[d].ack_at_deadline_jitter = 40;
+        env.servers[d].ack_at_deadline_lead = 14;
+      end
+      foreach (env.net[p]) begin
+        env.net[p].ack_delay_min = 0;
+        env.net[p].ack_delay_max = 0;
+      end
+      start_block();
+      foreach (used[i]) stream_events(used[i], 1, 8192, 30, 8000);
+      wait_sources_or_fail(400000);
+      settle(300000, "ack at expiry");
+      env.regs.rd64(BRU_STAT_GLOBAL_EXPIRE_DROPPED_LO, dropped);
+      for (int d = 0; d < 2; d++) begin
+        read_dest_counters(d, expiries, retx, ignored);
+        $display("ack_at_expiry: destination %0d, %0d frames, %0d expiries, %0d retransmitted, at most %0d copies of a frame",
+                 d, env.sb.dest_frames[d], expiries, retx, env.sb.max_tx_count[d]);
+        if (env.sb.max_tx_count[d] > 2)
+          bru_log::error($sformatf("destination %0d sent a frame %0d times", d, env.sb.max_tx_count[d]));
+      end
+      $display("ack_at_expiry: EXPIRE_DROPPED %0d", dropped);
+      need(env.sb.dest_retx[0] + env.sb.dest_retx[1] != 0,
+           "ack_at_expiry: no expiry won against its ack, the case was not reached");
+    endtask
+
+    // ACKS ACROSS THE SEQUENCE WRAP WITH FRAMES BEING RESENT
+    task t_retx_seq_wrap();
+      map_streams(8, 4, 2);
+      env.cfg.dests[0].init_seq = 32'hffff_ff00;
+      env.cfg.dests[1].init_seq = 32'hffff_ffc0;
+      env.cfg.dests[2].init_seq = 32'hffff_fff0;
+      env.cfg.dests[3].init_seq = 32'h7fff_ffe0;
+      for (int d = 0; d < 4; d++) begin
+        env.cfg.dests[d].window = 64;
+        env.cfg.dests[d].quota = 64;
+        set_rto(d, 20, 200);
+      end
+      set_loss(40000, 40000);
+      foreach (env.net[p]) begin
+        env.net[p].dup_ppm = 30000;
+        env.net[p].ack_dup_ppm = 30000;
+      end
+      start_block();
+      foreach (used[i]) stream_events(used[i], 1, 6000, 30);
+      wait_sources_or_fail(400000);
+      $display("retx_seq_wrap: %0d frames lost, %0d retransmissions so far", env.net[0].lost + env.net[1].lost,
+               env.sb.tx_retx[0] + env.sb.tx_retx[1]);
+      drain(300000, "retx_seq_wrap");
+      for (int d = 0; d < 4; d++)
+        need(bru_seq_lt(env.servers[d].cum, env.cfg.dests[d].init_seq),
+             $sformatf("retx_seq_wrap: destination %0d did not cross the wrap", d));
+    endtask
+
+    // PORT CHANGE WITH READS IN FLIGHT
+    // Destination 0 moves from port 0 to port 1 while a retransmission read
+    // of it is out. The change waits, and port 0 keeps resending for
+    // destination 4.
+    task t_port_change_reads();
+      longint t0;
+      longint retx4;
+      bit ok = 0;
+      bit [31:0] st;
+      map_streams(6, 6, 4);
+      for (int d = 0; d < 6; d++) set_rto(d, 20, 200);
+      set_loss(50000, 20000);
+      env.dram.r_lat_min = 2000;
+      env.dram.r_lat_max = 4000;
+      start_block();
+      foreach (used[i]) stream_events(used[i], 1, 8192, 40);
+      t0 = bru_cycle();
+      while (!ok && bru_cycle() - t0 < 200000) begin
+        @(posedge env.ctl.clk);
+        foreach (env.dram.rd_q[i]) begin
+          int n = env.sb.slot_of(env.dram.rd_q[i].addr);
+          if (n >= 0 && env.sb.slots.exists(n) && env.sb.slots[n].dest == 0) ok = 1;
+        end
+      end
+      need(ok, "port_change_reads: no retransmission read of destination 0 was ever out");
+      if (ok) begin
+        env.cfg.dests[0].prev_port = 0;
+        env.cfg.dests[0].port_moving = 1;
+        env.cfg.dests[0].port = 1;
+        env.net[1].servers.push_back(env.servers[0]);
+        env.regs.config_dest(0);
+        $display("port_change_reads: commit status %08h", env.regs.last_commit_status);
+        if (!env.regs.last_commit_status[BRU_GLOBAL_COMMIT_STATUS_DEFERRED_LSB])
+          bru_log::error("port change with a read in flight was not deferred");
+        env.regs.rd(BRU_DEST_STATUS + 0 * BRU_DEST_STRIDE, st);
+        repeat (20) begin
+          if (!st[BRU_DEST_STATUS_PORT_PENDING_LSB]) break;
+          repeat (2000) @(posedge env.ctl.clk);
+          env.regs.rd(BRU_DEST_STATUS + 0 * BRU_DEST_STRIDE, st);
+        end
+        if (st[BRU_DEST_STATUS_PORT_PENDING_LSB])
+          bru_log::error("destination 0 port change still pending 40,000 cycles after the commit");
+      end
+      retx4 = env.sb.dest_retx[4];
+      wait_sources_or_fail(400000);
+      $display("port_change_reads: destination 4 on port 0 resent %0d frames after the change",
+               env.sb.dest_retx[4] - retx4);
+      need(env.sb.dest_retx[4] != retx4, "port_change_reads: port 0 resent nothing after the change");
+      drain(300000, "port_change_reads");
+    endtask
+
+    // RTO BACKOFF TO THE CAP AND THE RETRY LIMIT
+    // With RTO.MIN 20 us and a round trip far below it, RTO is 20 us. The
+    // server then stops acknowledging. Each silent frame is sent at most
+    // RETRY_LIMIT + 1 times, with gaps of min(RTO << min(retries, cap),
+    // RTO.MAX) from one transmission to the next, then the destination halts
+    // because it has no standby.
+    task t_backoff_limit();
+      int limit = 4;
+      int cap = 2;
+      int rto = 20;
+      bit [31:0] first_silent;
+      bit found = 0;
+      bit ok;
+      bit [31:0] v;
+      bit [63:0] expiries;
+      bit [63:0] retx;
+      bit [63:0] ignored;
+      map_streams(1, 1, 1);
+      set_rto(0, rto, 1000);
+      env.cfg.dests[0].retry_limit = limit;
+      env.cfg.dests[0].backoff_cap = cap;
+      env.cfg.dests[0].loss_dead = 0;
+      env.cfg.dests[0].loss_backoff = 0;
+      env.sb.log_tx_times = 1;
+      start_block();
+      env.regs.wr(BRU_GLOBAL_INT_MASK, 32'h30);
+      stream_events(used[0], 3000, 3000, 10);
+      wait_sources_or_fail(100000);
+      repeat (20000) @(posedge env.ctl.clk);
+      env.servers[0].silent_from = bru_cycle();
+      first_silent = env.servers[0].cum;
+      stream_events(used[0], 2000, 2000, 2);
+      wait_state(0, BRU_DEST_STATE_HALTED, 500 * 533, ok);
+      need(ok, "backoff_limit: the destination did not halt at the retry limit");
+      for (int k = 0; k < 4; k++) begin
+        bit [31:0] s = first_silent + k;
+        bit [31:0] t[$];
+        if (!env.sb.tx_times[0].exists(s)) continue;
+        t = env.sb.tx_times[0][s];
+        found = 1;
+        $display("backoff_limit: seq %0h sent %0d times at %p us", s, t.size(), t);
+        if (t.size() > limit + 1)
+          bru_log::error($sformatf("seq %0h sent %0d times, retry limit %0d", s, t.size(), limit));
+        if (k == 0 && t.size() != limit + 1)
+          bru_log::error($sformatf("first silent frame sent %0d times, expected %0d", t.size(), limit + 1));
+        for (int i = 1; i < t.size(); i++) begin
+          int sh = (i - 1) < cap ? i - 1 : cap;
+          int gap = (rto << sh) < 1000 ? (rto << sh) : 1000;
+          int seen = int'(t[i] - t[i-1]);
+          if (seen < gap || seen > gap + 3)
+            bru_log::error($sformatf("seq %0h: transmission %0d came %0d us after the previous, expected %0d",
+                                     s, i, seen, gap));
+        end
+      end
+      need(found, "backoff_limit: no frame was sent after the server went silent");
+      env.regs.rd(BRU_GLOBAL_INT_STATUS, v);
+      expect_eq("INT_STATUS.FAILOVER", v[BRU_GLOBAL_INT_STATUS_FAILOVER_LSB], 1);
+      expect_eq("INT_STATUS.HALTED", v[BRU_GLOBAL_INT_STATUS_HALTED_LSB], 1);
+      expect_eq("irq with HALTED unmasked", env.irq_level(), 1);
+      read_dest_counters(0, expiries, retx, ignored);
+      $display("backoff_limit: EXPIRIES %0d, RETX_FRAMES %0d", expiries, retx);
+      if (expiries < limit + 1) bru_log::error($sformatf("EXPIRIES %0d, expected at least %0d", expiries, limit + 1));
+      env.sb.excused[0] = 1;
+    endtask
+
+    // FAILOVER
+    // The server of destination 0 stops acknowledging, its frames reach the
+    // retry limit, and the standby takes over with a new epoch. The standby
+    // must deliver every byte the old server had not acknowledged, once.
+    function void failover_setup(int retry_limit, int window);
+      map_streams(2, 1, 1);
+      env.cfg.dests[0].standby_valid = 1;
+      env.cfg.dests[0].retry_limit = retry_limit;
+      env.cfg.dests[0].window = window;
+      env.cfg.dests[0].quota = window;
+      env.cfg.dests[0].loss_dead = 0;
+      set_rto(0, 20, 20);
+    endfunction
+
+    task check_after_failover(string tag, int epochs);
+      bit [31:0] ip;
+      bit [31:0] ctrl;
+      bit [31:0] v;
+      env.regs.rd(BRU_DEST_SERVER_IP + 0 * BRU_DEST_STRIDE, ip);
+      env.regs.rd(BRU_DEST_CTRL + 0 * BRU_DEST_STRIDE, ctrl);
+      env.regs.rd(BRU_GLOBAL_INT_STATUS, v);
+      expect_eq($sformatf("%s: SERVER_IP read back", tag), ip, env.cfg.dests[0].server_ip);
+      expect_eq($sformatf("%s: STANDBY_VALID read back", tag), ctrl[BRU_DEST_CTRL_STANDBY_VALID_LSB],
+                env.cfg.dests[0].standby_valid);
+      expect_eq($sformatf("%s: INT_STATUS.FAILOVER", tag), v[BRU_GLOBAL_INT_STATUS_FAILOVER_LSB], 1);
+      expect_eq($sformatf("%s: epoch", tag), env.cfg.dests[0].epoch, 1 + epochs);
+      expect_state(0, BRU_DEST_STATE_STANDBY, tag);
+    endtask
+
+    task t_failover_full_window();
+      bit ok;
+      int unacked;
+      failover_setup(2, 64);
+      start_block();
+      foreach (used[i]) stream_events(used[i], 8192, 8192, 20);
+      repeat (8000) @(posedge env.ctl.clk);
+      env.servers[0].silent_from = bru_cycle();
+      wait_failover(0, 200000, ok);
+      need(ok, "failover_full_window: no failover to the standby");
+      if (!ok) return;
+      unacked = env.sb.unacked[0].size();
+      $display("failover_full_window: %0d frames unacknowledged at the switch, window %0d", unacked,
+               env.cfg.dests[0].window);
+      if (unacked != env.cfg.dests[0].window)
+        bru_log::error($sformatf("window not full at the failover: %0d of %0d", unacked,
+                                 env.cfg.dests[0].window));
+      wait_sources_or_fail(300000);
+      settle(200000, "failover_full_window");
+      check_after_failover("failover_full_window", 1);
+    endtask
+
+    task t_failover_read_inflight();
+      bit ok;
+      failover_setup(3, 256);
+      set_loss(100000, 0);
+      env.dram.r_lat_min = 4000;
+      env.dram.r_lat_max = 6000;
+      start_block();
+      foreach (used[i]) stream_events(used[i], 8192, 8192, 30);
+      repeat (40000) @(posedge env.ctl.clk);
+      env.servers[0].silent_from = bru_cycle();
+      wait_failover(0, 300000, ok);
+      need(ok, "failover_read_inflight: no failover to the standby");
+      if (!ok) return;
+      need(env.reads_at_failover[0] != 0, "failover_read_inflight: no read of the destination was out at the failover");
+      set_loss(0, 0);
+      wait_sources_or_fail(300000);
+      settle(200000, "failover_read_inflight");
+      check_after_failover("failover_read_inflight", 1);
+    endtask
+
+    // The standby is silent too. A new standby is set during the replay, so
+    // the destination fails over a second time.
+    task t_failover_twice();
+      bit ok;
+      failover_setup(2, 128);
+      start_block();
+      env.standbys[0].silent_from = 0;
+      foreach (used[i]) stream_events(used[i], 8192, 8192, 20);
+      repeat (10000) @(posedge env.ctl.clk);
+      env.servers[0].silent_from = bru_cycle();
+      wait_failover(0, 200000, ok);
+      need(ok, "failover_twice: no first failover");
+      if (!ok) return;
+      env.new_standby(0, 48'h02_53_58_00_00_00, 32'h0a00_0363);
+      env.cfg.dests[0].standby_valid = 1;
+      env.failover_cycle[0] = -1;
+      env.regs.config_dest(0);
+      wait_failover(0, 200000, ok);
+      need(ok, "failover_twice: no second failover");
+      if (!ok) return;
+      wait_sources_or_fail(300000);
+      settle(200000, "failover_twice");
+      check_after_failover("failover_twice", 2);
+    endtask
+
+    // A silent standby with no other left: the destination halts, and
+    // software restarts it on a third server by committing the row.
+    task t_silent_standby();
+      bit ok;
+      bit [31:0] v;
+      bit [47:0] mac_b;
+      bit [31:0] ip_b;
+      failover_setup(2, 128);
+      start_block();
+      env.standbys[0].silent_from = 0;
+      foreach (used[i]) stream_events(used[i], 8192, 8192, 20);
+      repeat (10000) @(posedge env.ctl.clk);
+      env.servers[0].silent_from = bru_cycle();
+      wait_failover(0, 200000, ok);
+      need(ok, "silent_standby: no failover to the standby");
+      if (!ok) return;
+      wait_state(0, BRU_DEST_STATE_HALTED, 200000, ok);
+      need(ok, "silent_standby: the destination did not halt with a silent standby");
+      env.regs.rd(BRU_GLOBAL_INT_STATUS, v);
+      expect_eq("INT_STATUS.HALTED", v[BRU_GLOBAL_INT_STATUS_HALTED_LSB], 1);
+      if (!ok) return;
+      // restart on server C through the SERVER fields of the row
+      mac_b = env.cfg.dests[0].server_mac;
+      ip_b = env.cfg.dests[0].server_ip;
+      env.new_standby(0, 48'h02_53_59_00_00_00, 32'h0a00_0364);
+      env.cfg.dests[0].restart_armed = 1;
+      env.failover_cycle[0] = -1;
+      env.cfg.dests[0].server_mac = env.cfg.dests[0].standby_mac;
+      env.cfg.dests[0].server_ip = env.cfg.dests[0].standby_ip;
+      env.regs.config_dest(0);
+      if (env.failover_cycle[0] < 0) begin
+        env.cfg.dests[0].server_mac = mac_b;
+        env.cfg.dests[0].server_ip = ip_b;
+      end
+      wait_failover(0, 100000, ok);
+      need(ok, "silent_standby: the restarted destination sent nothing to the new server");
+      if (!ok) return;
+      wait_sources_or_fail(300000);
+      settle(200000, "silent_standby");
+      begin
+        int st;
+        int ep;
+        bit [31:0] raw;
+        env.regs.dest_status(0, st, ep, raw);
+        if (st != BRU_DEST_STATE_ACTIVE && st != BRU_DEST_STATE_STANDBY)
+          bru_log::error($sformatf("silent_standby: restarted destination in state %0d", st));
+        expect_eq("silent_standby: epoch after the restart", ep, env.cfg.dests[0].epoch);
+        expect_eq("silent_standby: epochs in all", env.cfg.dests[0].epoch, 3);
+      end
+    endtask
+
+    // Frame s is lost and the old server selectively acknowledges s+1 to
+    // s+10 before it dies. The standby must still receive s to s+10.
+    task t_sack_hole_failover();
+      bit ok;
+      failover_setup(1, 64);
+      set_rto(0, 30, 30);
+      start_block();
+      hole = env.cfg.dests[0].init_seq + 20;
+      env.net[0].drop_first[{8'd0, hole}] = 1;
+      foreach (used[i]) stream_events(used[i], 8192, 8192, 6, 3000);
+      // the server stops acknowledging once it holds ten frames past the hole
+      fork
+        begin
+          longint t0 = bru_cycle();
+          while (!(env.servers[0].pending.exists(hole + 10)) && bru_cycle() - t0 < 100000)
+            @(posedge env.ctl.clk);
+          env.servers[0].silent_from = bru_cycle() + 1;
+        end
+      join_none
+      wait_failover(0, 200000, ok);
+      need(ok, "sack_hole_failover: no failover to the standby");
+      if (!ok) return;
+      wait_sources_or_fail(300000);
+      settle(200000, "sack_hole_failover");
+      need(env.servers[0].released > 11, "sack_hole_failover: the standby did not receive the frames behind the hole");
+      check_after_failover("sack_hole_failover", 1);
+    endtask
+
+    // LOSS BACKOFF AND RECOVERY
+    // Destination 0 has an intake rate of 1,250 bytes per us on a 25 Gb/s
+    // port. Loss of 25% takes the loss rate past LOSS_BACKOFF, so the intake
+    // is halved, and once the loss stops the rate comes back.
+    task t_loss_backoff();
+      real r[3];
+      longint lens[3] = '{80000, 150000, 150000};
+      map_streams(4, 1, 1);
+      env.cfg.dests[0].intake_mbps = 10000;
+      env.cfg.dests[0].loss_dead = 0;
+      set_rto(0, 20, 200);
+      start_block();
+      full_load_start();
+      for (int ph = 0; ph < 3; ph++) begin
+        longint b0;
+        longint t0;
+        set_loss(ph == 1 ? 250000 : 0, 0);
+        repeat (lens[ph] - 50000) @(posedge env.ctl.clk);
+        b0 = env.sb.dest_tx_new_bytes[0];
+        t0 = bru_cycle();
+        repeat (50000) @(posedge env.ctl.clk);
+        r[ph] = real'(env.sb.dest_tx_new_bytes[0] - b0) * 8.0 / (real'(bru_cycle() - t0) * 1.876);
+      end
+      $display("loss_backoff: new-frame payload rate %0.2f Gb/s before the loss, %0.2f Gb/s at 25%% loss, %0.2f Gb/s after it",
+               r[0], r[1], r[2]);
+      if (r[1] > 0.6 * r[0]) bru_log::error("the intake rate was not backed off under 25% loss");
+      if (r[2] < 0.9 * r[0]) bru_log::error("the intake rate did not recover after the loss stopped");
+      drain(300000, "loss_backoff");
+    endtask
+
+    // BLOCK RESET WITH SERVERS THAT KEEP THEIR STATE
+    // The servers keep their sessions across the block's reset. Software
+    // writes DEST.CTRL.EPOCH one past the epoch each destination used before
+    // the reset, so the servers start new sessions instead of taking the new
+    // frames for duplicates of the old ones.
+    task t_reset_keep_state();
+      int old_epoch[4];
+      int st;
+      int ep;
+      bit [31:0] raw;
+      map_streams(8, 4, 4);
+      for (int d = 0; d < 4; d++) env.servers[d].keep_state = 1;
+      start_block();
+      foreach (used[i]) stream_events(used[i], 0, 8192, 1000);
+      repeat (bru_urange(30000, 50000)) @(posedge env.ctl.clk);
+      for (int d = 0; d < 4; d++) old_epoch[d] = env.cfg.dests[d].epoch;
+      for (int s = 0; s < 64; s++) env.src[s/16].gen[s%16].count = 0;
+      env.reset(30);
+      map_streams(8, 4, 4);
+      // enable_dest adds one to the epoch it writes
+      for (int d = 0; d < 4; d++) env.cfg.dests[d].epoch = old_epoch[d];
+      env.bring_up();
+      for (int d = 0; d < 4; d++) begin
+        env.regs.dest_status(d, st, ep, raw);
+        $display("reset_keep_state: destination %0d epoch %0d before the reset, %0d after", d,
+                 old_epoch[d], ep);
+        expect_eq($sformatf("destination %0d epoch after the reset", d), ep, 8'(old_epoch[d] + 1));
+        if (env.servers[d].epoch != old_epoch[d])
+          bru_log::error($sformatf("server %0d did not keep its session across the reset", d));
+      end
+      foreach (used[i]) stream_events(used[i], 0, 8192, 20);
+      wait_sources_or_fail(300000);
+      settle(200000, "reset_keep_state");
+    endtask
+
+    // A commit that enables a disabled destination with its current epoch
+    // is refused (EPOCH_REUSED) and leaves the destination disabled.
+    task t_epoch_reused();
+      int reason;
+      int st;
+      int ep;
+      bit ok;
+      bit [31:0] raw;
+      map_streams(2, 2, 2);
+      start_block();
+      foreach (used[i]) stream_events(used[i], 0, 4000, 10);
+      wait_sources_or_fail(100000);
+      settle(100000, "epoch_reused");
+      env.disable_dest(1);
+      wait_state(1, BRU_DEST_STATE_DISABLED, 20000, ok);
+      need(ok, "epoch_reused: destination 1 did not drain");
+      env.cfg.dests[1].enable = 1;
+      env.regs.wr(BRU_DEST_CTRL + 1 * BRU_DEST_STRIDE, env.regs.dest_ctrl(env.cfg.dests[1]));
+      env.regs.commit(BRU_COMMIT_KIND_DEST, 1, reason);
+      expect_eq("enable with the current epoch, refusal reason", reason, BRU_REFUSE_EPOCH_REUSED);
+      env.regs.dest_status(1, st, ep, raw);
+      expect_eq("destination 1 state after the refused enable", st, BRU_DEST_STATE_DISABLED);
+      env.cfg.dests[1].enable = 0;
+      env.enable_dest(1);
+      env.regs.dest_status(1, st, ep, raw);
+      expect_eq("destination 1 epoch after a new enable", ep, env.cfg.dests[1].epoch);
+      foreach (used[i]) stream_events(used[i], 0, 4000, 10);
+      wait_sources_or_fail(100000);
+      settle(100000, "epoch_reused");
+    endtask
+
+    // A STALLED SERVER'S RETRANSMISSIONS DO NOT DELAY ANOTHER SERVER'S
+    // Four destinations on port 0 with a fixed 50 us timeout. Destination 3
+    // stops acknowledging with 512 frames in flight, which all expire every
+    // timeout. The retransmissions of destinations 0 to 2, which lose 2% of
+    // their frames, must still leave within 2 us of their deadlines.
+    task t_stalled_retx_isolation();
+      used.delete();
+      for (int d = 0; d < 4; d++) begin
+        env.cfg.dests[d].enable = 1;
+        env.cfg.dests[d].port = 0;
+        env.cfg.dests[d].window = 512;
+        env.cfg.dests[d].quota = 512;
+        env.cfg.dests[d].retry_limit = 15;
+        env.cfg.dests[d].loss_dead = 0;
+        set_rto(d, 50, 50);
+        for (int k = 0; k < 2; k++) begin
+          int s = k * 16 + d;
+          used.push_back(s);
+          env.cfg.streams[s].enable = 1;
+          env.cfg.streams[s].dest = d;
+        end
+      end
+      env.attach_servers();
+      env.net[0].loss_ppm = 20000;
+      env.sb.measure_latency = 1;
+      start_block();
+      full_load_start();
+      repeat (20000) @(posedge env.ctl.clk);
+      env.servers[3].silent_from = bru_cycle();
+      repeat (200000) @(posedge env.ctl.clk);
+      $display("stalled_retx_isolation: stalled destination 3 resent %0d frames", env.sb.dest_retx[3]);
+      latency_report("stalled_retx_isolation healthy destinations", 4'b0001, 32'h7, 2000.0, 20);
+      env.servers[3].silent_from = -1;
+      drain(300000, "stalled_retx_isolation");
+    endtask
+
+    // RESET WITH RETRANSMISSIONS OUTSTANDING
+    // Like reset_traffic, but the network loses frames and DRAM reads are
+    // slow, and the reset comes while a retransmission read is out.
+    task t_reset_retx();
+      bit ok = 0;
+      longint t0;
+      bit [31:0] id;
+      bit [ 1:0] resp;
+      map_streams(16, 8, 4);
+      for (int d = 0; d < 8; d++) set_rto(d, 20, 200);
+      set_loss(30000, 10000);
+      env.dram.r_lat_min = 1000;
+      env.dram.r_lat_max = 3000;
+      start_block();
+      foreach (used[i]) stream_events(used[i], 0, 8192, 1000);
+      t0 = bru_cycle();
+      while (!ok && bru_cycle() - t0 < 150000) begin
+        @(posedge env.ctl.clk);
+        if (env.dram.rd_q.size() != 0 && bru_cycle() - t0 > 20000) ok = 1;
+      end
+      need(ok, "reset_retx: no retransmission read was ever out");
+      fork
+        env.reset(30);
+        begin
+          repeat (5) @(posedge env.ctl.clk);
+          for (int l = 0; l < 4; l++) for (int t = 0; t < 16; t++) env.src[l].gen[t].count = 0;
+          foreach (env.mac[p]) env.mac[p].rx_send(junk_ack(p));
+          env.dram.stray_r = 1;
+        end
+      join
+      env.regs.gap_max = 0;
+      env.regs.read(BRU_GLOBAL_ID, id, resp);
+      env.regs.gap_max = 3;
+      expect_eq("ID read in the first cycle after reset", id, BRU_GLOBAL_ID_RESET);
+      set_loss(30000, 10000);
+      map_streams(16, 8, 4);
+      env.bring_up();
+      foreach (used[i]) stream_events(used[i], 0, 8192, 12);
+      wait_sources_or_fail(300000);
+      drain(300000, "reset_retx");
+    endtask
