@@ -509,6 +509,18 @@ banked read-modify-write updates and latches the high half of a 64-bit counter
 on a read of the low half. The interrupt output is the OR of the masked sticky
 status bits.
 
+``bru_arp`` keeps the server and standby address of every destination in
+flops, 64 entries, and a pointer walks them one per cycle to send requests,
+repeats and refreshes and to declare failures. A reply is compared with all
+entries at once, so received ARP frames never queue behind the walk and the
+parsers' hand-off is free again within four cycles. Each port has one request
+slot and one answer slot, and an answer that finds its slot full is dropped
+and counted rather than waited for, so the receive path never waits on
+transmission. The unit sends the server MAC to the builders and raises a
+destination's resolved bit only after the MAC has gone out. A failover commit
+that moves a known standby address into the server fields keeps the
+destination resolved, so the replay is not held up by ARP.
+
 Failover pulses from the loss monitor are always taken. Each sets a pending
 bit of its destination, and the commit engine swaps the pending rows one at a
 time between commits and writes each swapped row to the units, so a burst of

@@ -606,15 +606,99 @@ zero.
 ARP
 ~~~
 
-A destination whose server MAC address is zero is resolved by ARP. While it
-is enabled and unresolved, its port broadcasts an ARP request for the server
-IP address once per rate window. A reply from that address resolves it, and it
-stays resolved until its row is committed with a new server address. A
-destination with a nonzero server MAC address is resolved as soon as it is
-enabled. The standby address is resolved the same way at failover. An ARP
-request for ``PORT.IP`` is answered with ``PORT.MAC`` on the port, at most
-``RATE_LIMIT.ARP`` times per rate window. ARP frames are sent as 60 bytes on
-``m_mac_tx`` (zero padding), so the MAC does not need to pad.
+Every destination has up to two addresses to resolve on its port: the server
+address of its row, and the standby address while ``STANDBY_VALID`` is set.
+An address whose MAC in the row is nonzero is static. It is known as soon as
+the row is committed, and no ARP request is ever sent for it. The other
+addresses of an enabled destination are resolved by ARP:
+
+- The port broadcasts an ARP request for the address. Without an answer the
+  request is repeated ``RETRY_US`` after the previous one, up to
+  ``ARP_ATTEMPTS.COUNT`` requests in all.
+- An ARP reply received on the port, with the address as its sender IP and a
+  unicast nonzero sender MAC, sets the address's MAC. Every such reply counts,
+  asked for or not, so a gratuitous reply updates a known MAC at once. ARP
+  requests sent by the address do not update it.
+- A known address is refreshed ``REFRESH_MS`` after its last reply with the
+  same requests, and it stays known while the refresh runs.
+- When the last request has had no answer for ``RETRY_US``, the resolution
+  fails. The address becomes unknown, ``ERR_STATUS.ARP_FAIL`` is set and
+  ``ARP_FAILURES`` counts, globally and for the destination. A new round of
+  requests starts ``REFRESH_MS`` later.
+
+A repeat goes out between ``RETRY_US`` and ``RETRY_US + 1`` µs after the
+previous request, and a refresh or a new round between ``REFRESH_MS`` and
+``REFRESH_MS + 1`` ms after its start point. Either may be later by up to
+2 x ``NUM_DESTS`` + 4 cycles, or while the port is still sending its previous
+ARP frame. A zero in ``RETRY_US``, ``REFRESH_MS`` or ``ARP_ATTEMPTS.COUNT``
+acts as one. The failure of a standby address is reported like that of a
+server address, with the destination's index.
+
+A destination is resolved while the MAC of its server address is known, and
+only a resolved destination is scheduled. The packet builders take the server
+MAC from the ARP unit, which sends it whenever it becomes known or changes, and
+after every commit of a static row. A destination becomes resolved only after
+its newly known MAC has reached the builders. When the MAC of a resolved
+destination changes, frames already in the builder can leave with the old MAC.
+
+A row commit applies as follows:
+
+- A commit that keeps the server IP address and the port keeps the MAC
+  learned for it, and likewise for the standby.
+- A commit with another server IP address or another port makes the
+  destination unresolved until the new address is known. The exception is a
+  new server address equal to the standby address of the previous row, on the
+  same port, while the standby MAC is known. This is the commit of a failover,
+  and the destination stays resolved with the standby MAC, which is sent to
+  the builders at once.
+- A commit with ``ENABLE`` clear stops all requests of the destination and
+  keeps what it learned. The next commit with ``ENABLE`` set sends a request
+  at once.
+
+A disabled port sends no ARP frame and ignores every ARP frame it receives.
+Resolutions on it wait and start again with a request when it is enabled.
+
+An ARP request received on an enabled port for ``PORT.IP``, with a unicast
+nonzero sender MAC, is answered on the port. At most ``RATE_LIMIT.ARP``
+requests are answered per port in each rate window. A request over that
+limit, or one that arrives while the port's previous answer has not yet
+started, is dropped and counted in ``ARP_LIMITED``. A received ARP frame is
+used only if it holds at least 42 bytes, hardware type 1, protocol type
+0x0800, address lengths 6 and 4 and opcode 1 or 2. Its Ethernet destination
+is not checked.
+
+Every ARP frame is sent as 60 bytes on ``m_mac_tx``, so the MAC does not need
+to pad. The port sends it at the next frame boundary, ahead of any waiting data
+frame.
+
+.. list-table:: ARP frames sent
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - field
+     - request
+     - answer
+   * - Ethernet destination
+     - ff:ff:ff:ff:ff:ff
+     - sender MAC of the request
+   * - Ethernet source
+     - ``PORT.MAC``
+     - ``PORT.MAC``
+   * - EtherType, hardware type, protocol type, lengths
+     - 0x0806, 1, 0x0800, 6, 4
+     - 0x0806, 1, 0x0800, 6, 4
+   * - opcode
+     - 1
+     - 2
+   * - sender MAC, sender IP
+     - ``PORT.MAC``, ``PORT.IP``
+     - ``PORT.MAC``, ``PORT.IP``
+   * - target MAC, target IP
+     - zero, the address resolved
+     - sender MAC and sender IP of the request
+   * - bytes 42 to 59
+     - zero
+     - zero
 
 DRAM
 ----

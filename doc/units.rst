@@ -1071,6 +1071,93 @@ start or a restart from HALTED is recognized. A row write that clears
 ``ENABLE`` drops a waiting replay or halt, but one already offered on
 ``m_replay_*`` or ``m_halt_*`` stays offered, as the handshake requires.
 
+bru_arp
+-------
+
+Parameter ``NUM_DESTS`` (32). The unit keeps two entries per destination in
+flops, the server address in entry 2 d and the standby address in entry
+2 d + 1. An entry holds its IP address, port, MAC, a known and a static bit,
+a state (off, start, probe, resolved, hold), an attempt count and a 32-bit
+deadline. The deadline counts microseconds (``s_time_us``) in the probe state
+and milliseconds in the resolved and hold states, from a millisecond counter
+that divides ``s_tick`` by 1,000.
+
+- **Scan.** A pointer visits one entry per cycle in three stages: read,
+  deadline compare, action. An entry due for a request waits for its port's
+  request slot and is seen again 2 x ``NUM_DESTS`` cycles later. A row write
+  or a reply that touches the entry while it is in these stages cancels the
+  action.
+- **Replies.** The parsers' frames are decoded into a holding register per
+  port and served round robin, one per cycle, so ``s_arp_ready`` is low at
+  most three cycles per frame. A reply is compared with every live entry at
+  once, and the matching entries take its MAC in the next cycle. A reply
+  skips the entries of a row write in either of those cycles.
+- **Row writes.** The row is registered, then the old entries of the
+  destination are read and replaced in the next cycle. A row write goes
+  before a reply, and a reply before the scan.
+- **Updates.** A pending bit per destination is served by a rotating pointer,
+  one update per cycle, with the MAC read when it is sent.
+  ``m_dest_resolved`` is held low while a newly known MAC waits to be sent.
+- **Senders.** Each port has a request slot and an answer slot, and sends
+  one 60-byte frame of eight beats at a time, answer first. A port therefore
+  puts out at most one ARP frame per eight cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_tick``, ``s_time_us``
+     - in
+     - 1, 32
+     - microsecond tick and time; bits 31:10 number the rate window
+   * - ``cfg_port_enable``, ``cfg_port_mac``, ``cfg_port_ip``
+     - in
+     - 4, 4 x 48, 4 x 32
+     - port settings
+   * - ``cfg_arp_rate``, ``cfg_arp_retry_us``, ``cfg_arp_refresh_ms``,
+       ``cfg_arp_attempts``
+     - in
+     - 16, 16, 16, 4
+     - ``RATE_LIMIT.ARP``, ``ARP_TIMING`` and ``ARP_ATTEMPTS.COUNT``
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
+       ``cfg_dest_port``, ``cfg_dest_server_ip``, ``cfg_dest_server_mac``,
+       ``cfg_dest_standby_ip``, ``cfg_dest_standby_mac``,
+       ``cfg_dest_standby_valid``
+     - in
+     - 1, 5, 1, 2, 32, 48, 32, 48, 1
+     - destination row write
+   * - ``s_arp_valid``, ``s_arp_ready``, ``s_arp_frame``, ``s_arp_length``
+     - in, out, in, in
+     - 4, 4, 4 x 512, 4 x 7
+     - the parsers' ``m_arp_*``; ``s_arp_ready`` is low in reset
+   * - ``m_ctl_tvalid``, ``m_ctl_tready``, ``m_ctl_tdata``, ``m_ctl_tkeep``,
+       ``m_ctl_tlast``
+     - out, in, out, out, out
+     - 4, 4, 4 x 64, 4 x 8, 4
+     - ARP frames to the builders' ``s_ctl_*``: eight beats, TKEEP 0x0f on
+       the last
+   * - ``m_mac_update_valid``, ``m_mac_update_dest``, ``m_mac_update_mac``
+     - out
+     - 1, 5, 48
+     - server MAC of a destination, to every builder
+   * - ``m_dest_resolved``
+     - out
+     - ``NUM_DESTS``
+     - the server MAC is known and has been sent
+   * - ``m_stat_request``, ``m_stat_reply``, ``m_stat_answered``,
+       ``m_stat_limited``
+     - out
+     - 1 each
+     - request sent, reply that set an address, request answered, request
+       dropped by the rate limit or a full answer slot
+   * - ``m_err_arp_fail``, ``m_err_arp_fail_dest``
+     - out
+     - 1, 5
+     - a resolution failed after its attempts
+
 bru_top
 -------
 
