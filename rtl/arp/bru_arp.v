@@ -214,8 +214,7 @@ module bru_arp #(
   wire [IP_W-1:0] frame_port_ip = cfg_port_ip[IP_W*frame_port_reg+:IP_W];
   // A reply from a multicast or zero hardware address is not learned.
   wire sender_unicast = frame_sender_mac_reg != MAC_ZERO && !frame_sender_mac_reg[40];
-  wire reply_seen = frame_valid_reg && frame_port_enabled && frame_reply_reg;
-  wire reply_learn = reply_seen && sender_unicast;
+  wire reply_learn = frame_valid_reg && frame_port_enabled && frame_reply_reg && sender_unicast;
   wire own_request = frame_valid_reg && frame_port_enabled && frame_request_reg &&
       sender_unicast && frame_target_ip_reg == frame_port_ip;
 
@@ -249,19 +248,16 @@ module bru_arp #(
   end
 
   // STATISTICS
-  reg stat_reply_reg;
   reg stat_answered_reg;
   reg stat_limited_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      stat_reply_reg <= 1'b0;
       stat_answered_reg <= 1'b0;
-      stat_limited_reg <= 1'b0;
+      stat_limited_reg  <= 1'b0;
     end else begin
-      stat_reply_reg <= reply_seen;
       stat_answered_reg <= answer;
-      stat_limited_reg <= own_request && !answer;
+      stat_limited_reg  <= own_request && !answer;
     end
   end
 
@@ -269,6 +265,7 @@ module bru_arp #(
   wire mac_update_valid;
   wire [NUM_DESTS-1:0] dest_resolved;
   wire stat_request;
+  wire stat_reply;
   wire err_arp_fail;
   wire [PORTS-1:0] request_busy;
   wire [PORTS-1:0] request_valid;
@@ -306,6 +303,7 @@ module bru_arp #(
       .m_mac_update_mac      (m_mac_update_mac),
       .m_dest_resolved       (dest_resolved),
       .m_stat_request        (stat_request),
+      .m_stat_reply          (stat_reply),
       .m_err_arp_fail        (err_arp_fail),
       .m_err_arp_fail_dest   (m_err_arp_fail_dest)
   );
@@ -339,7 +337,7 @@ module bru_arp #(
 
   // Outputs are held quiet in the first reset cycle too.
   assign m_ctl_tvalid = rst ? {PORTS{1'b0}} : ctl_tvalid;
-  assign m_stat_reply = stat_reply_reg && !rst;
+  assign m_stat_reply = stat_reply && !rst;
   assign m_stat_answered = stat_answered_reg && !rst;
   assign m_stat_limited = stat_limited_reg && !rst;
   assign m_stat_request = stat_request && !rst;

@@ -31,6 +31,7 @@ module bru_arp_table #(
     m_mac_update_mac,
     m_dest_resolved,
     m_stat_request,
+    m_stat_reply,
     m_err_arp_fail,
     m_err_arp_fail_dest
 );
@@ -99,6 +100,7 @@ module bru_arp_table #(
   output wire [MAC_ADDR_W-1:0] m_mac_update_mac;
   output wire [NUM_DESTS-1:0] m_dest_resolved;
   output wire m_stat_request;
+  output wire m_stat_reply;
   output wire m_err_arp_fail;
   output wire [BRU_DEST_W-1:0] m_err_arp_fail_dest;
 
@@ -502,15 +504,18 @@ module bru_arp_table #(
   // The request goes to the sender slot in the cycle of the action, so the slot is seen busy
   // by the next entry of the same port.
   reg request_stat_reg;
+  reg reply_stat_reg;
   reg fail_valid_reg;
   reg [DEST_INDEX_W-1:0] fail_dest_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       request_stat_reg <= 1'b0;
+      reply_stat_reg   <= 1'b0;
       fail_valid_reg   <= 1'b0;
     end else begin
       request_stat_reg <= scan_send;
+      reply_stat_reg   <= |reply_hit;
       fail_valid_reg   <= scan_fail;
     end
     fail_dest_reg <= scan_dest;
@@ -524,6 +529,7 @@ module bru_arp_table #(
   assign m_mac_update_mac = update_mac_reg;
   assign m_dest_resolved = resolved_reg;
   assign m_stat_request = request_stat_reg;
+  assign m_stat_reply = reply_stat_reg;
   assign m_err_arp_fail = fail_valid_reg;
   assign m_err_arp_fail_dest = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, fail_dest_reg};
 

@@ -715,6 +715,7 @@ module tb_arp;
   task automatic shared_and_malformed();
     bit [31:0] ip = server_ip_of(18);
     bit [511:0] frame;
+    int replies;
     add_host(0, ip, server_mac_of(18));
     write_row(18, make_row(1, 0, ip));
     write_row(19, make_row(1, 0, ip));
@@ -724,6 +725,7 @@ module tb_arp;
     add_host(1, server_ip_of(20), server_mac_of(20), 0, 1);
     write_row(20, make_row(1, 1, server_ip_of(20)));
     idle(200);
+    replies = stat_reply;
     // multicast and zero sender addresses
     inject(1, arp_frame(port_mac(1), 48'h0300_0000_0001, 2, 48'h0300_0000_0001, server_ip_of(20),
                         port_mac(1), port_ip(1)));
@@ -745,6 +747,8 @@ module tb_arp;
     inject(1, frame);
     replied_mac[key_of(1, server_ip_of(20))] = server_mac_of(20);
     wait_resolved(20, 1, 200, "shared_and_malformed");
+    idle(2);
+    if (stat_reply != replies + 1) fail($sformatf("shared_and_malformed: %0d replies counted", stat_reply - replies));
     $display("shared_and_malformed: done");
   endtask
 
