@@ -1,0 +1,685 @@
+// Timer wheel test with directed corner cases and random traffic against a per-slot timer model.
+module tb_timer_wheel;
+
+  localparam int NUM_SLOTS = 16384;
+  localparam int NUM_DESTS = 32;
+  localparam int LANES = 4;
+  localparam int FAST_TICK = 4;  // cycles per microsecond in compressed time
+  localparam int REAL_TICK = 533;
+  localparam int RACE_CYCLES = 24;  // an arm or cancel this close to the old deadline may lose
+  localparam int DRAIN_SLACK = 48;  // cycles a dense group may take beyond one per cycle
+  localparam int ARM_WAIT_LIMIT = 64;  // cycles an arm may wait for ready after the clear
+  localparam int CATCH_UP_CYCLES = 60000;
+  localparam longint WATCHDOG_CYCLES = 3000000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT PORTS
+  logic                    s_tick = 1'b0;
+  logic [            31:0] s_time_us = '0;
+  logic                    cfg_dest_we = 1'b0;
+  logic [             4:0] cfg_dest_index = '0;
+  logic [            15:0] cfg_dest_rto_max = '0;
+  logic [             2:0] cfg_dest_backoff_cap = '0;
+  logic [NUM_DESTS*16-1:0] s_dest_rto = '0;
+  logic [       LANES-1:0] s_arm_valid = '0;
+  logic [       LANES-1:0] s_arm_ready;
+  logic [    LANES*14-1:0] s_arm_slot = '0;
+  logic [     LANES*5-1:0] s_arm_dest = '0;
+  logic [    LANES*14-1:0] s_arm_pos = '0;
+  logic [     LANES*8-1:0] s_arm_epoch = '0;
+  logic [     LANES*4-1:0] s_arm_retries = '0;
+  logic                    s_cancel_valid = 1'b0;
+  logic                    s_cancel_ready;
+  logic [            13:0] s_cancel_slot = '0;
+  logic                    m_expire_valid;
+  logic                    m_expire_ready = 1'b0;
+  logic [            13:0] m_expire_slot;
+  logic [             4:0] m_expire_dest;
+  logic [            13:0] m_expire_pos;
+  logic [             7:0] m_expire_epoch;
+  logic                    m_stat_late;
+
+  bru_timer_wheel #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_DESTS(NUM_DESTS),
+      .ARM_LANES(LANES)
+  ) dut (
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_tick              (s_tick),
+      .s_time_us           (s_time_us),
+      .cfg_dest_we         (cfg_dest_we),
+      .cfg_dest_index      (cfg_dest_index),
+      .cfg_dest_rto_max    (cfg_dest_rto_max),
+      .cfg_dest_backoff_cap(cfg_dest_backoff_cap),
+      .s_dest_rto          (s_dest_rto),
+      .s_arm_valid         (s_arm_valid),
+      .s_arm_ready         (s_arm_ready),
+      .s_arm_slot          (s_arm_slot),
+      .s_arm_dest          (s_arm_dest),
+      .s_arm_pos           (s_arm_pos),
+      .s_arm_epoch         (s_arm_epoch),
+      .s_arm_retries       (s_arm_retries),
+      .s_cancel_valid      (s_cancel_valid),
+      .s_cancel_ready      (s_cancel_ready),
+      .s_cancel_slot       (s_cancel_slot),
+      .m_expire_valid      (m_expire_valid),
+      .m_expire_ready      (m_expire_ready),
+      .m_expire_slot       (m_expire_slot),
+      .m_expire_dest       (m_expire_dest),
+      .m_expire_pos        (m_expire_pos),
+      .m_expire_epoch      (m_expire_epoch),
+      .m_stat_late         (m_stat_late)
+  );
+
+  // RESULTS
+  int errors = 0;
+  longint expiries = 0;
+  longint late_expiries = 0;
+  longint late_pulses = 0;
+  longint races = 0;
+  longint worst_late = 0;  // ticks past the deadline, at transfer
+  longint timely_worst_late = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // TIME
+  // TIME_US steps every tick_cycles cycles unless paused; tick_at records the cycle of each step.
+  int tick_cycles = FAST_TICK;
+  bit time_paused = 1'b0;
+  int tick_count = 0;
+  longint tick_at[int unsigned];
+
+  always @(negedge clk) begin
+    s_tick <= 1'b0;
+    if (!time_paused) begin
+      tick_count <= tick_count + 1;
+      if (tick_count + 1 >= tick_cycles) begin
+        tick_count <= 0;
+        s_tick <= 1'b1;
+        s_time_us <= s_time_us + 1;
+        tick_at[s_time_us+1] = cycle;
+      end
+    end
+  end
+
+  function automatic longint cycle_of_time(int unsigned value);
+    if (tick_at.exists(value)) return tick_at[value];
+    return 64'h7fff_ffff_ffff;
+  endfunction
+
+  // DESTINATION SETTINGS (the model's copy)
+  int unsigned rto[NUM_DESTS];
+  int unsigned rto_max[NUM_DESTS];
+  int unsigned cap[NUM_DESTS];
+
+  task automatic write_row(int dest, int unsigned maximum, int unsigned shift_cap);
+    @(negedge clk);
+    cfg_dest_we <= 1'b1;
+    cfg_dest_index <= dest[4:0];
+    cfg_dest_rto_max <= maximum[15:0];
+    cfg_dest_backoff_cap <= shift_cap[2:0];
+    @(negedge clk);
+    cfg_dest_we <= 1'b0;
+    rto_max[dest] = maximum;
+    cap[dest] = shift_cap;
+  endtask
+
+  // RTO inputs change only while no arm is on its way in.
+  task automatic set_rto(int dest, int unsigned value);
+    rto[dest] = value;
+    s_dest_rto[dest*16+:16] = value[15:0];
+  endtask
+
+  function automatic int unsigned timeout(int dest, int retries);
+    longint shifted;
+    int shift;
+    shift   = (retries < cap[dest]) ? retries : cap[dest];
+    shifted = longint'(rto[dest]) << shift;
+    if (shifted > rto_max[dest]) shifted = rto_max[dest];
+    return int'(shifted);
+  endfunction
+
+  // TIMER MODEL
+  typedef struct {
+    bit armed;
+    int unsigned deadline;
+    logic [4:0] dest;
+    logic [13:0] pos;
+    logic [7:0] epoch;
+    longint group;
+  } timer_t;
+
+  timer_t current[NUM_SLOTS];
+  timer_t replaced[NUM_SLOTS];
+  longint replaced_at[NUM_SLOTS];
+  int armed_count = 0;
+  int unsigned arm_serial = 0;
+  bit timely = 1'b0;  // every expiry of this phase must be at most one tick late
+
+  // dense groups: count, delivered, last delivery cycle
+  longint group_size[longint];
+  longint group_done[longint];
+  longint group_last[longint];
+  longint group_deadline[longint];
+
+  bit picked[NUM_SLOTS];  // chosen for an arm that is not yet accepted
+
+  function automatic void model_reset();
+    foreach (current[slot]) begin
+      current[slot].armed = 1'b0;
+      replaced[slot].armed = 1'b0;
+      picked[slot] = 1'b0;
+    end
+    armed_count = 0;
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      rto_max[dest] = 10000;
+      cap[dest] = 4;
+    end
+  endfunction
+
+  function automatic void supersede(int slot);
+    if (current[slot].armed) begin
+      replaced[slot] = current[slot];
+      replaced_at[slot] = cycle;
+      current[slot].armed = 1'b0;
+      armed_count--;
+    end
+  endfunction
+
+  // ARM AND CANCEL DRIVERS
+  typedef struct {
+    int slot;
+    int dest;
+    int retries;
+    longint group;
+  } arm_t;
+
+  arm_t arm_queue[LANES][$];
+  int cancel_queue[$];
+  longint arm_request_at[LANES];
+  longint worst_arm_wait = 0;
+  arm_t lane_arm[LANES];
+  bit [LANES-1:0] lane_done = '0;
+  bit cancel_done = 1'b0;
+
+  function automatic bit drivers_idle();
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (arm_queue[lane].size() != 0 || s_arm_valid[lane]) return 1'b0;
+    end
+    return (cancel_queue.size() == 0) && !s_cancel_valid;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (s_arm_valid[lane] && s_arm_ready[lane]) begin
+          arm_t request;
+          int unsigned deadline;
+          request  = lane_arm[lane];
+          deadline = s_time_us + timeout(request.dest, request.retries);
+          supersede(request.slot);
+          picked[request.slot] = 1'b0;
+          current[request.slot].armed = 1'b1;
+          current[request.slot].deadline = deadline;
+          current[request.slot].dest = s_arm_dest[lane*5+:5];
+          current[request.slot].pos = s_arm_pos[lane*14+:14];
+          current[request.slot].epoch = s_arm_epoch[lane*8+:8];
+          current[request.slot].group = request.group;
+          armed_count++;
+          if (request.group >= 0) begin
+            if (!group_size.exists(request.group)) begin
+              group_size[request.group] = 0;
+              group_done[request.group] = 0;
+              group_last[request.group] = 0;
+            end
+            group_size[request.group]++;
+            group_deadline[request.group] = deadline;
+          end
+          if (cycle - arm_request_at[lane] > worst_arm_wait) begin
+            worst_arm_wait = cycle - arm_request_at[lane];
+          end
+          lane_done[lane] = 1'b1;
+        end
+      end
+      if (s_cancel_valid && s_cancel_ready) begin
+        supersede(s_cancel_slot);
+        cancel_done = 1'b1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      bit lane_free;
+      lane_free = !s_arm_valid[lane] || lane_done[lane];
+      if (lane_done[lane]) s_arm_valid[lane] <= 1'b0;
+      lane_done[lane] = 1'b0;
+      if (lane_free && arm_queue[lane].size() != 0) begin
+        arm_t request;
+        request = arm_queue[lane].pop_front();
+        lane_arm[lane] = request;
+        arm_serial++;
+        s_arm_valid[lane] <= 1'b1;
+        s_arm_slot[lane*14+:14] <= request.slot[13:0];
+        s_arm_dest[lane*5+:5] <= request.dest[4:0];
+        s_arm_pos[lane*14+:14] <= arm_serial[13:0];
+        s_arm_epoch[lane*8+:8] <= arm_serial[21:14];
+        s_arm_retries[lane*4+:4] <= request.retries[3:0];
+        arm_request_at[lane] = cycle;
+      end
+    end
+    if (cancel_done) s_cancel_valid <= 1'b0;
+    if ((!s_cancel_valid || cancel_done) && cancel_queue.size() != 0) begin
+      s_cancel_valid <= 1'b1;
+      s_cancel_slot  <= cancel_queue.pop_front();
+    end
+    cancel_done = 1'b0;
+  end
+
+  task automatic arm(int slot, int dest, int retries, longint group = -1);
+    arm_t request;
+    request.slot = slot;
+    request.dest = dest;
+    request.retries = retries;
+    request.group = group;
+    arm_queue[$urandom_range(LANES-1)].push_back(request);
+  endtask
+
+  task automatic cancel(int slot);
+    cancel_queue.push_back(slot);
+  endtask
+
+  task automatic wait_drivers();
+    while (!drivers_idle()) @(negedge clk);
+    repeat (8) @(negedge clk);
+  endtask
+
+  // EXPIRY MONITOR
+  int ready_percent = 100;
+  bit ready_hold = 1'b0;
+
+  always @(negedge clk) begin
+    m_expire_ready <= !ready_hold && ($urandom_range(99) < ready_percent);
+  end
+
+  function automatic bit same(timer_t timer);
+    return timer.armed && timer.dest == m_expire_dest && timer.pos == m_expire_pos &&
+        timer.epoch == m_expire_epoch;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst && m_expire_valid && m_expire_ready) begin
+      int slot;
+      timer_t timer;
+      longint late;
+      bit found;
+      slot  = m_expire_slot;
+      found = 1'b0;
+      if (same(current[slot])) begin
+        timer = current[slot];
+        current[slot].armed = 1'b0;
+        armed_count--;
+        found = 1'b1;
+      end else if (same(replaced[slot])) begin
+        timer = replaced[slot];
+        replaced[slot].armed = 1'b0;
+        found = 1'b1;
+        races++;
+        if (replaced_at[slot] + RACE_CYCLES < cycle_of_time(timer.deadline)) begin
+          fail($sformatf(
+               "slot %0d fired although replaced at cycle %0d, deadline tick at %0d",
+               slot,
+               replaced_at[slot],
+               cycle_of_time(
+                   timer.deadline
+               )
+               ));
+        end
+      end
+      if (!found) begin
+        fail($sformatf("unexpected expiry of slot %0d", slot));
+      end else begin
+        expiries++;
+        late = longint'(s_time_us) - longint'(timer.deadline);
+        if (int'(s_time_us - timer.deadline) < 0) begin
+          fail($sformatf(
+               "slot %0d fired at %0d before its deadline %0d", slot, s_time_us, timer.deadline));
+        end
+        if (late > worst_late) worst_late = late;
+        if (late > 1) late_expiries++;
+        if (timely && late > timely_worst_late) timely_worst_late = late;
+        if (timely && late > 1) begin
+          fail($sformatf("slot %0d fired %0d ticks after its deadline", slot, late));
+        end
+        if (timer.group >= 0 && group_size.exists(timer.group)) begin
+          group_done[timer.group]++;
+          group_last[timer.group] = cycle;
+        end
+      end
+    end
+    if (!rst && m_stat_late) late_pulses++;
+  end
+
+  // CHECKS
+  task automatic check_none_lost(string phase, int margin);
+    int lost = 0;
+    foreach (current[slot]) begin
+      if (current[slot].armed && int'(s_time_us - current[slot].deadline) > margin) begin
+        lost++;
+      end
+    end
+    if (lost != 0) fail($sformatf("%s: %0d timers past their deadline did not fire", phase, lost));
+  endtask
+
+  // Groups in deadline order each take a cycle per timer after the previous group and its tick.
+  task automatic check_groups(string phase, longint first, longint last);
+    longint finish = 0;
+    for (longint group = first; group <= last; group++) begin
+      longint start;
+      if (!group_size.exists(group)) continue;
+      if (group_done[group] != group_size[group]) begin
+        fail(
+            $sformatf(
+            "%s: group %0d delivered %0d of %0d", phase, group, group_done[group], group_size[group]
+            ));
+        continue;
+      end
+      start = cycle_of_time(group_deadline[group]);
+      if (finish > start) start = finish;
+      finish = start + group_size[group];
+      if (group_last[group] > finish + DRAIN_SLACK) begin
+        fail($sformatf(
+             "%s: group %0d of %0d at %0d ended at cycle %0d, bound %0d",
+             phase,
+             group,
+             group_size[group],
+             group_deadline[group],
+             group_last[group],
+             finish + DRAIN_SLACK
+             ));
+      end
+      $display("%s: group %0d, %0d timers due %0d, done %0d cycles after the deadline tick", phase,
+               group, group_size[group], group_deadline[group], group_last[group] - cycle_of_time(
+               group_deadline[group]));
+    end
+  endtask
+
+  task automatic wait_time(int unsigned target);
+    while (int'(s_time_us - target) < 0) @(negedge clk);
+  endtask
+
+  task automatic wait_clear();
+    while (s_arm_ready == '0) @(negedge clk);
+  endtask
+
+  // SLOT CHOICE
+  function automatic int free_slot();
+    int slot;
+    repeat (64) begin
+      slot = $urandom_range(NUM_SLOTS - 1);
+      if (!current[slot].armed && !picked[slot]) begin
+        picked[slot] = 1'b1;
+        return slot;
+      end
+    end
+    picked[slot] = 1'b1;
+    return slot;
+  endfunction
+
+  // RESET
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst <= 1'b1;
+    for (int lane = 0; lane < LANES; lane++) arm_queue[lane].delete();
+    cancel_queue.delete();
+    s_arm_valid <= '0;
+    s_cancel_valid <= 1'b0;
+    repeat (cycles) @(negedge clk);
+    model_reset();
+    arm(free_slot(), 3, 0);  // valid in the first cycle after the reset
+    rst <= 1'b0;
+  endtask
+
+  task automatic default_rows();
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      write_row(dest, 65535, 7);
+      set_rto(dest, 1 + dest * 11);
+    end
+  endtask
+
+  // DIRECTED: DENSE BUCKETS AT LEVEL BOUNDARIES
+  // Time stands still while the groups are armed, so each group shares one deadline.
+  task automatic dense_boundaries(string phase, int unsigned mask, int unsigned lead, int per_group,
+                                  longint first_group, int offsets[$]);
+    int unsigned start;
+    int unsigned boundary;
+    time_paused = 1'b1;
+    @(negedge clk);
+    start = s_time_us;
+    boundary = ((start + lead) | mask) + 1;
+    $display("%s: armed at %0d, boundary %0d", phase, start, boundary);
+    for (int group = 0; group < offsets.size(); group++) begin
+      write_row(group, 65535, 0);
+      set_rto(group, boundary - start + offsets[group]);
+    end
+    for (int group = 0; group < offsets.size(); group++) begin
+      for (int index = 0; index < per_group; index++) begin
+        arm(free_slot(), group, $urandom_range(3), first_group + group);
+      end
+      wait_drivers();
+    end
+    time_paused = 1'b0;
+    wait_time(boundary + offsets[offsets.size()-1] + 2);
+    repeat (per_group * offsets.size() + 200) @(negedge clk);
+    check_groups(phase, first_group, first_group + offsets.size() - 1);
+    check_none_lost(phase, 1);
+  endtask
+
+  // DIRECTED: EVERY SLOT IN ONE BUCKET
+  task automatic full_bucket();
+    int unsigned deadline;
+    longint release_at;
+    int remaining = 0;
+    time_paused = 1'b1;
+    ready_hold  = 1'b1;
+    write_row(5, 65535, 0);
+    set_rto(5, 700);
+    deadline = s_time_us + 700;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) arm(slot, 5, 0, 1000);
+    wait_drivers();
+    time_paused = 1'b0;
+    wait_time(deadline + 6000);
+    // arms and cancels keep flowing while the output is held off
+    set_rto(6, 4000);
+    write_row(6, 65535, 0);
+    for (int index = 0; index < 300; index++) begin
+      int slot = $urandom_range(NUM_SLOTS - 1);
+      if (index % 2 == 0) cancel(slot);
+      else arm(slot, 6, 0);
+    end
+    wait_drivers();
+    if (worst_arm_wait > ARM_WAIT_LIMIT) begin
+      fail($sformatf("an arm waited %0d cycles while the output was held", worst_arm_wait));
+    end
+    @(negedge clk);
+    release_at = cycle;
+    ready_hold = 1'b0;
+    foreach (current[slot]) if (current[slot].armed && current[slot].group == 1000) remaining++;
+    while (group_done[1000] < remaining && cycle < release_at + 2 * NUM_SLOTS) @(negedge clk);
+    $display("full bucket: %0d expiries drained in %0d cycles", remaining, cycle - release_at);
+    if (cycle - release_at > remaining + DRAIN_SLACK) begin
+      fail($sformatf("full bucket drained %0d expiries in %0d cycles", remaining, cycle - release_at
+           ));
+    end
+  endtask
+
+  // DIRECTED: RE-ARM OF AN ARMED SLOT
+  task automatic rearm_cases();
+    int unsigned start;
+    timely = 1'b1;
+    set_rto(7, 40);
+    set_rto(8, 900);
+    set_rto(9, 3);
+    write_row(7, 65535, 0);
+    write_row(8, 65535, 0);
+    write_row(9, 65535, 0);
+    start = s_time_us;
+    for (int index = 0; index < 40; index++) begin
+      int slot = free_slot();
+      arm(slot, 8, 0);
+      wait_drivers();
+      arm(slot, (index % 2 == 0) ? 7 : 9, 0);  // sooner
+      wait_drivers();
+      if (index % 4 == 1) begin
+        arm(slot, 8, 1);  // later again
+        wait_drivers();
+      end
+    end
+    wait_time(start + 2000);
+    repeat (50) @(negedge clk);
+    check_none_lost("rearm", 1);
+    timely = 1'b0;
+  endtask
+
+  // DIRECTED: CANCEL RACING THE EXPIRY
+  task automatic cancel_races();
+    int slots[$];
+    int unsigned deadline;
+    set_rto(10, 20);
+    write_row(10, 65535, 0);
+    for (int round = 0; round < 24; round++) begin
+      int slot = free_slot();
+      time_paused = 1'b1;
+      @(negedge clk);
+      deadline = s_time_us + 20;
+      arm(slot, 10, 0);
+      wait_drivers();
+      time_paused = 1'b0;
+      wait_time(deadline - 1);
+      repeat (round % 9) @(negedge clk);
+      cancel(slot);
+      wait_drivers();
+      if (round % 3 == 0) begin
+        arm(slot, 10, 0);
+        wait_drivers();
+      end
+    end
+    repeat (200) @(negedge clk);
+    check_none_lost("cancel race", 1);
+    // cancels of unarmed slots are harmless
+    for (int index = 0; index < 20; index++) cancel(free_slot());
+    wait_drivers();
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic random_traffic(int arms, int gap, int max_rto, int ready);
+    ready_percent = ready;
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      write_row(dest, 1 + $urandom_range(max_rto * 4), $urandom_range(7));
+      set_rto(dest, 1 + $urandom_range(max_rto));
+    end
+    for (int index = 0; index < arms; index++) begin
+      int choice = $urandom_range(99);
+      if (choice < 12 && armed_count > 0) begin
+        cancel($urandom_range(NUM_SLOTS - 1));
+      end else if (choice < 25) begin
+        arm($urandom_range(NUM_SLOTS - 1), $urandom_range(NUM_DESTS - 1), $urandom_range(15));
+      end else begin
+        arm(free_slot(), $urandom_range(NUM_DESTS - 1), $urandom_range(15));
+      end
+      repeat ($urandom_range(gap)) @(negedge clk);
+    end
+    wait_drivers();
+    ready_percent = 100;
+  endtask
+
+  task automatic wait_all(string phase);
+    int unsigned latest = s_time_us;
+    foreach (current[slot]) begin
+      if (current[slot].armed && int'(current[slot].deadline - latest) > 0)
+        latest = current[slot].deadline;
+    end
+    wait_time(latest + 2);
+    // The wheel steps one tick per cycle, so after a long hold it catches up at that rate.
+    repeat (200) @(negedge clk);
+    for (int index = 0; index < CATCH_UP_CYCLES && armed_count != 0; index++) @(negedge clk);
+    check_none_lost(phase, 1);
+    if (armed_count != 0) fail($sformatf("%s: %0d timers still armed", phase, armed_count));
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST timer_wheel FAIL watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // MAIN
+  initial begin
+    int seed = 1;
+    bit real_tick;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    real_tick = (seed % 3 == 0);
+    $display("timer wheel test seed %0d, %0s tick", seed, real_tick ? "533-cycle" : "fast");
+    model_reset();
+    tick_cycles = real_tick ? REAL_TICK : FAST_TICK;
+    // Start a little before a level-2 boundary, and near the wrap of TIME_US on some seeds.
+    s_time_us   = (seed % 2 == 0) ? 32'hffff_fc00 : (32'h0001_0000 * seed - 32'd700);
+    time_paused = 1'b1;
+    repeat (4) @(negedge clk);
+    rst <= 1'b0;
+    @(negedge clk);
+    time_paused = 1'b0;
+    wait_clear();
+    default_rows();
+
+    if (real_tick) begin
+      // realistic rates with the real tick: nothing may be late
+      timely = 1'b1;
+      random_traffic(3000, 40, 150, 97);
+      wait_all("real tick random");
+      dense_boundaries("real tick dense", 32'hff, 300, 300, 100, '{-1, 0, 1});
+      timely = 1'b0;
+    end else begin
+      dense_boundaries("level-1 boundaries", 32'hff, 600, 150, 10, '{-1, 0, 1, 255, 256, 512});
+      dense_boundaries("level-2 boundary", 32'h3fff, 33000, 150, 20, '{-1, 0, 1, 256});
+      rearm_cases();
+      cancel_races();
+      random_traffic(4000, 6, 400, 80);
+      // reset in mid-traffic, then an arm in the first cycle after the reset
+      random_traffic(300, 2, 100, 60);
+      do_reset(3);
+      wait_clear();
+      wait_all("after reset");
+      worst_arm_wait = 0;
+      full_bucket();
+      wait_all("full bucket");
+      random_traffic(2000, 10, 200, 100);
+      wait_all("final random");
+    end
+
+    if (late_pulses != late_expiries) begin
+      fail($sformatf(
+           "m_stat_late pulsed %0d times for %0d late expiries", late_pulses, late_expiries));
+    end
+    $display("expiries %0d, late %0d, worst lateness %0d ticks (%0d in timely phases), races %0d",
+             expiries, late_expiries, worst_late, timely_worst_late, races);
+    $display("worst arm wait %0d cycles", worst_arm_wait);
+    if (errors == 0) $display("TEST timer_wheel PASS");
+    else $display("TEST timer_wheel FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule

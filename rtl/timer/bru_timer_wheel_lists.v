@@ -1,0 +1,482 @@
+// Bucket lists of the timer wheel with the node RAMs, the wheel time, expiry walks and cascades.
+module bru_timer_wheel_lists (
+    clk,
+    rst,
+    s_time_us,
+    s_op_valid,
+    s_op_ready,
+    s_op_cancel,
+    s_op_slot,
+    s_op_deadline,
+    s_op_dest,
+    s_op_pos,
+    s_op_epoch,
+    s_expire_space,
+    m_expire_valid,
+    m_expire_slot,
+    m_expire_deadline,
+    m_expire_dest,
+    m_expire_pos,
+    m_expire_epoch,
+    m_kill_valid,
+    m_kill_slot,
+    m_clearing
+);
+
+  // The shared definitions are included whole, and most of them are not used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bru_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter NUM_SLOTS = 16384;
+  parameter SPACE_W = 3;
+
+  // SIZES
+  localparam SLOT_W = $clog2(NUM_SLOTS);
+  localparam PAYLOAD_W = BRU_TIME_W + BRU_DEST_W + BRU_POS_W + BRU_EPOCH_W;
+  localparam LIST_W = 10;
+  localparam BUCKETS = 704;  // 512 of level 0, 128 of level 1, 64 of level 2
+  localparam [LIST_W-1:0] LIST_NONE = {LIST_W{1'b1}};
+  localparam [2:0] LEVEL1_TAG = 3'b100;  // level-1 buckets are 512 to 639
+  localparam [3:0] LEVEL2_TAG = 4'b1010;  // level-2 buckets are 640 to 703
+  localparam BLOCK_W = BRU_TIME_W - 8;
+  localparam FRAME_W = BRU_TIME_W - 14;
+  localparam [BLOCK_W-1:0] BLOCK_ONE = 1;
+  localparam [FRAME_W-1:0] FRAME_ONE = 1;
+  localparam [FRAME_W-1:0] FRAME_LAST = 63;
+  localparam [SLOT_W-1:0] SLOT_ONE = 1;
+  localparam LAST_SLOT = NUM_SLOTS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = LAST_SLOT[SLOT_W-1:0];
+  localparam [BRU_TIME_W-1:0] TIME_ONE = 1;
+  localparam [SPACE_W-1:0] SPACE_ONE = 1;
+  localparam [SPACE_W-1:0] SPACE_ZERO = 0;
+
+  // OPERATIONS
+  localparam OP_W = 3;
+  localparam [OP_W-1:0] OP_NONE = 3'd0;
+  localparam [OP_W-1:0] OP_ARM = 3'd1;  // unlink half of an arm
+  localparam [OP_W-1:0] OP_LINK = 3'd2;  // link half of an arm
+  localparam [OP_W-1:0] OP_CANCEL = 3'd3;
+  localparam [OP_W-1:0] OP_POP = 3'd4;
+  localparam [OP_W-1:0] OP_CASCADE = 3'd5;
+
+  input wire clk;
+  input wire rst;
+  input wire [BRU_TIME_W-1:0] s_time_us;
+  // ARMS AND CANCELS IN ORDER
+  input wire s_op_valid;
+  output wire s_op_ready;
+  input wire s_op_cancel;
+  input wire [SLOT_W-1:0] s_op_slot;
+  input wire [BRU_TIME_W-1:0] s_op_deadline;
+  input wire [BRU_DEST_W-1:0] s_op_dest;
+  input wire [BRU_POS_W-1:0] s_op_pos;
+  input wire [BRU_EPOCH_W-1:0] s_op_epoch;
+  // EXPIRIES TO THE OUTPUT QUEUE
+  input wire [SPACE_W-1:0] s_expire_space;
+  output wire m_expire_valid;
+  output wire [SLOT_W-1:0] m_expire_slot;
+  output wire [BRU_TIME_W-1:0] m_expire_deadline;
+  output wire [BRU_DEST_W-1:0] m_expire_dest;
+  output wire [BRU_POS_W-1:0] m_expire_pos;
+  output wire [BRU_EPOCH_W-1:0] m_expire_epoch;
+  output wire m_kill_valid;
+  output wire [SLOT_W-1:0] m_kill_slot;
+  output wire m_clearing;
+
+  // LIST CLEAR AFTER RESET
+  // The node RAM cannot be reset, so every node is marked unlinked, one per cycle, while the
+  // inputs are held off.
+  reg clear_reg;
+  reg [SLOT_W-1:0] clear_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      clear_reg <= 1'b1;
+      clear_index_reg <= {SLOT_W{1'b0}};
+    end else if (clear_reg) begin
+      clear_index_reg <= clear_index_reg + SLOT_ONE;
+      if (clear_index_reg == SLOT_LAST) begin
+        clear_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign m_clearing = clear_reg;
+
+  // STAGE 1 REGISTERS
+  reg [OP_W-1:0] s1_op_reg;
+  reg [SLOT_W-1:0] s1_node_reg;
+  reg [LIST_W-1:0] s1_bucket_reg;
+  reg s1_level2_reg;
+  reg [PAYLOAD_W-1:0] s1_payload_reg;
+
+  // BUCKET STATE
+  reg [SLOT_W-1:0] head_reg[0:BUCKETS-1];
+  reg [SLOT_W-1:0] tail_reg[0:BUCKETS-1];
+  reg [BUCKETS-1:0] occupied_reg;
+
+  // WHEEL TIME
+  reg [BRU_TIME_W-1:0] wheel_time_reg;
+  wire [LIST_W-1:0] due_bucket = {1'b0, wheel_time_reg[8:0]};
+  wire [6:0] level1_source_index = wheel_time_reg[14:8] + 7'd1;
+  wire [5:0] level2_source_index = wheel_time_reg[19:14] + 6'd1;
+  wire [LIST_W-1:0] level1_source = {LEVEL1_TAG, level1_source_index};
+  wire [LIST_W-1:0] level2_source = {LEVEL2_TAG, level2_source_index};
+
+  // NODE RAMS
+  wire read_enable;
+  wire [SLOT_W-1:0] read_address;
+  reg next_write_enable;
+  reg [SLOT_W-1:0] next_write_address;
+  reg [SLOT_W-1:0] next_write_data;
+  reg prev_write_enable;
+  reg [SLOT_W-1:0] prev_write_address;
+  reg [SLOT_W-1:0] prev_write_data;
+  reg list_write_enable;
+  reg [SLOT_W-1:0] list_write_address;
+  reg [LIST_W-1:0] list_write_data;
+  wire payload_write_enable;
+  wire [SLOT_W-1:0] next_read_data;
+  wire [SLOT_W-1:0] prev_read_data;
+  wire [LIST_W-1:0] list_read_data;
+  wire [PAYLOAD_W-1:0] payload_read_data;
+
+  bru_ram_1r1w #(
+      .WIDTH(SLOT_W),
+      .DEPTH(NUM_SLOTS)
+  ) next_ram (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (next_write_enable),
+      .write_address(next_write_address),
+      .write_data   (next_write_data),
+      .read_enable  (read_enable),
+      .read_address (read_address),
+      .read_data    (next_read_data)
+  );
+
+  bru_ram_1r1w #(
+      .WIDTH(SLOT_W),
+      .DEPTH(NUM_SLOTS)
+  ) prev_ram (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (prev_write_enable),
+      .write_address(prev_write_address),
+      .write_data   (prev_write_data),
+      .read_enable  (read_enable),
+      .read_address (read_address),
+      .read_data    (prev_read_data)
+  );
+
+  bru_ram_1r1w #(
+      .WIDTH(LIST_W),
+      .DEPTH(NUM_SLOTS)
+  ) list_ram (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (list_write_enable),
+      .write_address(list_write_address),
+      .write_data   (list_write_data),
+      .read_enable  (read_enable),
+      .read_address (read_address),
+      .read_data    (list_read_data)
+  );
+
+  bru_ram_1r1w #(
+      .WIDTH(PAYLOAD_W),
+      .DEPTH(NUM_SLOTS)
+  ) payload_ram (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (payload_write_enable),
+      .write_address(s1_node_reg),
+      .write_data   (s1_payload_reg),
+      .read_enable  (read_enable),
+      .read_address (read_address),
+      .read_data    (payload_read_data)
+  );
+
+  // WRITE BYPASS
+  // A node read in the cycle that stage 1 writes it returns the old word, so the write of that
+  // cycle is kept and replaces the read word in the next cycle.
+  reg next_bypass_valid_reg;
+  reg [SLOT_W-1:0] next_bypass_address_reg;
+  reg [SLOT_W-1:0] next_bypass_data_reg;
+  reg prev_bypass_valid_reg;
+  reg [SLOT_W-1:0] prev_bypass_address_reg;
+  reg [SLOT_W-1:0] prev_bypass_data_reg;
+  reg list_bypass_valid_reg;
+  reg [SLOT_W-1:0] list_bypass_address_reg;
+  reg [LIST_W-1:0] list_bypass_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      next_bypass_valid_reg <= 1'b0;
+      prev_bypass_valid_reg <= 1'b0;
+      list_bypass_valid_reg <= 1'b0;
+    end else begin
+      next_bypass_valid_reg <= next_write_enable;
+      prev_bypass_valid_reg <= prev_write_enable;
+      list_bypass_valid_reg <= list_write_enable;
+    end
+  end
+
+  always @(posedge clk) begin
+    next_bypass_address_reg <= next_write_address;
+    next_bypass_data_reg <= next_write_data;
+    prev_bypass_address_reg <= prev_write_address;
+    prev_bypass_data_reg <= prev_write_data;
+    list_bypass_address_reg <= list_write_address;
+    list_bypass_data_reg <= list_write_data;
+  end
+
+  wire next_bypass_hit = next_bypass_valid_reg && (next_bypass_address_reg == s1_node_reg);
+  wire prev_bypass_hit = prev_bypass_valid_reg && (prev_bypass_address_reg == s1_node_reg);
+  wire list_bypass_hit = list_bypass_valid_reg && (list_bypass_address_reg == s1_node_reg);
+  wire [SLOT_W-1:0] node_next = next_bypass_hit ? next_bypass_data_reg : next_read_data;
+  wire [SLOT_W-1:0] node_prev = prev_bypass_hit ? prev_bypass_data_reg : prev_read_data;
+  wire [LIST_W-1:0] node_list = list_bypass_hit ? list_bypass_data_reg : list_read_data;
+  localparam DEADLINE_LSB = PAYLOAD_W - BRU_TIME_W;
+  wire [14:0] node_deadline = payload_read_data[DEADLINE_LSB+:15];  // bucket bits only
+
+  // STAGE 1 DECODE
+  wire s1_arm = (s1_op_reg == OP_ARM);
+  wire s1_link = (s1_op_reg == OP_LINK);
+  wire s1_cancel = (s1_op_reg == OP_CANCEL);
+  wire s1_pop = (s1_op_reg == OP_POP);
+  wire s1_cascade = (s1_op_reg == OP_CASCADE);
+  wire s1_unlink = (s1_arm || s1_cancel) && (node_list != LIST_NONE);
+
+  // REMOVE SIDE
+  // An arm or cancel unlinks the node from the list named in its RAM word. A pop or a cascade
+  // always takes the head of a known bucket.
+  wire remove_active = s1_unlink || s1_pop || s1_cascade;
+  wire [LIST_W-1:0] remove_bucket = (s1_arm || s1_cancel) ? node_list : s1_bucket_reg;
+  wire remove_is_head = (head_reg[remove_bucket] == s1_node_reg);
+  wire remove_is_tail = (tail_reg[remove_bucket] == s1_node_reg);
+
+  // ADD SIDE
+  // A level-1 bucket drains into level 0 and a level-2 bucket into level 1, by deadline bits.
+  wire [LIST_W-1:0] cascade_target = s1_level2_reg ? {LEVEL1_TAG, node_deadline[14:8]} :
+      {1'b0, node_deadline[8:0]};
+  wire add_active = s1_link || s1_cascade;
+  wire [LIST_W-1:0] add_bucket = s1_link ? s1_bucket_reg : cascade_target;
+  wire add_occupied = occupied_reg[add_bucket];
+  wire [SLOT_W-1:0] add_tail = tail_reg[add_bucket];
+
+  // RAM WRITES
+  always @* begin
+    next_write_enable = 1'b0;
+    next_write_address = node_prev;
+    next_write_data = node_next;
+    if (s1_unlink && !remove_is_head) begin
+      next_write_enable = 1'b1;
+    end else if (add_active && add_occupied) begin
+      next_write_enable = 1'b1;
+      next_write_address = add_tail;
+      next_write_data = s1_node_reg;
+    end
+  end
+
+  always @* begin
+    prev_write_enable = 1'b0;
+    prev_write_address = node_next;
+    prev_write_data = node_prev;
+    if (s1_unlink && !remove_is_tail) begin
+      prev_write_enable = 1'b1;
+    end else if (add_active) begin
+      prev_write_enable = add_occupied;
+      prev_write_address = s1_node_reg;
+      prev_write_data = add_tail;
+    end
+  end
+
+  always @* begin
+    list_write_enable = 1'b0;
+    list_write_address = s1_node_reg;
+    list_write_data = LIST_NONE;
+    if (clear_reg) begin
+      list_write_enable  = 1'b1;
+      list_write_address = clear_index_reg;
+    end else if (s1_arm || s1_cancel || s1_pop) begin
+      list_write_enable = 1'b1;
+    end else if (add_active) begin
+      list_write_enable = 1'b1;
+      list_write_data   = add_bucket;
+    end
+  end
+
+  assign payload_write_enable = s1_link;
+
+  // BUCKET UPDATES
+  // An operation removes from one bucket and adds to another, never both on one bucket. Head
+  // and tail are meaningful only while the bucket is occupied.
+  always @(posedge clk) begin
+    if (rst) begin
+      occupied_reg <= {BUCKETS{1'b0}};
+    end else begin
+      if (remove_active && remove_is_head && remove_is_tail) begin
+        occupied_reg[remove_bucket] <= 1'b0;
+      end
+      if (add_active) begin
+        occupied_reg[add_bucket] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (remove_active && remove_is_head) begin
+      head_reg[remove_bucket] <= node_next;
+    end
+    if (remove_active && remove_is_tail) begin
+      tail_reg[remove_bucket] <= node_prev;
+    end
+    if (add_active) begin
+      tail_reg[add_bucket] <= s1_node_reg;
+      if (!add_occupied) begin
+        head_reg[add_bucket] <= s1_node_reg;
+      end
+    end
+  end
+
+  // EXPIRY AND KILL OUTPUTS
+  assign m_expire_valid = s1_pop;
+  assign m_expire_slot = s1_node_reg;
+  assign {m_expire_deadline, m_expire_dest, m_expire_pos, m_expire_epoch} = payload_read_data;
+  assign m_kill_valid = s1_cancel;
+  assign m_kill_slot = s1_node_reg;
+
+  // WALK CONTINUATION
+  // A pop or a cascade that did not take the last node hands the next node straight to the
+  // read port, so a bucket drains at one node per cycle.
+  wire pop_continues = s1_pop && !remove_is_tail;
+  wire cascade_continues = s1_cascade && !remove_is_tail;
+
+  // BACKGROUND CANDIDATES
+  // Pops and cascades issue only behind an idle stage, a pop or a cascade, whose effect on the
+  // bucket heads is known without the RAM word.
+  wire foreground_in_stage1 = s1_arm || s1_link || s1_cancel;
+  wire background_allowed = !clear_reg && !foreground_in_stage1;
+  wire [SPACE_W-1:0] space_needed = s1_pop ? SPACE_ONE : SPACE_ZERO;
+  wire expire_room = (s_expire_space > space_needed);
+  wire pop_available = background_allowed && expire_room &&
+      (s1_pop ? pop_continues : occupied_reg[due_bucket]);
+  wire [SLOT_W-1:0] pop_address = s1_pop ? node_next : head_reg[due_bucket];
+
+  wire level1_open = occupied_reg[level1_source] && !(s1_cascade && (s1_bucket_reg == level1_source));
+  wire level2_open = occupied_reg[level2_source] && !(s1_cascade && (s1_bucket_reg == level2_source));
+  reg cascade_available;
+  reg [LIST_W-1:0] cascade_source;
+  reg cascade_level2;
+  reg [SLOT_W-1:0] cascade_address;
+
+  always @* begin
+    cascade_available = 1'b0;
+    cascade_source = level1_source;
+    cascade_level2 = 1'b0;
+    cascade_address = head_reg[level1_source];
+    if (cascade_continues) begin
+      cascade_available = 1'b1;
+      cascade_source = s1_bucket_reg;
+      cascade_level2 = s1_level2_reg;
+      cascade_address = node_next;
+    end else if (level1_open) begin
+      cascade_available = 1'b1;
+    end else if (level2_open) begin
+      cascade_available = 1'b1;
+      cascade_source = level2_source;
+      cascade_level2 = 1'b1;
+      cascade_address = head_reg[level2_source];
+    end
+    cascade_available = cascade_available && background_allowed;
+  end
+
+  // WHEEL TIME ADVANCE
+  // The wheel steps to the next tick once the due bucket is empty. It leaves a 256-tick block
+  // only when both cascade sources are empty. It holds while an arm is between its placement
+  // and its link, so a placement is never more than one step old.
+  wire time_behind = (wheel_time_reg != s_time_us);
+  wire block_end = &wheel_time_reg[7:0];
+  wire sources_empty = !occupied_reg[level1_source] && !occupied_reg[level2_source];
+  wire advance_wanted = !clear_reg && time_behind && !occupied_reg[due_bucket] &&
+      (!block_end || sources_empty);
+  wire advance = advance_wanted && !s1_arm && !s1_link;
+
+  always @(posedge clk) begin
+    if (clear_reg) begin
+      wheel_time_reg <= s_time_us;
+    end else if (advance) begin
+      wheel_time_reg <= wheel_time_reg + TIME_ONE;
+    end
+  end
+
+  // ARM PLACEMENT
+  // Level 0 holds the current and the next 256-tick block, level 1 the current and the next
+  // 16,384-tick frame and level 2 the 62 frames after them. A deadline further out waits.
+  wire [BLOCK_W-1:0] block_distance = s_op_deadline[BRU_TIME_W-1:8] - wheel_time_reg[BRU_TIME_W-1:8];
+  wire [FRAME_W-1:0] frame_distance = s_op_deadline[BRU_TIME_W-1:14] -
+      wheel_time_reg[BRU_TIME_W-1:14];
+  wire place_level0 = (block_distance <= BLOCK_ONE);
+  wire place_level1 = (frame_distance <= FRAME_ONE);
+  wire place_level2 = (frame_distance <= FRAME_LAST);
+  wire [LIST_W-1:0] arm_bucket = place_level0 ? {1'b0, s_op_deadline[8:0]} :
+      place_level1 ? {LEVEL1_TAG, s_op_deadline[14:8]} : {LEVEL2_TAG, s_op_deadline[19:14]};
+
+  // ISSUE
+  reg prefer_background_reg;
+  wire foreground_available = s_op_valid && !clear_reg && !s1_arm &&
+      (s_op_cancel || place_level2) && !(advance_wanted && s1_link);
+  wire background_available = pop_available || cascade_available;
+  wire issue_link = s1_arm;
+  wire issue_foreground = foreground_available && (!background_available || !prefer_background_reg);
+  wire issue_pop = !issue_link && !issue_foreground && pop_available;
+  wire issue_cascade = !issue_link && !issue_foreground && !pop_available && cascade_available;
+
+  assign s_op_ready   = issue_foreground;
+  assign read_enable  = issue_foreground || issue_pop || issue_cascade;
+  assign read_address = issue_foreground ? s_op_slot : issue_pop ? pop_address : cascade_address;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prefer_background_reg <= 1'b0;
+    end else if (issue_foreground) begin
+      prefer_background_reg <= 1'b1;
+    end else if (issue_pop || issue_cascade) begin
+      prefer_background_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_op_reg <= OP_NONE;
+    end else if (issue_link) begin
+      s1_op_reg <= OP_LINK;
+    end else if (issue_foreground) begin
+      s1_op_reg <= s_op_cancel ? OP_CANCEL : OP_ARM;
+    end else if (issue_pop) begin
+      s1_op_reg <= OP_POP;
+    end else if (issue_cascade) begin
+      s1_op_reg <= OP_CASCADE;
+    end else begin
+      s1_op_reg <= OP_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_foreground) begin
+      s1_node_reg <= s_op_slot;
+      s1_bucket_reg <= arm_bucket;
+      s1_payload_reg <= {s_op_deadline, s_op_dest, s_op_pos, s_op_epoch};
+    end else if (issue_pop) begin
+      s1_node_reg   <= pop_address;
+      s1_bucket_reg <= due_bucket;
+    end else if (issue_cascade) begin
+      s1_node_reg   <= cascade_address;
+      s1_bucket_reg <= cascade_source;
+      s1_level2_reg <= cascade_level2;
+    end
+  end
+
+endmodule
