@@ -20,24 +20,34 @@ module bru_loss_monitor_chk (
   // HANDSHAKES
   replay_held :
   assert property (@(posedge clk) disable iff (rst)
-      m_replay_valid && !m_replay_ready |=> m_replay_valid && $stable(m_replay_dest));
+      m_replay_valid && !m_replay_ready |=> m_replay_valid && $stable(
+      m_replay_dest
+  ));
 
   halt_held :
   assert property (@(posedge clk) disable iff (rst)
-      m_halt_valid && !m_halt_ready |=> m_halt_valid && $stable(m_halt_dest) && $stable(m_halt_epoch));
+      m_halt_valid && !m_halt_ready |=> m_halt_valid && $stable(
+      m_halt_dest
+  ) && $stable(
+      m_halt_epoch
+  ));
 
   // FAILOVER FOLLOWS THE REPLAY
   failover_after_replay :
   assert property (@(posedge clk) disable iff (rst)
-      m_replay_valid && m_replay_ready |=> m_failover_valid && (m_failover_dest == $past(m_replay_dest)));
+      m_replay_valid && m_replay_ready |=> m_failover_valid && (m_failover_dest == $past(
+      m_replay_dest
+  )));
 
   failover_only_after_replay :
-  assert property (@(posedge clk) disable iff (rst)
-      m_failover_valid |-> $past(m_replay_valid && m_replay_ready));
+  assert property (@(posedge clk) disable iff (rst) m_failover_valid |-> $past(
+      m_replay_valid && m_replay_ready
+  ));
 
   halted_after_halt :
-  assert property (@(posedge clk) disable iff (rst)
-      m_event_halted |-> $past(m_halt_valid && m_halt_ready));
+  assert property (@(posedge clk) disable iff (rst) m_event_halted |-> $past(
+      m_halt_valid && m_halt_ready
+  ));
 
   // RESET
   quiet_after_reset :

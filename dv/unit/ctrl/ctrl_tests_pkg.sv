@@ -112,10 +112,18 @@ package ctrl_tests_pkg;
     task write_dest(int dest, bit enable, int port, int base, int log2, int limit, int rto_min,
                     int rto_max, int inv_weight);
       bit [7:0] epoch = env.model.dest_epoch[dest] + 8'($urandom_range(255, 1));
-      env.write_check(
-          dest_address(dest, 0), {
-          8'h0, epoch, 1'b0, 3'($urandom), 4'($urandom), 2'b00, 2'(port), 2'b00, 1'($urandom),
-          enable});
+      env.write_check(dest_address(dest, 0), {
+                      8'h0,
+                      epoch,
+                      1'b0,
+                      3'($urandom),
+                      4'($urandom),
+                      2'b00,
+                      2'(port),
+                      2'b00,
+                      1'($urandom),
+                      enable
+                      });
       for (int word = 1; word <= 5; word++) env.write_check(dest_address(dest, word), $urandom);
       env.write_check(dest_address(dest, 6), {16'($urandom_range(65535, 1)), 16'($urandom)});
       env.write_check(dest_address(dest, 7), {12'h0, 4'(log2), 2'b00, 14'(base)});
@@ -515,15 +523,15 @@ package ctrl_tests_pkg;
         set_state(dest, BRU_DEST_STATE_ACTIVE);
         commit_and_check(BRU_COMMIT_KIND_DEST, dest, "current epoch while active");
         set_state(dest, BRU_DEST_STATE_DISABLED);
-        env.write_check(dest_address(dest, 0), ctrl ^ (32'(8'($urandom_range(255, 1))) <<
-                                                         BRU_DEST_CTRL_EPOCH_LSB));
+        env.write_check(dest_address(dest, 0), ctrl ^ (32'(8'($urandom_range(255, 1
+                        ))) << BRU_DEST_CTRL_EPOCH_LSB));
         commit_and_check(BRU_COMMIT_KIND_DEST, dest, "session with a new epoch");
         env.write_check(dest_address(dest, 0), ctrl & ~32'h1);
         commit_and_check(BRU_COMMIT_KIND_DEST, dest, "disable with the current epoch");
       end
       // A zero retransmit rate is refused like a zero weight.
-      env.write_check(dest_address(dest, 6), env.model.shadow_dest(dest, 6) &
-                      ~BRU_DEST_STANDBY_MAC_HI_RETX_RATE_MASK);
+      env.write_check(dest_address(dest, 6), env.model.shadow_dest(dest, 6
+                      ) & ~BRU_DEST_STANDBY_MAC_HI_RETX_RATE_MASK);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "zero retransmit rate");
       env.write_check(dest_address(dest, 6), env.model.shadow_dest(dest, 6) | 32'h0001_0000);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "retransmit rate one");

@@ -7,8 +7,10 @@ task automatic case_multi_sample();
   for (int i = 0; i < 3000; i++) begin
     int count = $urandom_range(4);
     int same = $urandom_range(7);
-    for (int k = 0; k < count; k++) sent_queue.push_back(($urandom_range(1) != 0) ? same : $urandom_range(7));
-    if ($urandom_range(9) < 3) expiry_queue.push_back(($urandom_range(1) != 0) ? same : $urandom_range(7));
+    for (int k = 0; k < count; k++)
+    sent_queue.push_back(($urandom_range(1) != 0) ? same : $urandom_range(7));
+    if ($urandom_range(9) < 3)
+      expiry_queue.push_back(($urandom_range(1) != 0) ? same : $urandom_range(7));
     @(posedge clk);
   end
   check_loss("multi_sample");
@@ -51,18 +53,28 @@ task automatic case_backoff_recover();
   traffic(dests, 3000, 300, 4);
   for (int k = 0; k < 2; k++) begin
     int d = dests[k];
-    if (decreases_seen[d] == 0) fail($sformatf("backoff_recover: destination %0d never backed off", d));
+    if (decreases_seen[d] == 0)
+      fail($sformatf("backoff_recover: destination %0d never backed off", d));
     if (m_dest_intake_rate[d*16+:16] != 16'(dst[d].rate >> 6))
-      fail($sformatf("backoff_recover: destination %0d rate %0d under loss, floor %0d", d,
-                     m_dest_intake_rate[d*16+:16], dst[d].rate >> 6));
+      fail($sformatf(
+           "backoff_recover: destination %0d rate %0d under loss, floor %0d",
+           d,
+           m_dest_intake_rate[d*16+:16],
+           dst[d].rate >> 6
+           ));
   end
   traffic(dests, 3000, 0, 4);
   for (int k = 0; k < 2; k++) begin
     int d = dests[k];
-    if (increases_seen[d] < 16) fail($sformatf("backoff_recover: destination %0d recovered in %0d steps", d, increases_seen[d]));
+    if (increases_seen[d] < 16)
+      fail($sformatf("backoff_recover: destination %0d recovered in %0d steps", d, increases_seen[d]
+           ));
     if (m_dest_intake_rate[d*16+:16] != 16'(dst[d].rate))
-      fail($sformatf("backoff_recover: destination %0d rate %0d after recovery", d,
-                     m_dest_intake_rate[d*16+:16]));
+      fail($sformatf(
+           "backoff_recover: destination %0d rate %0d after recovery",
+           d,
+           m_dest_intake_rate[d*16+:16]
+           ));
   end
   check_loss("backoff_recover");
   check_outcomes("backoff_recover");
@@ -83,11 +95,13 @@ task automatic case_dead_threshold();
   traffic(dests, 400, 1000, 6);
   check_outcomes("dead_threshold");
   if (replays_seen[5] != 1 || halts_seen[5] != 1)
-    fail($sformatf("dead_threshold: destination 5 %0d replays and %0d halts", replays_seen[5],
-                   halts_seen[5]));
+    fail($sformatf(
+         "dead_threshold: destination 5 %0d replays and %0d halts", replays_seen[5], halts_seen[5]
+         ));
   if (replays_seen[6] != 0 || halts_seen[6] != 1)
-    fail($sformatf("dead_threshold: destination 6 %0d replays and %0d halts", replays_seen[6],
-                   halts_seen[6]));
+    fail($sformatf(
+         "dead_threshold: destination 6 %0d replays and %0d halts", replays_seen[6], halts_seen[6]
+         ));
   report_case("dead_threshold", errors_before);
 endtask
 
@@ -154,8 +168,9 @@ task automatic case_retry_dead();
   mark_cycles = 20;
   check_outcomes("retry_dead");
   if (replays_seen[7] != 2 || halts_seen[7] != 2)
-    fail($sformatf("retry_dead: %0d replays and %0d halts, expected 2 and 2", replays_seen[7],
-                   halts_seen[7]));
+    fail($sformatf(
+         "retry_dead: %0d replays and %0d halts, expected 2 and 2", replays_seen[7], halts_seen[7]
+         ));
   report_case("retry_dead", errors_before);
 endtask
 
@@ -165,7 +180,7 @@ task automatic case_many_dead();
   int errors_before = errors;
   int dests[$];
   replay_ready_percent = 30;
-  halt_ready_percent = 30;
+  halt_ready_percent   = 30;
   for (int d = 16; d < 32; d++) begin
     srtt[d] = 10;
     srtt_valid[d] = 1;
@@ -176,11 +191,12 @@ task automatic case_many_dead();
   check_outcomes("many_dead");
   for (int d = 16; d < 32; d++) begin
     if (replays_seen[d] + halts_seen[d] == 0)
-      fail($sformatf("many_dead: destination %0d %0d replays and %0d halts", d, replays_seen[d],
-                     halts_seen[d]));
+      fail($sformatf(
+           "many_dead: destination %0d %0d replays and %0d halts", d, replays_seen[d], halts_seen[d]
+           ));
   end
   replay_ready_percent = 100;
-  halt_ready_percent = 100;
+  halt_ready_percent   = 100;
   report_case("many_dead", errors_before);
 endtask
 
@@ -202,9 +218,10 @@ task automatic case_reset_traffic();
   reset_block();
   for (int d = 0; d < NUM_DESTS; d++) begin
     if (m_dest_intake_rate[d*16+:16] != 16'd3125)
-      fail($sformatf("reset_traffic: destination %0d rate %0d after reset", d,
-                     m_dest_intake_rate[d*16+:16]));
-    if (dut_loss[d] != 0) fail($sformatf("reset_traffic: destination %0d loss rate %0d after reset", d, dut_loss[d]));
+      fail($sformatf(
+           "reset_traffic: destination %0d rate %0d after reset", d, m_dest_intake_rate[d*16+:16]));
+    if (dut_loss[d] != 0)
+      fail($sformatf("reset_traffic: destination %0d loss rate %0d after reset", d, dut_loss[d]));
   end
   wait_cycles(2);
   stop_traffic = 0;
@@ -213,10 +230,10 @@ task automatic case_reset_traffic();
   @(negedge clk);
   rst <= 1'b1;
   @(negedge clk);
-  rst            <= 1'b0;
-  s_dead_valid   <= 1'b1;
-  s_dead_dest    <= 5'd2;
-  s_dead_epoch   <= 8'd0;
+  rst          <= 1'b0;
+  s_dead_valid <= 1'b1;
+  s_dead_dest  <= 5'd2;
+  s_dead_epoch <= 8'd0;
   @(negedge clk);
   s_dead_valid <= 1'b0;
   clear_counts();

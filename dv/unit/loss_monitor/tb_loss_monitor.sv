@@ -22,43 +22,43 @@ module tb_loss_monitor;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT PORTS
-  logic                     s_tick = 1'b0;
-  logic [             31:0] s_time_us = '0;
-  logic                     cfg_dest_we = 1'b0;
-  logic [              4:0] cfg_dest_index = '0;
-  logic                     cfg_dest_enable = 1'b0;
-  logic                     cfg_dest_standby_valid = 1'b0;
-  logic [             15:0] cfg_dest_intake_rate = '0;
-  logic [              7:0] cfg_dest_loss_backoff = '0;
-  logic [              7:0] cfg_dest_loss_dead = '0;
-  logic [             15:0] cfg_dest_rto_min = '0;
-  logic [        LANES-1:0] s_sent_valid = '0;
-  logic [      LANES*5-1:0] s_sent_dest = '0;
-  logic                     s_expiry_valid = 1'b0;
-  logic [              4:0] s_expiry_dest = '0;
-  logic                     s_dead_valid = 1'b0;
-  logic [              4:0] s_dead_dest = '0;
-  logic [              7:0] s_dead_epoch = '0;
-  logic [  NUM_DESTS*3-1:0] s_dest_state = '0;
-  logic [  NUM_DESTS*8-1:0] s_dest_epoch = '0;
-  logic [ NUM_DESTS*16-1:0] s_dest_srtt = '0;
-  logic [    NUM_DESTS-1:0] s_dest_srtt_valid = '0;
-  logic [ NUM_DESTS*16-1:0] m_dest_intake_rate;
-  logic                     m_failover_valid;
-  logic [              4:0] m_failover_dest;
-  logic                     m_replay_valid;
-  logic                     m_replay_ready = 1'b0;
-  logic [              4:0] m_replay_dest;
-  logic                     m_halt_valid;
-  logic                     m_halt_ready = 1'b0;
-  logic [              4:0] m_halt_dest;
-  logic [              7:0] m_halt_epoch;
-  logic                     m_session_valid;
-  logic [              4:0] m_session_dest;
-  logic                     m_event_failover;
-  logic                     m_event_halted;
-  logic                     m_stat_backoff;
-  logic [              4:0] m_stat_backoff_dest;
+  logic                    s_tick = 1'b0;
+  logic [            31:0] s_time_us = '0;
+  logic                    cfg_dest_we = 1'b0;
+  logic [             4:0] cfg_dest_index = '0;
+  logic                    cfg_dest_enable = 1'b0;
+  logic                    cfg_dest_standby_valid = 1'b0;
+  logic [            15:0] cfg_dest_intake_rate = '0;
+  logic [             7:0] cfg_dest_loss_backoff = '0;
+  logic [             7:0] cfg_dest_loss_dead = '0;
+  logic [            15:0] cfg_dest_rto_min = '0;
+  logic [       LANES-1:0] s_sent_valid = '0;
+  logic [     LANES*5-1:0] s_sent_dest = '0;
+  logic                    s_expiry_valid = 1'b0;
+  logic [             4:0] s_expiry_dest = '0;
+  logic                    s_dead_valid = 1'b0;
+  logic [             4:0] s_dead_dest = '0;
+  logic [             7:0] s_dead_epoch = '0;
+  logic [ NUM_DESTS*3-1:0] s_dest_state = '0;
+  logic [ NUM_DESTS*8-1:0] s_dest_epoch = '0;
+  logic [NUM_DESTS*16-1:0] s_dest_srtt = '0;
+  logic [   NUM_DESTS-1:0] s_dest_srtt_valid = '0;
+  logic [NUM_DESTS*16-1:0] m_dest_intake_rate;
+  logic                    m_failover_valid;
+  logic [             4:0] m_failover_dest;
+  logic                    m_replay_valid;
+  logic                    m_replay_ready = 1'b0;
+  logic [             4:0] m_replay_dest;
+  logic                    m_halt_valid;
+  logic                    m_halt_ready = 1'b0;
+  logic [             4:0] m_halt_dest;
+  logic [             7:0] m_halt_epoch;
+  logic                    m_session_valid;
+  logic [             4:0] m_session_dest;
+  logic                    m_event_failover;
+  logic                    m_event_halted;
+  logic                    m_stat_backoff;
+  logic [             4:0] m_stat_backoff_dest;
 
   bru_loss_monitor #(
       .NUM_DESTS(NUM_DESTS)
@@ -199,13 +199,15 @@ module tb_loss_monitor;
 
   function automatic int history_high(int d);
     int high = 0;
-    for (int h = 0; h < HISTORY; h++) if ((loss_history[d][h] >> 8) > high) high = loss_history[d][h] >> 8;
+    for (int h = 0; h < HISTORY; h++)
+    if ((loss_history[d][h] >> 8) > high) high = loss_history[d][h] >> 8;
     return high;
   endfunction
 
   function automatic int history_low(int d);
     int low = 256;
-    for (int h = 0; h < HISTORY; h++) if ((loss_history[d][h] >> 8) < low) low = loss_history[d][h] >> 8;
+    for (int h = 0; h < HISTORY; h++)
+    if ((loss_history[d][h] >> 8) < low) low = loss_history[d][h] >> 8;
     return low;
   endfunction
 
@@ -257,7 +259,7 @@ module tb_loss_monitor;
 
   // STIMULUS QUEUES
   // Inputs are driven after the clock edge and taken by the model at the next edge.
-  int sent_queue[$];
+  int sent_queue  [$];
   int expiry_queue[$];
 
   // CYCLE MODEL
@@ -280,7 +282,7 @@ module tb_loss_monitor;
           model_report(d, dst[d].epoch);
       end
       for (int lane = 0; lane < LANES; lane++)
-        if (s_sent_valid[lane]) pend_zero[s_sent_dest[lane*5+:5]]++;
+      if (s_sent_valid[lane]) pend_zero[s_sent_dest[lane*5+:5]]++;
       if (s_expiry_valid) pend_one[s_expiry_dest]++;
       if (s_dead_valid) model_report(int'(s_dead_dest), s_dead_epoch);
 
@@ -308,8 +310,12 @@ module tb_loss_monitor;
         d = m_halt_dest;
         halts_seen[d]++;
         if (m_halt_epoch != halt_epoch_expected[d])
-          fail($sformatf("halt of destination %0d with epoch %0d, expected %0d", d, m_halt_epoch,
-                         halt_epoch_expected[d]));
+          fail($sformatf(
+               "halt of destination %0d with epoch %0d, expected %0d",
+               d,
+               m_halt_epoch,
+               halt_epoch_expected[d]
+               ));
         if (m_halt_epoch == dst[d].epoch && dst[d].enable) dst[d].state = ST_HALTED;
       end
 
@@ -323,8 +329,14 @@ module tb_loss_monitor;
         d = m_stat_backoff_dest;
         backoffs_seen[d]++;
         if (history_high(d) < dst[d].backoff_threshold || dst[d].backoff_threshold == 0)
-          fail($sformatf("backoff of destination %0d with loss rate %0d/256 below %0d", d,
-                         history_high(d), dst[d].backoff_threshold));
+          fail($sformatf(
+               "backoff of destination %0d with loss rate %0d/256 below %0d",
+               d,
+               history_high(
+                   d
+               ),
+               dst[d].backoff_threshold
+               ));
       end
 
       // intake rate steps
@@ -349,30 +361,44 @@ module tb_loss_monitor;
           if (now < rate_seen[d]) begin
             decreases_seen[d]++;
             if (now != low)
-              fail($sformatf("destination %0d rate %0d backed off to %0d, expected %0d", d,
-                             rate_seen[d], now, low));
+              fail($sformatf(
+                   "destination %0d rate %0d backed off to %0d, expected %0d",
+                   d,
+                   rate_seen[d],
+                   now,
+                   low
+                   ));
           end else begin
             increases_seen[d]++;
             if (now != up)
-              fail($sformatf("destination %0d rate %0d raised to %0d, expected %0d", d,
-                             rate_seen[d], now, up));
+              fail($sformatf(
+                   "destination %0d rate %0d raised to %0d, expected %0d", d, rate_seen[d], now, up
+                   ));
             if (history_low(d) >= dst[d].backoff_threshold && dst[d].backoff_threshold != 0)
-              fail($sformatf("destination %0d raised its rate at loss rate %0d/256", d,
-                             history_low(d)));
+              fail($sformatf(
+                   "destination %0d raised its rate at loss rate %0d/256", d, history_low(d)));
           end
           if (ticks_since_step[d] + 1 < period_of(d))
-            fail($sformatf("destination %0d stepped its rate after %0d ticks, period %0d", d,
-                           ticks_since_step[d], period_of(d)));
+            fail($sformatf(
+                 "destination %0d stepped its rate after %0d ticks, period %0d",
+                 d,
+                 ticks_since_step[d],
+                 period_of(
+                     d
+                 )
+                 ));
           ticks_since_step[d] = 0;
           step_reported[d] = 0;
         end
         if (!step_reported[d] && ticks_since_step[d] > period_of(d) + STEP_SLACK) begin
           if (rate_seen[d] < rate && history_high(d) < dst[d].backoff_threshold)
             fail($sformatf("destination %0d missed a recovery step at rate %0d", d, rate_seen[d]));
-          if (history_low(d) >= dst[d].backoff_threshold && dst[d].backoff_threshold != 0 &&
-              rate_seen[d] > (rate >> 6))
-            fail($sformatf("destination %0d missed a backoff at loss rate %0d/256", d,
-                           history_low(d)));
+          if (history_low(
+                  d
+              ) >= dst[d].backoff_threshold && dst[d].backoff_threshold != 0 &&
+                  rate_seen[d] > (rate >> 6))
+            fail($sformatf(
+                 "destination %0d missed a backoff at loss rate %0d/256", d, history_low(d)));
           step_reported[d] = 1;
         end
         rate_seen[d] = now;
@@ -385,10 +411,10 @@ module tb_loss_monitor;
     m_replay_ready <= ($urandom_range(99) < replay_ready_percent);
     m_halt_ready   <= ($urandom_range(99) < halt_ready_percent);
     for (int d = 0; d < NUM_DESTS; d++) begin
-      s_dest_state[d*3+:3] <= dst[d].state;
-      s_dest_epoch[d*8+:8] <= dst[d].epoch;
+      s_dest_state[d*3+:3]  <= dst[d].state;
+      s_dest_epoch[d*8+:8]  <= dst[d].epoch;
       s_dest_srtt[d*16+:16] <= 16'(srtt[d]);
-      s_dest_srtt_valid[d] <= srtt_valid[d];
+      s_dest_srtt_valid[d]  <= srtt_valid[d];
     end
   end
 
@@ -503,8 +529,8 @@ module tb_loss_monitor;
     drain();
     for (int d = 0; d < NUM_DESTS; d++) begin
       if (exact[d] && pend_one[d] == 0 && pend_zero[d] == 0 && dut_loss[d] != loss[d])
-        fail($sformatf("%s: destination %0d loss rate %0d, model %0d", where, d, dut_loss[d],
-                       loss[d]));
+        fail($sformatf(
+             "%s: destination %0d loss rate %0d, model %0d", where, d, dut_loss[d], loss[d]));
     end
   endtask
 
@@ -512,27 +538,51 @@ module tb_loss_monitor;
     drain();
     for (int d = 0; d < NUM_DESTS; d++) begin
       if (replays_seen[d] != replays_expected[d])
-        fail($sformatf("%s: destination %0d %0d replays, expected %0d", where, d,
-                       replays_seen[d], replays_expected[d]));
+        fail($sformatf(
+             "%s: destination %0d %0d replays, expected %0d",
+             where,
+             d,
+             replays_seen[d],
+             replays_expected[d]
+             ));
       if (halts_seen[d] != halts_expected[d])
-        fail($sformatf("%s: destination %0d %0d halts, expected %0d", where, d, halts_seen[d],
-                       halts_expected[d]));
+        fail($sformatf(
+             "%s: destination %0d %0d halts, expected %0d",
+             where,
+             d,
+             halts_seen[d],
+             halts_expected[d]
+             ));
       if (failovers_seen[d] != replays_seen[d])
-        fail($sformatf("%s: destination %0d %0d failover pulses for %0d replays", where, d,
-                       failovers_seen[d], replays_seen[d]));
+        fail($sformatf(
+             "%s: destination %0d %0d failover pulses for %0d replays",
+             where,
+             d,
+             failovers_seen[d],
+             replays_seen[d]
+             ));
       if (sessions_seen[d] != replays_seen[d] + sessions_expected[d])
-        fail($sformatf("%s: destination %0d %0d session pulses, expected %0d", where, d,
-                       sessions_seen[d], replays_seen[d] + sessions_expected[d]));
+        fail($sformatf(
+             "%s: destination %0d %0d session pulses, expected %0d",
+             where,
+             d,
+             sessions_seen[d],
+             replays_seen[d] + sessions_expected[d]
+             ));
       if (backoffs_seen[d] < decreases_seen[d])
-        fail($sformatf("%s: destination %0d %0d backoff pulses for %0d decreases", where, d,
-                       backoffs_seen[d], decreases_seen[d]));
+        fail($sformatf(
+             "%s: destination %0d %0d backoff pulses for %0d decreases",
+             where,
+             d,
+             backoffs_seen[d],
+             decreases_seen[d]
+             ));
     end
     if (events_seen != events_expected)
-      fail($sformatf("%s: %0d failover events, expected %0d", where, events_seen,
-                     events_expected));
+      fail($sformatf("%s: %0d failover events, expected %0d", where, events_seen, events_expected));
     if (halted_events_seen != count_halts())
-      fail($sformatf("%s: %0d halted events for %0d halts", where, halted_events_seen,
-                     count_halts()));
+      fail($sformatf("%s: %0d halted events for %0d halts", where, halted_events_seen, count_halts()
+           ));
   endtask
 
   function automatic int count_halts();
