@@ -474,10 +474,12 @@ rate and the intake rate and pulses the failover to ``bru_ctrl``, which swaps
 the standby address into the row a few cycles later and writes the row to
 the units. The address must not change before the epoch, because a frame sent
 to the standby under the old epoch would start a session there that the new
-epoch then restarts, and the standby would deliver some frames twice. A new
-frame that leaves between the two goes to the old server under the new epoch,
-and the mark has already marked it for the standby. The RTT estimate is
-cleared by a pulse to ``bru_rtt`` shortly after.
+epoch then restarts, and the standby would deliver some frames twice. The
+gap the other way round is not closed yet: a frame that leaves between the
+epoch change and the address change reaches the old server under the new
+epoch. Closing it needs the builders to hold a destination's frames from the
+epoch change until the swapped row arrives. The RTT estimate is cleared by a
+pulse to ``bru_rtt`` shortly after.
 
 The replay mark walks ``[base, next)`` as latched when it was accepted, four
 entries per cycle, and turns every entry in flight or acknowledged into one in

@@ -1068,9 +1068,12 @@ in one cycle. An accepted report sets ``INT_STATUS.FAILOVER`` and counts in
    written to the units like a commit, and in the shadow row, so the row
    reads back the address in use. The address never changes before the
    epoch, because a frame sent to the standby under the old epoch would start
-   a session there that the new epoch restarts. A new frame that leaves in
-   between goes to the old server under the new epoch, and the mark below
-   has already marked it for the standby.
+   a session there that the new epoch restarts. The two should change in one
+   cycle. The built design changes the address a few cycles after the epoch,
+   so a new frame that a builder sends in between, or a retransmission popped
+   after a short mark, goes to the old server under the new epoch. An old
+   server that is still alive then starts a new session and can deliver some
+   frames a second time. This is an open issue.
 #. The replay mark walks ``[base, next)``, as latched when the mark starts,
    four entries per cycle. Each entry in flight or selectively acknowledged
    becomes in flight with its due bit set and its retry count cleared,
