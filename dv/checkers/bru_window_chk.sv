@@ -44,6 +44,12 @@ module bru_window_chk #(
     input logic                         s_replay_valid,
     input logic                         s_replay_ready,
     input logic [                  4:0] s_replay_dest,
+    input logic                         s_halt_valid,
+    input logic                         s_halt_ready,
+    input logic [                  4:0] s_halt_dest,
+    input logic [                  7:0] s_halt_epoch,
+    input logic [      NUM_DESTS*8-1:0] dest_epoch,
+    input logic [        NUM_DESTS-1:0] dest_halted,
     // read output
     input logic                         m_read_valid,
     input logic                         m_read_ready,
@@ -144,8 +150,17 @@ module bru_window_chk #(
   // HANDSHAKES
   reset_not_ready :
   assert property (@(posedge clk) rst |-> !s_reserve_ready && !s_record_ready && s_ack_ready == '0 &&
-      !s_expire_ready && !s_nocopy_ready && !s_replay_ready)
+      !s_expire_ready && !s_nocopy_ready && !s_replay_ready && !s_halt_ready)
   else $error("bru_window_chk: input ready while in reset");
+
+  // A halt of the current epoch on an enabled destination halts it in the next cycle.
+  halt_applies :
+  assert property (@(posedge clk) disable iff (rst)
+    s_halt_valid && s_halt_ready && dest_enable[s_halt_dest] &&
+      s_halt_epoch == dest_epoch[s_halt_dest*8+:8] |=> dest_halted[$past(
+      s_halt_dest
+  )])
+  else $error("bru_window_chk: halt of the current epoch not applied");
 
   reset_no_read :
   assert property (@(posedge clk) clocked && $past(rst) |-> !m_read_valid && m_release_valid == '0)

@@ -11,6 +11,7 @@ module bru_window (
     cfg_dest_window_limit,
     cfg_dest_start_seq,
     cfg_dest_retry_limit,
+    cfg_dest_epoch,
     s_reserve_valid,
     s_reserve_ready,
     s_reserve_dest,
@@ -47,6 +48,10 @@ module bru_window (
     s_replay_valid,
     s_replay_ready,
     s_replay_dest,
+    s_halt_valid,
+    s_halt_ready,
+    s_halt_dest,
+    s_halt_epoch,
     s_pump_room,
     s_dest_hold,
     m_read_valid,
@@ -119,6 +124,7 @@ module bru_window (
   input wire [COUNT_W-1:0] cfg_dest_window_limit;
   input wire [BRU_SEQ_W-1:0] cfg_dest_start_seq;
   input wire [BRU_RETRY_W-1:0] cfg_dest_retry_limit;
+  input wire [BRU_EPOCH_W-1:0] cfg_dest_epoch;
   // SEQUENCE RESERVATION
   input wire s_reserve_valid;
   output wire s_reserve_ready;
@@ -161,6 +167,11 @@ module bru_window (
   input wire s_replay_valid;
   output wire s_replay_ready;
   input wire [BRU_DEST_W-1:0] s_replay_dest;
+  // HALTS
+  input wire s_halt_valid;
+  output wire s_halt_ready;
+  input wire [BRU_DEST_W-1:0] s_halt_dest;
+  input wire [BRU_EPOCH_W-1:0] s_halt_epoch;
   // RETRANSMISSION READS
   input wire [NUM_PORTS-1:0] s_pump_room;
   input wire [NUM_DESTS-1:0] s_dest_hold;
@@ -265,6 +276,12 @@ module bru_window (
     end
   end
 
+  // HALTS
+  // A halt of an old epoch or of a disabled destination is taken and dropped.
+  wire halt_accept = run && s_halt_valid;
+
+  assign s_halt_ready = run;
+
   // SEQUENCE RESERVATION
   // A reservation is refused while the destination's row is being written in the same cycle.
   wire [BRU_SEQ_W-1:0] reserve_next = dest_next[s_reserve_dest*BRU_SEQ_W+:BRU_SEQ_W];
@@ -363,6 +380,8 @@ module bru_window (
       wire drain_finished = drain_finish_valid && (drain_finish_dest == INDEX);
       wire dead_reported = dead_grant_valid && dead_grant[d];
       wire dead_found = updated && update_dead && (update_epoch == epoch_reg) && enable_reg;
+      wire halt_taken = halt_accept && (s_halt_dest == INDEX) && (s_halt_epoch == epoch_reg) &&
+          enable_reg;
 
       // CONTROL STATE
       always @(posedge clk) begin
@@ -394,7 +413,7 @@ module bru_window (
           if (updated && update_base_write) begin
             base_reg <= update_base;
           end
-          if (updated && update_halt) begin
+          if ((updated && update_halt) || halt_taken) begin
             halted_reg <= 1'b1;
           end
 
@@ -418,7 +437,9 @@ module bru_window (
               replaying_reg <= 1'b0;
               standby_reg   <= 1'b1;
             end
-            if (dead_found) begin
+            if (halt_taken) begin
+              dead_pending_reg <= 1'b0;
+            end else if (dead_found) begin
               dead_pending_reg <= 1'b1;
             end else if (dead_reported) begin
               dead_pending_reg <= 1'b0;
@@ -439,7 +460,7 @@ module bru_window (
             next_reg         <= cfg_dest_start_seq;
             count_reg        <= COUNT_ZERO;
             due_count_reg    <= COUNT_ZERO;
-            epoch_reg        <= epoch_reg + EPOCH_ONE;
+            epoch_reg        <= cfg_dest_epoch;
             gen_reg          <= gen_reg + GEN_ONE;
             halted_reg       <= 1'b0;
             replaying_reg    <= 1'b0;

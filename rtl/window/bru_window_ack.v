@@ -240,6 +240,8 @@ module bru_window_ack (
     end
   end
 
+  wire [BRU_SEQ_W-1:0] cum_distance = a1_cum - a1_base;
+  wire cum_below_base = cum_distance[BRU_SEQ_W-1];
   wire [BRU_DEST_W-1:0] a0_next_dest = s_ack_dest[grant_index*BRU_DEST_W+:BRU_DEST_W];
 
   always @(posedge clk) begin
@@ -270,6 +272,7 @@ module bru_window_ack (
     end
 
     // DISTANCES FROM BASE
+    // A cumulative point behind base counts as base, so its selective bits still apply.
     if (!a2_valid || a2_advance) begin
       a2_dest             <= a1_dest;
       a2_bitmap           <= a1_bitmap;
@@ -279,7 +282,7 @@ module bru_window_ack (
       a2_gen              <= a1_gen;
       a2_region_word      <= a1_region_word;
       a2_region_log2      <= a1_region_log2;
-      a2_cum_distance     <= a1_cum - a1_base;
+      a2_cum_distance     <= cum_below_base ? {BRU_SEQ_W{1'b0}} : cum_distance;
       a2_trigger_distance <= a1_trigger - a1_base;
       a2_next_distance    <= a1_next - a1_base;
     end

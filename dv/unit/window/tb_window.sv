@@ -18,7 +18,7 @@ module tb_window;
   localparam int DRAIN_LATENCY = 24;  // cycles a drain may take beyond one per word
   localparam int PENDING_CYCLES = 1000;  // bound on the time an accepted input takes to apply
   localparam int RECORD_SETTLE = 12;  // acks cover only frames recorded this long ago
-  localparam longint WATCHDOG_CYCLES = 400000;
+  localparam longint WATCHDOG_CYCLES = 800000;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -37,6 +37,7 @@ module tb_window;
   logic [            12:0] cfg_dest_window_limit = '0;
   logic [            31:0] cfg_dest_start_seq = '0;
   logic [             3:0] cfg_dest_retry_limit = '0;
+  logic [             7:0] cfg_dest_epoch = '0;
   logic                    s_reserve_valid = 1'b0;
   logic                    s_reserve_ready;
   logic [             4:0] s_reserve_dest = '0;
@@ -73,6 +74,10 @@ module tb_window;
   logic                    s_replay_valid = 1'b0;
   logic                    s_replay_ready;
   logic [             4:0] s_replay_dest = '0;
+  logic                    s_halt_valid = 1'b0;
+  logic                    s_halt_ready;
+  logic [             4:0] s_halt_dest = '0;
+  logic [             7:0] s_halt_epoch = '0;
   logic [   NUM_PORTS-1:0] s_pump_room = '0;
   logic [   NUM_DESTS-1:0] s_dest_hold = '0;
   logic                    m_read_valid;
@@ -122,6 +127,7 @@ module tb_window;
       .cfg_dest_window_limit(cfg_dest_window_limit),
       .cfg_dest_start_seq   (cfg_dest_start_seq),
       .cfg_dest_retry_limit (cfg_dest_retry_limit),
+      .cfg_dest_epoch       (cfg_dest_epoch),
       .s_reserve_valid      (s_reserve_valid),
       .s_reserve_ready      (s_reserve_ready),
       .s_reserve_dest       (s_reserve_dest),
@@ -158,6 +164,10 @@ module tb_window;
       .s_replay_valid       (s_replay_valid),
       .s_replay_ready       (s_replay_ready),
       .s_replay_dest        (s_replay_dest),
+      .s_halt_valid         (s_halt_valid),
+      .s_halt_ready         (s_halt_ready),
+      .s_halt_dest          (s_halt_dest),
+      .s_halt_epoch         (s_halt_epoch),
       .s_pump_room          (s_pump_room),
       .s_dest_hold          (s_dest_hold),
       .m_read_valid         (m_read_valid),
@@ -199,6 +209,7 @@ module tb_window;
   // TRACE
   // +trace=N prints the model's view of destination N.
   int trace_dest = -1;
+  int row_epoch = -1;  // epoch of the next row write; a fresh one when negative
 
   // ERRORS
   int errors = 0;
@@ -343,6 +354,7 @@ module tb_window;
   bit                           hs_expire;
   bit                           hs_nocopy;
   bit                           hs_replay;
+  bit                           hs_halt;
   longint                       hs_ack_cycle     [NUM_PORTS];
   longint                       hs_expire_cycle;
 
@@ -427,9 +439,10 @@ module tb_window;
 
   // SESSION START
   // A session starts only on a DISABLED destination, whose drain has released every slot, and
-  // it takes the next epoch.
+  // it takes the epoch of the row.
   function automatic void model_session_start(int d, int port, int region_base, int region_log2,
-                                              int limit, logic [31:0] start, int retry_limit);
+                                              int limit, logic [31:0] start, int retry_limit,
+                                              logic [7:0] epoch);
     foreach (expected_release[slot]) begin
       if (expected_release[slot] == d) begin
         fail($sformatf("dest %0d starts a session with slot %0d unreleased", d, slot));
@@ -449,7 +462,7 @@ module tb_window;
     dst[d].halted = 0;
     dst[d].standby = 0;
     dst[d].replay_open = 0;
-    dst[d].epoch++;
+    dst[d].epoch = epoch;
     dst[d].base = start;
     dst[d].next = start;
     dst[d].recorded = start;
@@ -534,11 +547,11 @@ module tb_window;
   // ACK
   function automatic bit model_ack(int d, logic [7:0] epoch, logic [31:0] cum, logic [31:0] trigger,
                                    logic [63:0] bitmap, logic [31:0] echo);
-    bit accept = dst[d].enabled && dst[d].cleared && (epoch == dst[d].epoch) && seq_in(
-        cum, dst[d].base, dst[d].next, 1
-    ) && seq_in(
-        trigger, dst[d].base, dst[d].next, 0
-    );
+    bit accept;
+    // a cumulative point behind base counts as base
+    if (dst[d].enabled && (cum - dst[d].base) >= 32'h8000_0000) cum = dst[d].base;
+    accept = dst[d].enabled && dst[d].cleared && (epoch == dst[d].epoch) &&
+        seq_in(cum, dst[d].base, dst[d].next, 1) && seq_in(trigger, dst[d].base, dst[d].next, 0);
     if (d == trace_dest) begin
       $display("trace %0d: ack epoch %0d cum %h trigger %h bitmap %h base %h next %h accept %0d",
                cycle, epoch, cum, trigger, bitmap, dst[d].base, dst[d].next, accept);
@@ -662,6 +675,17 @@ module tb_window;
     dst[d].epoch++;
     dst[d].dead_events = dst[d].dead_reports;
     dst[d].last_dead_event = 0;
+  endfunction
+
+  // HALT
+  // A dead report with no standby halts a destination of the current epoch. A dead report
+  // still pending may be dropped or may still come out.
+  function automatic void model_halt(int d, logic [7:0] epoch);
+    if (dst[d].enabled && epoch == dst[d].epoch) begin
+      dst[d].halted = 1;
+      dst[d].halt_time = cycle;
+      dst[d].last_dead_event = 0;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------
@@ -855,7 +879,7 @@ module tb_window;
       if (cfg_dest_enable && !dst[d].enabled && !dst[d].draining) begin
         model_session_start(d, int'(cfg_dest_port), int'(cfg_dest_region_base),
                             int'(cfg_dest_region_log2), int'(cfg_dest_window_limit),
-                            cfg_dest_start_seq, int'(cfg_dest_retry_limit));
+                            cfg_dest_start_seq, int'(cfg_dest_retry_limit), cfg_dest_epoch);
       end else if (!cfg_dest_enable && dst[d].enabled) begin
         model_session_stop(d);
       end
@@ -936,6 +960,8 @@ module tb_window;
     end
     hs_replay = s_replay_valid && s_replay_ready;
     if (hs_replay) model_replay(int'(s_replay_dest));
+    hs_halt = s_halt_valid && s_halt_ready;
+    if (hs_halt) model_halt(int'(s_halt_dest), s_halt_epoch);
     hold_history[2] = hold_history[1];
     hold_history[1] = hold_history[0];
     hold_history[0] = s_dest_hold;
@@ -973,6 +999,7 @@ module tb_window;
       hs_expire = 0;
       hs_nocopy = 0;
       hs_replay = 0;
+      hs_halt = 0;
     end else begin
       check_outputs();
       check_inputs();
@@ -1007,6 +1034,7 @@ module tb_window;
     cfg_dest_window_limit = 13'(limit);
     cfg_dest_start_seq = start;
     cfg_dest_retry_limit = 4'(retry_limit);
+    cfg_dest_epoch = (row_epoch >= 0) ? 8'(row_epoch) : dst[d].epoch + 8'd1;
     step();
     cfg_dest_we = 0;
   endtask
@@ -1101,6 +1129,14 @@ module tb_window;
     s_nocopy_valid = 0;
   endtask
 
+  task automatic halt(int d, logic [7:0] epoch);
+    s_halt_valid = 1;
+    s_halt_dest  = 5'(d);
+    s_halt_epoch = epoch;
+    do step(); while (!hs_halt && !rst);
+    s_halt_valid = 0;
+  endtask
+
   task automatic replay(int d);
     s_replay_valid = 1;
     s_replay_dest  = 5'(d);
@@ -1119,6 +1155,8 @@ module tb_window;
     s_expire_valid = 0;
     s_nocopy_valid = 0;
     s_replay_valid = 0;
+    s_halt_valid = 0;
+    row_epoch = -1;
     s_dest_hold = '0;
     cfg_dest_we = 0;
     wait_cycles(cycles);
@@ -1276,6 +1314,11 @@ module tb_window;
     if (selected(only, "drain_meets_ack")) case_drain_meets_ack();
     if (selected(only, "state_and_statistics")) case_state_and_statistics();
     if (selected(only, "hold_pops")) case_hold_pops();
+    if (selected(only, "halt_without_standby")) case_halt_without_standby();
+    if (selected(only, "ack_below_base")) case_ack_below_base();
+    if (selected(only, "retry_limit_dead")) case_retry_limit_dead();
+    if (selected(only, "ack_wrap_resends")) case_ack_wrap_resends();
+    if (selected(only, "replay_full_window_4096")) case_replay_full_window_4096();
     if (selected(only, "random_traffic")) random_traffic(seed);
 
     if (errors == 0) $display("TEST window PASS");

@@ -134,7 +134,8 @@ task automatic case_ack_straddles_wrap();
     fail($sformatf("base %h after the last ack", m_dest_base[d*32+:32]));
   if (releases_seen - released_before != 48)
     fail($sformatf("%0d releases of 48 frames", releases_seen - released_before));
-  if (ignored_seen != 4) fail($sformatf("%0d ignored acks, expected 4", ignored_seen));
+  // the repeated first ack has its cumulative point behind base and is applied, not ignored
+  if (ignored_seen != 3) fail($sformatf("%0d ignored acks, expected 3", ignored_seen));
   report_case("ack_straddles_wrap", errors_at_start);
 endtask
 
@@ -356,19 +357,22 @@ task automatic case_restart_under_traffic();
   report_case("restart_under_traffic", errors_at_start);
 endtask
 
-// SESSION START TAKES A NEW EPOCH
-// The epoch is 0 after reset. Every session start increments it, a replay increments it again
-// and a session end keeps it. Reservations carry the epoch of their session.
+// SESSION START LOADS THE EPOCH OF THE ROW
+// The epoch is 0 after reset. A session start loads the row's epoch, a replay increments it
+// (wrapping from 255 to 0) and a session end keeps it. Reservations carry the epoch in use.
 task automatic case_session_start_epoch();
   int errors_at_start = errors;
   int d = 7;
+  logic [7:0] row[3] = '{8'h40, 8'hff, 8'h40};
   logic [7:0] expected = 8'd0;
   do_reset(4);
   if (m_dest_epoch[d*8+:8] != expected)
     fail($sformatf("epoch %0d after reset, expected 0", m_dest_epoch[d*8+:8]));
   for (int round = 0; round < 3; round++) begin
+    row_epoch = int'(row[round]);
     start_session(d, 3, 3584, 6, 32, 32'h10 + 32'(round * 100), 2);
-    expected = expected + 8'd1;
+    row_epoch = -1;
+    expected  = row[round];
     if (m_dest_epoch[d*8+:8] != expected)
       fail($sformatf(
            "round %0d: epoch %0d after the session start, expected %0d",
@@ -392,9 +396,11 @@ task automatic case_session_start_epoch();
       fail($sformatf("epoch %0d after the session end, expected %0d", m_dest_epoch[d*8+:8], expected
            ));
   end
+  row_epoch = 5;
   start_session(d, 3, 3584, 6, 32, 32'h0, 2);
+  row_epoch = -1;
   if (dst[d].epoch != 8'd5 || m_dest_epoch[d*8+:8] != 8'd5)
-    fail($sformatf("epoch %0d after four sessions and a replay, expected 5", m_dest_epoch[d*8+:8]));
+    fail($sformatf("epoch %0d after a start with row epoch 5", m_dest_epoch[d*8+:8]));
   settle("session_start_epoch", 20);
   report_case("session_start_epoch", errors_at_start);
 endtask
@@ -789,4 +795,240 @@ task automatic case_hold_pops();
   ack(1, e, dst[e].epoch, dst[e].next, dst[e].next - 1, 64'h1);
   settle("hold_pops", 100);
   report_case("hold_pops", errors_at_start);
+endtask
+
+// HALT WITHOUT A STANDBY
+// A halt of an old epoch changes nothing. One of the current epoch makes the destination
+// HALTED: reservations are refused and due frames wait, while acks still apply. A session
+// end drains it, and the next session starts ACTIVE.
+task automatic case_halt_without_standby();
+  int errors_at_start = errors;
+  int d = 15;
+  int from;
+  logic [7:0] epoch;
+  do_reset(4);
+  start_session(d, 1, 5120, 6, 64, 32'd40, 2);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 16);
+  wait_cycles(RECORD_SETTLE + 10);
+  epoch = dst[d].epoch;
+  halt(d, epoch - 8'd1);
+  wait_cycles(5);
+  if (m_dest_halted[d] || state_of(d) != ST_ACTIVE) fail("halt of an old epoch was applied");
+  expire_frame(d, 32'd45);
+  wait_cycles(20);
+  halt(d, epoch);
+  wait_cycles(5);
+  if (!m_dest_halted[d] || state_of(d) != ST_HALTED)
+    fail($sformatf("state %0d after a halt of the current epoch", state_of(d)));
+  if (m_dest_room[d]) fail("halted destination has window room");
+  from = read_log.size();
+  s_pump_room[1] = 1;
+  wait_cycles(100);
+  s_pump_room[1] = 0;
+  if (reads_of(d, from) != 0) fail("halted destination popped a due frame");
+  reserve(d);
+  if (dst[d].next != 32'd56) fail("halted destination took a reservation");
+  ack(2, d, epoch, 32'd50, 32'd49, 64'h1);
+  wait_cycles(40);
+  if (m_dest_base[d*32+:32] != 32'd50) fail("ack not applied while halted");
+  check_quiet("halt_without_standby halted");
+  stop_session(d);
+  start_session(d, 1, 5120, 6, 64, 32'd900, 2);
+  if (m_dest_halted[d] || state_of(d) != ST_ACTIVE) fail("new session not ACTIVE after a halt");
+  settle("halt_without_standby", 40);
+  report_case("halt_without_standby", errors_at_start);
+endtask
+
+// ACK WITH THE CUMULATIVE POINT BEHIND BASE
+// Base is at 1005. An ack with cum 1002 still acknowledges its selective bits 1006 to 1012
+// (not 1009), and base stays at the hole. A second one acknowledges 1005, so base runs over
+// the contiguous acknowledged entries to the hole at 1009 and releases 1005 to 1008.
+task automatic case_ack_below_base();
+  int errors_at_start = errors;
+  int d = 16;
+  int released_before;
+  logic [7:0] epoch;
+  logic [63:0] bits = 64'h0;
+  do_reset(4);
+  start_session(d, 2, 6144, 6, 64, 32'd1000, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 30);
+  wait_cycles(RECORD_SETTLE + 10);
+  epoch = dst[d].epoch;
+  released_before = releases_seen;
+  ack(0, d, epoch, 32'd1005, 32'd1004, 64'h1);
+  wait_cycles(30);
+  if (m_dest_base[d*32+:32] != 32'd1005) fail("base not at 1005 after the first ack");
+  for (int i = 0; i <= 6; i++) if (i != 3) bits[i] = 1'b1;  // 1012 down to 1006, not 1009
+  ack(1, d, epoch, 32'd1002, 32'd1012, bits);
+  wait_cycles(30);
+  if (m_dest_base[d*32+:32] != 32'd1005) fail("base moved past the hole at 1005");
+  if (ent[d][offset_of(d, 32'd1010)].state != FS_ACKED)
+    fail("selective bits of an ack behind base not applied");
+  ack(2, d, epoch, 32'd1001, 32'd1005, 64'h1);
+  wait_cycles(30);
+  if (m_dest_base[d*32+:32] != 32'd1009)
+    fail($sformatf("base %0d, expected 1009 after the run", m_dest_base[d*32+:32]));
+  if (releases_seen - released_before != 9)
+    fail($sformatf("%0d releases for 1000 to 1008", releases_seen - released_before));
+  if (ignored_seen != 0) fail($sformatf("%0d acks ignored", ignored_seen));
+  check_quiet("ack_below_base middle");
+  ack(3, d, epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("ack_below_base", 100);
+  report_case("ack_below_base", errors_at_start);
+endtask
+
+// EXPIRY AT THE RETRY LIMIT
+// With a retry limit of 2, the first two expiries set the due bit and the frame is popped with
+// retries 1 and 2. The third reports the destination dead once, sets no due bit and gives no
+// pop.
+task automatic case_retry_limit_dead();
+  int errors_at_start = errors;
+  int d = 17;
+  int from;
+  do_reset(4);
+  start_session(d, 3, 7168, 6, 64, 32'd77, 2);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 8);
+  wait_cycles(RECORD_SETTLE + 10);
+  for (int round = 1; round <= 2; round++) begin
+    from = read_log.size();
+    expire_frame(d, 32'd80);
+    wait_cycles(20);
+    if (due_frames(d) != 1) fail($sformatf("round %0d: expiry set no due bit", round));
+    s_pump_room[3] = 1;
+    for (int w = 0; w < 200 && reads_of(d, from) == 0; w++) step();
+    s_pump_room[3] = 0;
+    if (reads_of(d, from) != 1) fail($sformatf("round %0d: frame not popped", round));
+    else if (read_log[read_log.size()-1].retries != round)
+      fail($sformatf(
+           "round %0d: popped with %0d retries", round, read_log[read_log.size()-1].retries));
+  end
+  from = read_log.size();
+  expire_frame(d, 32'd80);
+  s_pump_room[3] = 1;
+  wait_cycles(100);
+  s_pump_room[3] = 0;
+  if (due_frames(d) != 0) fail("expiry at the retry limit set a due bit");
+  if (reads_of(d, from) != 0) fail("frame popped after an expiry at the retry limit");
+  if (dst[d].dead_reports != 1)
+    fail($sformatf("%0d dead reports for an expiry at the limit", dst[d].dead_reports));
+  ack(0, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("retry_limit_dead", 100);
+  report_case("retry_limit_dead", errors_at_start);
+endtask
+
+// ACKS ACROSS SEQUENCE WRAP WITH FRAMES BEING RESENT
+// Frames on both sides of the wrap are due, and two more have been popped (their reads are in
+// flight). Acks across the wrap then acknowledge due and popped frames. Acknowledged due frames
+// are never popped, and every slot is released once.
+task automatic case_ack_wrap_resends();
+  int errors_at_start = errors;
+  int d = 18;
+  int released_before;
+  int refs_before;
+  int from;
+  logic [7:0] epoch;
+  do_reset(4);
+  start_session(d, 0, 8192, 6, 64, 32'hffff_fff0, 3);
+  s_pump_room = '0;
+  m_read_ready = 1;
+  released_before = releases_seen;
+  fill(d, 40);
+  wait_cycles(RECORD_SETTLE + 10);
+  epoch = dst[d].epoch;
+  // popped: fffffff4 and 00000002; due: fffffffa, ffffffff, 00000000, 00000005
+  expire_frame(d, 32'hffff_fff4);
+  expire_frame(d, 32'h0000_0002);
+  wait_cycles(20);
+  refs_before = refs_seen;
+  from = read_log.size();
+  s_pump_room[0] = 1;
+  for (int w = 0; w < 200 && refs_seen - refs_before < 2; w++) step();
+  s_pump_room[0] = 0;
+  if (refs_seen - refs_before != 2) fail("two pops expected before the acks");
+  expire_frame(d, 32'hffff_fffa);
+  expire_frame(d, 32'hffff_ffff);
+  expire_frame(d, 32'h0000_0000);
+  expire_frame(d, 32'h0000_0005);
+  wait_cycles(20);
+  if (due_frames(d) != 4) fail($sformatf("%0d due frames, expected 4", due_frames(d)));
+  // cum over the wrap to 1, selective 1 to 6 from trigger 6, so base runs on to 7
+  ack(1, d, epoch, 32'h0000_0001, 32'h0000_0006, 64'h3f);
+  wait_cycles(40);
+  if (m_dest_base[d*32+:32] != 32'h0000_0007)
+    fail($sformatf("base %h after the ack across the wrap", m_dest_base[d*32+:32]));
+  if (due_frames(d) != 0) fail($sformatf("%0d due frames after the ack", due_frames(d)));
+  s_pump_room[0] = 1;
+  wait_cycles(100);
+  if (reads_of(d, from) != 2)
+    fail($sformatf("%0d reads, expected only the two popped frames", reads_of(d, from)));
+  ack(2, d, epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("ack_wrap_resends", 100);
+  if (releases_seen - released_before != 40)
+    fail($sformatf("%0d releases of 40 frames", releases_seen - released_before));
+  report_case("ack_wrap_resends", errors_at_start);
+endtask
+
+// FAILOVER REPLAY OF A FULL 4,096-ENTRY WINDOW
+// Every entry of a 4,096-entry region is in flight, some selectively acknowledged and some due.
+// The mark makes all of them due under the new epoch, and they are popped in sequence order
+// with retries 0. Old-epoch expiries during the mark are dropped.
+task automatic case_replay_full_window_4096();
+  int errors_at_start = errors;
+  int d = 19;
+  int dropped_before;
+  int from;
+  int n = 0;
+  logic [7:0] old_epoch;
+  logic [31:0] expected[$];
+  do_reset(4);
+  start_session(d, 2, 12288, 12, 4096, 32'h7fff_f800, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 4096);
+  wait_cycles(RECORD_SETTLE + 10);
+  if (m_dest_room[d]) fail("window of 4,096 frames still has room");
+  ack(0, d, dst[d].epoch, 32'h7fff_f800, 32'h7fff_fa00, 64'h00ff_0000_0000_ff01);
+  expire_frame(d, 32'h7fff_f900);
+  expire_frame(d, 32'h8000_0300);
+  wait_cycles(30);
+  for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
+    if (ent[d][offset_of(d, s)].state inside {FS_INFLIGHT, FS_ACKED}) expected.push_back(s);
+  end
+  if (expected.size() != 4096) fail($sformatf("%0d entries to replay", expected.size()));
+  old_epoch = dst[d].epoch;
+  dropped_before = dropped_seen;
+  from = read_log.size();
+  s_pump_room[2] = 1;
+  replay(d);
+  for (int i = 0; i < 4; i++)
+    expire(d, pos_of(d, 32'h8000_0100 + 32'(i)), ent[d][offset_of(d, 32'h8000_0100+32'(i))].slot,
+           old_epoch);
+  for (int w = 0; w < 100000 && reads_of(d, from) < expected.size(); w++) step();
+  wait_cycles(50);
+  if (dropped_seen - dropped_before != 4)
+    fail($sformatf("%0d old-epoch expiries dropped of 4", dropped_seen - dropped_before));
+  for (int i = from; i < read_log.size(); i++) begin
+    if (read_log[i].dest != d) continue;
+    if (read_log[i].epoch != old_epoch + 8'd1)
+      fail($sformatf("replayed seq %h under epoch %0d", read_log[i].seq, read_log[i].epoch));
+    if (n < expected.size() && read_log[i].seq != expected[n]) begin
+      fail($sformatf("replay pop %0d is seq %h, expected %h", n, read_log[i].seq, expected[n]));
+      break;
+    end
+    if (read_log[i].retries != 0)
+      fail($sformatf("replayed seq %h with %0d retries", read_log[i].seq, read_log[i].retries));
+    n++;
+  end
+  if (n != expected.size()) fail($sformatf("%0d replay pops of %0d frames", n, expected.size()));
+  if (dst[d].dead_reports != 0) fail("dead report during replay");
+  ack(1, d, dst[d].epoch, dst[d].next, dst[d].next - 1, '1);
+  settle("replay_full_window_4096", 2000);
+  if (m_dest_base[d*32+:32] != dst[d].next) fail("base short of next after the final ack");
+  report_case("replay_full_window_4096", errors_at_start);
 endtask
