@@ -165,7 +165,15 @@ module bru_ingress_queue #(
   reg fits;
   reg tail_refused;
   reg tail_grows;
-  reg [BRU_DEST_W-1:0] newest_dest;
+  reg [REFUSED_W-1:0] count_first;
+  reg [REFUSED_W-1:0] count_second;
+  reg [BRU_DEST_W-1:0] dest_first;
+  reg [BRU_DEST_W-1:0] dest_second;
+  reg consume;
+  reg drop;
+  reg joins;
+  reg opens;
+  reg [RUN_W-1:0] runs_left;
   integer position;
 
   always @* begin
@@ -230,37 +238,38 @@ module bru_ingress_queue #(
         end
       end
 
-      // runs: a refused event entering the head is the oldest one
-      if ((refill_start_hit[stream] && front_refused[stream]) || admit_direct[stream]) begin
-        if (run_counts[REFUSED_W-1:0] == REFUSED_ONE) begin
-          run_counts = run_counts >> REFUSED_W;
-          run_dests  = run_dests >> BRU_DEST_W;
-          runs_used  = runs_used - RUN_ONE;
-        end else begin
-          run_counts[REFUSED_W-1:0] = run_counts[REFUSED_W-1:0] - REFUSED_ONE;
-        end
+      // runs: a refused event entering the head is the oldest one, and a refused event joins
+      // the newest run or opens one. Every count the runs can take is formed from the
+      // registers beside the control, so each stage holds one add.
+      count_first = run_counts[REFUSED_W-1:0];
+      count_second = run_counts[RUNS*REFUSED_W-1-:REFUSED_W];
+      dest_first = run_dests[BRU_DEST_W-1:0];
+      dest_second = run_dests[RUNS*BRU_DEST_W-1-:BRU_DEST_W];
+      consume = (refill_start_hit[stream] && front_refused[stream]) || admit_direct[stream];
+      drop = consume && count_first == REFUSED_ONE;
+      runs_left = drop ? runs_used - RUN_ONE : runs_used;
+      // An event refused while runs of two other destinations are held joins the newer run.
+      joins = refuse_hit[stream] && runs_left != {RUN_W{1'b0}} &&
+          (runs_left == RUN_FULL || (drop ? dest_second : dest_first) == refuse_dest);
+      opens = refuse_hit[stream] && !joins;
+      if (runs_used == RUN_FULL && drop) begin
+        run_counts[REFUSED_W-1:0] = joins ? count_second + REFUSED_ONE : count_second;
+        run_dests[BRU_DEST_W-1:0] = dest_second;
+      end else if (runs_left == RUN_ONE && joins) begin
+        run_counts[REFUSED_W-1:0] = consume ? count_first : count_first + REFUSED_ONE;
+      end else if (runs_left == {RUN_W{1'b0}} && opens) begin
+        run_counts[REFUSED_W-1:0] = REFUSED_ONE;
+        run_dests[BRU_DEST_W-1:0] = refuse_dest;
+      end else if (consume) begin
+        run_counts[REFUSED_W-1:0] = count_first - REFUSED_ONE;
       end
-      // An event refused while runs of two other destinations wait joins the newer run.
-      newest_dest = runs_used == RUN_FULL ? run_dests[RUNS*BRU_DEST_W-1-:BRU_DEST_W] :
-          run_dests[BRU_DEST_W-1:0];
-      if (refuse_hit[stream]) begin
-        if (runs_used == {RUN_W{1'b0}}) begin
-          run_counts[REFUSED_W-1:0] = REFUSED_ONE;
-          run_dests[BRU_DEST_W-1:0] = refuse_dest;
-          runs_used = RUN_ONE;
-        end else if (runs_used == RUN_FULL || newest_dest == refuse_dest) begin
-          if (runs_used == RUN_FULL) begin
-            run_counts[RUNS*REFUSED_W-1-:REFUSED_W] =
-                run_counts[RUNS*REFUSED_W-1-:REFUSED_W] + REFUSED_ONE;
-          end else begin
-            run_counts[REFUSED_W-1:0] = run_counts[REFUSED_W-1:0] + REFUSED_ONE;
-          end
-        end else begin
-          run_counts[RUNS*REFUSED_W-1-:REFUSED_W] = REFUSED_ONE;
-          run_dests[RUNS*BRU_DEST_W-1-:BRU_DEST_W] = refuse_dest;
-          runs_used = RUN_FULL;
-        end
+      if (runs_left == RUN_ONE && opens) begin
+        run_counts[RUNS*REFUSED_W-1-:REFUSED_W]  = REFUSED_ONE;
+        run_dests[RUNS*BRU_DEST_W-1-:BRU_DEST_W] = refuse_dest;
+      end else if (runs_left == RUN_FULL && joins) begin
+        run_counts[RUNS*REFUSED_W-1-:REFUSED_W] = count_second + REFUSED_ONE;
       end
+      runs_used = opens ? runs_left + RUN_ONE : runs_left;
 
       // a refusal and an admission of one stream in one cycle cancel out
       if (refuse_hit[stream] && !admit[stream]) begin
