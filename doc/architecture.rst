@@ -214,13 +214,13 @@ and to the shared pool. A slot holds references while it is in use.
      - at allocation
      - when the DRAM write ends, OKAY or given up
    * - first copy
-     - at allocation
+     - when the splicer records the new frame
      - when the builder has sent the first copy and the wheel has accepted
        its arm
    * - read
      - at each retransmission pop
      - when the builder has sent or discarded the frame and the wheel has
-       accepted its arm
+       accepted its arm, or when the memory interface gives the read up
    * - window
      - at the record
      - when the cumulative point passes the frame (release), or when the
@@ -232,6 +232,22 @@ puts the slot back only once the wheel has accepted the cancel. The number of
 slots with a write, first-copy or read reference is bounded by the write
 buffer, the port queues and the reorder buffer, so these references fit in
 small tables beside the free list.
+
+The reference table has one entry per referenced slot, in three parts, each
+filled by its own source so that no part can be filled by another's traffic:
+
+- 64 write entries, taken at allocation (the write buffer's 32 frames and the
+  splicer's few), and a request is refused while none is free;
+- 132 first-copy entries, one for every descriptor the four new-frame queues
+  can hold (32 each) and the frame in progress on each port;
+- 32 pop entries, for the 16 reads in flight, the retransmit queues and the
+  four frames being sent.
+
+A take on a slot that already has a read entry counts there. A take on a slot
+with a write entry moves the entry, with its write reference and release
+flag, into the taking lane's part, so write entries never wait for a builder.
+Each part offers one registered free entry per cycle, so no search runs in the
+cycle of a take, and the read entries hold up to three reads of one slot.
 
 The memory interface writes every new frame with one AWID, so two writes to a
 reused slot complete in order. A frame stays in the write buffer until its
@@ -256,6 +272,14 @@ shared frame-state RAM. Regions are power-of-two blocks of 64 to 4,096
 entries aligned to their size, and a frame's entry is
 ``region_base | (seq & (region_size - 1))``. The window limit never exceeds the
 region size and so never exceeds half the sequence space.
+
+A session start loads the epoch from the destination's row. After a block
+reset the tracker cannot know which epochs a server has already seen, so
+software writes a fresh one, and a server starts a new session when the epoch
+changes. A failover replay increments the epoch. A dead report that the loss
+monitor accepts with no standby comes back to the tracker as a halt with the
+report's epoch, and it makes the destination HALTED only if that epoch is
+still current.
 
 .. list-table:: Frame-state entry
    :header-rows: 1
@@ -329,9 +353,12 @@ expands it into word operations. The cumulative part frees the entries in
 ``[base, cum)`` four per cycle, and ``base`` moves to ``cum``. The bitmap is
 anchored at the trigger: bit i stands for ``trigger - i``, so every frame that
 reaches the server is acknowledged selectively by its own ack however far it
-lies beyond a hole. Bits outside ``[cum, next)`` are ignored. An ack whose
-cumulative point is outside ``[base, next]``, or of an old epoch, is counted
-and ignored whole.
+lies beyond a hole. Bits outside ``[cum, next)`` are ignored. A cumulative
+point behind ``base`` counts as ``base``, so a late ack still applies its
+selective bits, and ``base`` then moves on over every contiguous entry that is
+already acknowledged. An ack whose cumulative point lies beyond ``next``,
+whose trigger lies outside ``[base, next)``, or of an old epoch is counted and
+ignored whole.
 
 A selective ack is final for retransmission, but it does not release the
 slot. The slot is released when the cumulative point passes the entry. We keep
@@ -422,11 +449,43 @@ a correct checksum. Header words are prepared while the previous frame's
 payload leaves, so frames go out back to back at 64 bits per cycle.
 
 Every frame, first copy or retransmission, carries the destination's current
-epoch and goes to the current server. A retransmission popped under an older
-epoch is discarded, because the replay mark has already marked that frame
-again. The transport header carries type, flags, destination, epoch, stream,
-retry count, sequence number, ``base``, event number, fragment offset, payload
+epoch and goes to the current server. The server MAC of each destination is
+held in the builder and written only by the address updates of ``bru_arp``
+(a static MAC from the row or a resolved one), while the IP address and UDP
+port come from the row. A retransmission popped under an older epoch is
+discarded, because the replay mark has already marked that frame again. Such
+a frame passes header insertion without waiting for the end of the frame on
+the wire, and its read reference is dropped at once, since all its words are
+already in the retransmit queue. The words are drained beside the frames
+being sent, one per cycle, and only a later retransmission waits for the
+drain, so discards never idle the port (``make test-builder``, discard phase).
+Every sent frame drops its slot reference after its last beat, which follows
+the acceptance of its arm.
+
+The transport header carries type, flags, destination, epoch, stream, retry
+count, sequence number, ``base``, event number, fragment offset, payload
 length and a microsecond timestamp.
+
+The new-frame queue holds two maximum frames, 576 payload words and 32
+descriptors. The sizing works as follows at the maximum payload of 8,940
+bytes (280 payload words) on a 25 Gb/s port:
+
+- A maximum frame takes (8,940 + 98) × 8 bits / 25 Gb/s = 2.89 µs, or 1,541
+  cycles, on the wire.
+- Frames are stored whole before they start, so one frame must wait whole
+  behind the one being sent. The scheduler reserves 281 queue words (payload
+  and descriptor) for a grant, and two reservations take 562 of the 576.
+- The sent frame's words return to the scheduler when its last word leaves
+  the queue. The next cut then needs about 5 cycles to be granted, up to 843
+  cycles while the splicer finishes maximum frames of the other three ports,
+  about 10 cycles of slot and sequence reservation and 281 cycles to write the
+  frame, about 1,140 cycles (2.14 µs) in all.
+- That is less than the 1,541 cycles of the frame waiting behind, so the port
+  stays busy with maximum frames, and a maximum frame queued behind another
+  never stalls it. One maximum frame of queue would leave the port idle for
+  the whole refill of every frame.
+- At 10 Gb/s the waiting frame lasts 7.2 µs. With minimum payloads the 32
+  descriptors last 1.66 µs at 25 Gb/s.
 
 Receive path
 ------------

@@ -915,7 +915,8 @@ the time it enters the frame-state pipeline:
 
 - ``d`` is neither DISABLED nor DRAINING;
 - the ack's epoch equals the current epoch of ``d``;
-- ``cum`` lies in ``[base, next]``;
+- ``cum`` lies in ``[base, next]``, where a ``cum`` behind ``base`` (by less
+  than half the sequence space) counts as ``base``;
 - ``trigger`` lies in ``[base, next)``.
 
 Any other ack is counted in the destination's ``ACKS_IGNORED`` and has no
@@ -996,15 +997,18 @@ Pops are held while ``CTRL.ENABLE`` is low, while the destination's port
 change is pending, and in the DEAD, HALTED, DRAINING and DISABLED states.
 
 The builder sends retransmissions ahead of new frames while the port's
-retransmit share has credit. When the retransmitted frame has left and its
-timer arm has been accepted, the builder drops the read reference. A
-retransmission whose epoch differs from the destination's current epoch at
-header insertion is discarded, and its read reference is dropped. The replay
-mark has already marked such a frame again. A new frame is always sent, under
-the epoch that is current at its header insertion.
+retransmit share has credit. When a data frame, new or retransmitted, has
+left and its timer arm has been accepted, the builder drops its read
+reference. A retransmission whose epoch differs from the destination's
+current epoch at header insertion is discarded, and its read reference is
+dropped. The replay mark has already marked such a frame again. Its words are
+drained while the port goes on sending other frames. A new frame is always
+sent, under the epoch that is current at its header insertion.
 
 A slot is freed when it is released by an acknowledgment and no DRAM write or
-read reference holds it.
+read reference holds it. The read references are the retransmission pops and
+the first copy of each new frame, taken when the frame is recorded. A read
+that the memory interface gives up drops its reference as well.
 
 Loss monitor
 ~~~~~~~~~~~~

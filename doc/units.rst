@@ -421,9 +421,12 @@ bru_slot_alloc
 --------------
 
 Parameters ``NUM_SLOTS`` (16,384), ``NUM_DESTS`` (32), ``WRITE_REFS`` (64,
-slots between allocation and the end of their DRAM write) and ``READ_REFS``
-(32, slots with a retransmission read reference). The free list is striped
-over eight banks and is filled after reset in ``NUM_SLOTS / 8`` cycles.
+slots between allocation and the end of their DRAM write, or their first read
+take), ``READ_REFS`` (164, slots with a read reference) and ``FIRST_REFS``
+(132 of those, for first copies: four new-frame queues of ``QUEUE_FRAMES``
+and the frame in progress on each port). The other 32 read entries are for
+pops. The free list is striped over eight banks and is filled after reset in
+``NUM_SLOTS / 8`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -460,12 +463,14 @@ over eight banks and is filled after reset in ``NUM_SLOTS / 8`` cycles.
      - acknowledged, up to four per cycle
    * - ``s_read_ref_valid``, ``s_read_ref_slot``
      - in
-     - 1, 14
-     - take a read reference (retransmission pop)
+     - 2, 2 x 14
+     - take a read reference: lane 0 a retransmission pop, lane 1 the
+       splicer's record of a new frame (its first copy)
    * - ``s_read_drop_valid``, ``s_read_drop_slot``
      - in
-     - 4, 4 x 14
-     - drop a read reference (one lane per builder)
+     - 5, 5 x 14
+     - drop a read reference: lanes 0 to 3 the builders, lane 4 a read given
+       up by the memory interface
    * - ``m_cancel_valid``, ``m_cancel_ready``, ``m_cancel_slot``
      - out, in, out
      - 1, 1, 14
@@ -577,10 +582,10 @@ No parameters. The unit is sized by ``BRU_DEST_W`` (32 destinations) and
    * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
        ``cfg_dest_port``, ``cfg_dest_region_base``, ``cfg_dest_region_log2``,
        ``cfg_dest_window_limit``, ``cfg_dest_start_seq``,
-       ``cfg_dest_retry_limit``
+       ``cfg_dest_retry_limit``, ``cfg_dest_epoch``
      - in
-     - 1, 5, 1, 2, 14, 4, 13, 32, 4
-     - destination rows
+     - 1, 5, 1, 2, 14, 4, 13, 32, 4, 8
+     - destination rows; a session start loads the epoch from the row
    * - ``s_reserve_valid``, ``s_reserve_ready``, ``s_reserve_dest``
      - in, out, in
      - 1, 1, 5
@@ -614,6 +619,12 @@ No parameters. The unit is sized by ``BRU_DEST_W`` (32 destinations) and
      - in, out, in
      - 1, 1, 5
      - replay mark after failover; the epoch is bumped by the tracker
+   * - ``s_halt_valid``, ``s_halt_ready``, ``s_halt_dest``, ``s_halt_epoch``
+     - in, out, in, in
+     - 1, 1, 5, 8
+     - dead report accepted with no standby; the destination becomes HALTED
+       if the epoch is current and the destination enabled, and the halt is
+       dropped otherwise
    * - ``s_pump_room``
      - in
      - 4
@@ -651,7 +662,7 @@ No parameters. The unit is sized by ``BRU_DEST_W`` (32 destinations) and
    * - ``m_dest_halted``
      - out
      - 32
-     - destination halted because a needed frame has no copy
+     - destination halted, because a needed frame has no copy or by a halt
    * - ``m_stat_ack``, ``m_stat_ack_ignored``, ``m_stat_expire_dropped``
      - out
      - 1 each
@@ -740,10 +751,15 @@ the new-frame queue inside the builder.
      - 48, 32, 16, 8, 1
      - levels of this port
    * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_server_ip``,
-       ``cfg_dest_server_mac``, ``cfg_dest_server_udp``
+       ``cfg_dest_server_udp``
      - in
-     - 1, 5, 32, 48, 16
+     - 1, 5, 32, 16
      - server address rows
+   * - ``s_mac_update_valid``, ``s_mac_update_dest``, ``s_mac_update_mac``
+     - in
+     - 1, 5, 48
+     - server MAC of a destination (``bru_arp``); the only source of the
+       Ethernet destination address
    * - ``s_dest_base``, ``s_dest_epoch``
      - in
      - ``NUM_DESTS`` x 32, ``NUM_DESTS`` x 8
@@ -792,8 +808,13 @@ the new-frame queue inside the builder.
    * - ``m_read_drop_valid``, ``m_read_drop_slot``
      - out
      - 1, 14
-     - a retransmitted frame has left (or was discarded) and its arm was
-       accepted
+     - a data frame, new or retransmitted, has left after its arm was
+       accepted, or a retransmission of an old epoch was discarded
+   * - ``m_dest_queued``
+     - out
+     - ``NUM_DESTS``
+     - the destination has a frame in this builder, from its descriptor
+       (new-frame queue input or retransmit queue head) to its read drop
    * - ``m_retx_sent_valid``, ``m_retx_sent_dest``, ``m_retx_sent_length``
      - out
      - 1, 5, 14
