@@ -10,7 +10,7 @@ JOBS ?= 2
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model synth synth-units clean $(addprefix test-,$(UNIT_TESTS))
+.PHONY: all lint lint-verilator lint-slang test elab mutants model synth synth-units clean $(addprefix test-,$(UNIT_TESTS) top)
 
 all: lint test elab mutants
 
@@ -29,7 +29,7 @@ lint-slang:
 test:
 	scripts/run_tests.sh $(if $(wildcard dv/top/tests.txt),top) $(UNIT_TESTS)
 
-test-%:
+$(addprefix test-,$(UNIT_TESTS) top): test-%:
 	scripts/run_tests.sh $*
 
 # ELABORATION
