@@ -251,17 +251,54 @@ cycle of a take, and the read entries hold up to three reads of one slot.
 
 The memory interface writes every new frame with one AWID, so two writes to a
 reused slot complete in order. A frame stays in the write buffer until its
-response is OKAY, and a write that ends in an error is retried from there. No
-read is issued to a slot whose write has not completed. Reads use 16 AXI IDs,
-one burst each, never crossing 4 KB, and each read reserves its space in the
-reorder buffer when it is issued, so RREADY stays high. The read tag carries
-the port the read was issued for, and the frame goes to that port's
-retransmit queue. A returning frame whose metadata word does not match its
-request (destination, epoch, sequence number) is never sent. A read error is
-retried. A write or read that keeps failing marks the entry as having no copy,
-sets a sticky error and raises an interrupt, and the destination halts if that
-frame is needed again. AW and AR issue is arbitrated by byte weights, so
-neither direction starves.
+response is OKAY, and a write that ends in an error is retried from there. A
+read waits while the write buffer holds an unfinished write of its slot.
+Reads use 16 AXI IDs, one burst each, never crossing 4 KB, and an ID is
+reused only after its RLAST. Each port's retransmit queue is also the reorder
+buffer of the reads issued for that port. A read takes a queue entry and the
+payload words of its frame when the pop is accepted, so RREADY stays high and
+frames reach the port in pop order. The read tag is the queue entry, which
+carries the port. A returning frame whose metadata word does not match its
+request (sequence number, destination and slot) is never sent. A read error
+is retried. A write or read that keeps failing marks the entry as having no
+copy, sets a sticky error and raises an interrupt, and the destination halts
+if that frame is needed again. AW and AR issue take turns by deficit round
+robin on byte quanta, so neither direction starves.
+
+Each port's retransmit queue holds 512 payload words (16 KB) and four frames,
+and the pump pops for a port while its queue has a free entry and 280 free
+words. A port keeps sending retransmissions back to back when the queued
+frames last longer on the wire than a pop takes to fill the queue again. For
+a 1,400-byte frame with the DRAM model at its 0.4 µs maximum, that refill
+takes about 0.8 µs:
+
+.. list-table:: Pop to frame ready, 1,400-byte frame
+   :header-rows: 1
+
+   * - step
+     - time
+   * - pop pipeline, intake and burst split (about 30 cycles)
+     - 0.06 µs
+   * - AR behind one granted write burst of 128 beats
+     - 0.24 µs
+   * - DRAM latency
+     - 0.40 µs
+   * - 45 beats of read data and the metadata check
+     - 0.09 µs
+   * - total
+     - 0.79 µs
+
+A 1,400-byte frame takes 1,498 wire bytes, 0.48 µs at 25 Gb/s. An entry is
+freed when its last words move to the port, so at each pop three frames are
+still queued, 1.44 µs of wire time against the 0.79 µs refill. For 8,940-byte
+frames the words are the limit. One frame and 232 more words fit, so the next
+pop is made once 48 words of the frame being sent have left, and its other
+232 words (7,424 bytes, 2.4 µs) cover the refill of about 1.3 µs (281 beats
+of data take 0.53 µs). Frames shorter than about 700 bytes are refilled more
+slowly than they are sent, which the 1% retransmission load of the targets
+does not need. Four entries per port keep every pop within the allocator's 32
+pop references, together with the tracker's four pops in flight and the four
+frames being sent.
 
 Window tracker and frame state
 ------------------------------
@@ -383,56 +420,282 @@ and is dropped. Expiry first, the due bit is set and the ack clears it again.
 Timers and RTT
 --------------
 
-The wheel keeps one node per slot with previous and next links, deadline,
-destination, window position and epoch. Three levels of buckets (256 of 1 µs,
-64 of 256 µs, 64 of 16.4 ms) cover about one second. A higher-level bucket is
-moved into the level below during the period before it falls due, not at the
-boundary, so a timer due just after a level boundary still fires on its tick.
-Arm links a node, or moves it if it is already linked. Cancel unlinks it and
-also removes the slot's expiry if the wheel still holds it at its output.
-Expiry walks the bucket of the current tick. Arms and cancels are taken while
-the expiry output is held off, because the builder's arm must never wait on
-the retransmit path. The wheel applies arms and cancels in the order it takes
-them.
+The wheel keeps one node per slot with previous and next links, its bucket,
+deadline, destination, window position and epoch, in four RAMs behind
+``bru_ram_1r1w``. Bucket heads, tails and occupancy bits are flops. The wheel
+has its own time ``W``, which follows ``TIME_US`` one tick per cycle. The
+bucket of ``W`` is the due bucket, and ``W`` steps once that bucket is empty.
+There are three levels:
+
+- level 0: 512 buckets of 1 µs, indexed by deadline bits 8:0, holding the
+  current 256-µs block of ``W`` and the next one;
+- level 1: 128 buckets of 256 µs, indexed by bits 14:8, holding the rest of
+  the current 16,384-µs frame and the next frame;
+- level 2: 64 buckets of 16,384 µs, indexed by bits 19:14, up to 63 frames
+  (about 1 s) ahead.
+
+We move a higher-level bucket into the level below during the period before
+it falls due, not at the boundary. When ``W`` enters a block, the level-1
+bucket of the next block becomes the cascade source, and when it enters a
+frame, so does the level-2 bucket of the next frame. Level 0 and level 1
+therefore hold two blocks or frames at once, which is why they have twice the
+buckets of the first plan. ``W`` leaves a block only after both sources are
+empty. A source receives no new arms, because a deadline in the next block is
+placed in level 0 directly. At the real tick a cascade has 256 µs (136,000
+cycles) for at most 16,384 nodes, so it never holds ``W``. A timeout is at
+most ``RTO.MAX``, below 2^16 µs, so a deadline lies at most four frames
+ahead of ``TIME_US``. An arm whose deadline is more than 63 frames ahead of
+``W`` waits in the deadline pipeline until ``W`` catches up. This cannot
+happen unless ``W`` lags ``TIME_US`` by more than 59 frames.
+
+Arms and cancels pass a four-stage deadline pipeline (RTO and shift, shifted
+timeout clamped to ``RTO.MAX``, sum with the arm's ``TIME_US``), then a
+two-stage list pipeline. Stage 0 issues one operation and reads its node.
+Stage 1 applies it, with at most one write per RAM. The operations are:
+
+- arm, in two cycles: unlink the node if it is linked, then link it at the
+  tail of its bucket;
+- cancel: unlink the node, and remove the slot's expiry from the output
+  queue if it waits there;
+- pop: take the head of the due bucket and push it to the output queue;
+- cascade: take the head of a source bucket and link it in the level below.
+
+A pop or cascade that did not empty its bucket hands the next node to the
+read port in the same cycle, so a bucket drains at one node per cycle. Pops
+go ahead of cascades. Arms and cancels alternate with pops and cascades when
+both wait, so neither side starves. An arm is never held by the expiry
+output, because a full output queue only stops the pops.
+
+Stage 1 is the only place that changes list state, so the bucket flops need
+no forwarding. The RAMs return the old word when the node read in stage 0 is
+written in the same cycle, so stage 1 replaces the read word with the write
+of that cycle (next, previous and bucket RAMs). These cases meet on one
+node or bucket:
+
+- An arm or cancel of a node that stage 1 is popping or cascading sees the
+  bypassed bucket and unlinks from where the node now is, or nothing.
+- A pop or cascade never issues behind an arm, link or cancel, so the walk
+  continuation is known without the RAM word and the payload RAM needs no
+  bypass.
+- ``W`` does not step while stage 1 holds an arm or link. A placement is then
+  at most one step old. A node placed for ``W - 1`` lands either in the due
+  bucket or in the new cascade source, and is still found.
+- A cancel waits in its register behind every arm of the same slot that was
+  accepted before it or in the same cycle. Everything after the lanes is in
+  order, so the lists apply arms and cancels of one slot in the order they
+  were taken.
+
+An expiry already on ``m_expire_*`` stays there until it is taken. An arm
+does not remove an expiry that has already left the lists.
+
+After reset the bucket RAM is cleared over ``NUM_SLOTS`` cycles (31 µs),
+while every ready is low. A lane's ready is low only while it holds an arm
+not yet taken. With all lanes, the cancel and an expiry drain busy, an arm
+waits about 15 cycles at most (9 in the unit test).
+
+Two paths need checking in synthesis: the node RAM's read data to the next
+read address in a walk, and the 704-way head and tail select on the bucket
+read from RAM in an unlink. Neither has been timed yet.
 
 The builder arms a frame's timer when the frame leaves header insertion, with
-the deadline ``now + (RTO << min(retries, backoff cap))`` clamped to the
-destination's maximum and with the epoch the frame is sent under. Because the
-allocator sends the cancel only when it frees the slot, and the builder drops
-its reference only after the wheel has taken the arm, a timer armed by a
-retransmission that crossed its ack is always cancelled.
+the epoch the frame is sent under. Because the allocator sends the cancel
+only when it frees the slot, and the builder drops its reference only after
+the wheel has taken the arm, a timer armed by a retransmission that crossed
+its ack is always cancelled.
 
-``bru_rtt`` keeps SRTT and RTTVAR per destination from the echoed timestamps
-of accepted acks, with shifts only, and clamps RTO between the destination's
-bounds. Time is a 32-bit microsecond counter driven by a programmable
-prescaler.
+``bru_rtt`` keeps SRTT and RTTVAR per destination in flops. Both updates are
+single sums with the shifts folded in, so one stage reads and writes the
+state and samples of one destination may come back to back. The sum ``SRTT +
+4 RTTVAR`` is kept per destination, and every destination's RTO is clamped
+again each cycle, so a row write takes effect one cycle later. Time is a
+32-bit microsecond counter driven by a programmable prescaler.
 
 Egress scheduling
 -----------------
 
-Each port's scheduler grants new frames to the destinations of that port.
-Deficit round robin cannot hold every destination within one maximum frame of
-its weighted share over any 64 frames when weights differ, because it bunches
-a heavy destination's frames into the rounds the light ones skip. The
-scheduler therefore orders grants by virtual finish time (WF2Q+). A
-destination's finish tag grows by its frame's wire bytes times a
-software-written inverse weight, worked out by shifts and adds over several
-cycles, and the eligible destination with the smallest tag wins.
-Retransmitted bytes are charged to the destination's tag as well, so its
-retransmissions come out of its own share.
+Each port's scheduler grants new frames to the destinations of that port by
+the excess rule. It grants the eligible destination whose bytes would exceed
+its weighted share by the least if its next frame were added to the last 63
+frames of the port. Weights are taken over the destinations that are
+backlogged now, so the share moves with the set.
 
-A destination is eligible when one of its streams is frame-ready, its window
-and quota have room, its server address is resolved, it is enabled and
-neither dead nor halted, and its intake bucket has credit. A grant reserves
-queue space for a maximum frame. The splicer reports the real length, and the
-scheduler keeps at most one cut in flight per destination. Each new-frame
-queue holds at least two maximum frames.
+The rule is specified here and checked in the cycle model of the scheduler
+test ``sched_rule``. The built RTL still orders grants by virtual finish time
+(WF2Q+) and misses the fairness target (``make test-sched_fairness``).
+
+Grant history
+~~~~~~~~~~~~~
+
+Each port keeps a ring of its last frames, one entry per frame with the
+destination (5 bits) and the wire bytes (14 bits). A grant pushes an entry
+with the destination's estimated length, and the cut result corrects it to
+the real length. A refused cut turns its entry into an empty one that holds
+no frame, and the ring then keeps one more entry so that it still holds 63
+frames. Each retransmission that the builder sends is pushed too, so the
+destination's retransmitted bytes come out of its own share. The ring has 128
+cells in ``bru_ram_1r1w`` (flops at this size). Empty entries at the tail are
+skipped one per cycle.
+
+Beside the ring, each destination keeps two 20-bit byte sums:
+
+- ``B``: its bytes in the ring, updated on every push, correction and
+  eviction;
+- ``J``: the bytes pushed by backlogged destinations since it joined the
+  backlogged set, saturating, cleared while it is out of the set.
+
+The estimate of a destination's next frame is the wire length of its last new
+frame, and zero before the first frame of a session.
+
+Backlogged set
+~~~~~~~~~~~~~~
+
+A destination is backlogged while it is eligible or has a cut in flight, and
+for 64 cycles after that, so the set does not flicker between a cut result
+and the next ready. A destination held by its window, quota, intake bucket,
+address or state leaves the set after 64 cycles. It earns no share while it is
+out, and on return ``J`` limits its share to the bytes sent since it joined,
+so an idle period is not paid back as a burst.
+
+Decision
+~~~~~~~~
+
+For a candidate ``c``, with ``L`` its estimate, ``T`` the sum of ``B`` over the
+backlogged set, ``w`` the weights and ``W`` their sum over the set, the
+excess is ``B_c + L - (w_c / W) x (min(T, J_c) + L)``. The scheduler compares
+``W`` times that:
+
+``K_c = W' x (B_c + L) - w'_c x (min(T, J_c) + L)``
+
+- Weights are ``ceil(2^24 / INV_WEIGHT)``, 25 bits, from the existing serial
+  divider, one row at a time in 27 cycles.
+- ``W`` is summed over the set by an adder tree (5 stages), its leading one
+  found, and ``W`` and every ``w_c`` are shifted so that ``W'`` has its
+  leading one at bit 15. Bits shifted out are ORed into bit 0, so a weight
+  never becomes zero. This path runs all the time, about 7 cycles behind
+  the set.
+- Each product is formed by a radix-4 shift and add, least significant digit
+  first, with two bits dropped per step: 8 steps of one 22-bit add. The
+  result is the product over 2^16, within one unit (1 to 2 bytes).
+- ``K_c`` is 21 bits signed. The smallest eligible ``K_c`` wins, equal keys to
+  the lower index.
+
+There is no divide and no multiply on signals. Every stage holds one add or
+compare of at most 30 bits.
+
+.. list-table:: Decision pipeline
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - snapshot of ``B``, ``J``, estimates and the eligible and backlogged
+       masks
+   * - 1 to 5
+     - ``B_c + L`` and ``J_c + L`` per lane, tree sum ``T``
+   * - 6
+     - ``min(T, J_c) + L`` (compare and add side by side, then a select)
+   * - 2 to 9, 7 to 14
+     - the two products, 8 steps each
+   * - 15
+     - ``K_c``
+   * - 16 to 20
+     - minimum tree over 32 lanes
+   * - 21
+     - grant: the winner is checked again against this cycle's
+       eligibility, the port bucket, the queue credit and the cut handshake
+
+A snapshot enters every 8 cycles, because the multipliers are serial. A
+grant discards every decision in flight and starts a new one 3 cycles later,
+once its history entry is in. The next grant can therefore follow 24 cycles
+after a grant (``sched_rule`` measures 24). A minimum frame (64-byte
+payload, 162 wire bytes) lasts 27.6 cycles at 25 Gb/s, so each port keeps up
+with back-to-back minimum frames, with 3 cycles to spare. The history takes
+one event per cycle, grants first, and the other events wait in a small
+FIFO.
+
+Pacing and pop gating
+~~~~~~~~~~~~~~~~~~~~~
 
 The port token bucket paces every frame to the port rate, counting preamble,
-FCS and gap, and a retransmission may take it one frame negative. Intake
-buckets gate new frames only. Retransmitted bytes are charged to the intake
-bucket but never wait on it, so one slow server's retransmissions cannot block
-another's in the shared queue.
+FCS and gap. A grant takes the estimate from it and the cut result settles
+the difference, and a retransmission may take it one frame negative. The
+port's retransmit share is kept in the builder as before.
+
+Each destination has two buckets in wire bytes, filled on the microsecond
+tick:
+
+- the intake bucket, at the effective rate ``s_dest_intake_rate`` from the
+  loss monitor, up to ``INTAKE.BURST``;
+- the retransmit bucket, at the row's ``RETX_RATE`` (``cfg_dest_retx_rate``),
+  up to one maximum frame (9,038 bytes), filled at session start.
+
+New cuts need intake credit. Pops need intake credit and retransmit credit,
+and the scheduler drives ``m_dest_pop_allow`` for its own destinations (zero
+for the others). Every cut result and every pop (``s_pop_*``) is charged to
+the intake bucket, and a pop also to the retransmit bucket. Cuts and pops
+take turns at the intake bucket: a pop charged while the destination wants a
+cut holds further pops until the destination has been granted a cut or no
+longer wants one. New data thus gets at least every other frame of the
+intake, and retransmissions take all of it while the window is full. A pop
+already in the window's pipeline when the gate closes can overdraw a bucket
+by one frame.
+
+Results
+~~~~~~~
+
+The model runs the rule with the arithmetic above against the splicer,
+builder and retransmission models shared with the RTL tests
+(``make test-sched_rule``, seed 1). Each 64-frame window is compared with
+the share of every frame among the destinations backlogged when it was sent,
+which for a fixed set is the fairness target. The bound is one maximum frame,
+1,498 wire bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - worst over, under (bytes)
+   * - weights 3:1:1:1:1:1:1:1, 25 Gb/s
+     - 2,230, -2,118
+   * - weights 8:4:2:1:1:1:1:1, 25 Gb/s
+     - 2,554, -2,137
+   * - weights 3:1:1:1:1:1:1:1, 10 Gb/s
+     - 2,355, -3,212
+   * - weights 8:4:2:1:1:1:1:1, 10 Gb/s
+     - 2,554, -2,698
+   * - destination back after 300 frames idle
+     - 2,334, -2,728
+   * - weight commit, every window
+     - 14,879, -6,336
+   * - weight commit, windows from the commit on
+     - 1,770, -2,133
+   * - one destination held by its intake bucket, the seven others
+     - 2,016, -3,065
+   * - retransmissions of two destinations in the windows
+     - 2,418, -3,387
+   * - one of four stalled, the three others
+     - 1,997, -2,497
+   * - minimum frames (64-byte payload, bound 162 bytes)
+     - 259, -1,037
+
+With one of four destinations stalled, the three others get 123% of a
+quarter of the port each, and the stalled one retransmits 231 wire bytes per
+µs against a ``RETX_RATE`` of 200 (the bucket's 9,038 bytes included). With
+back-to-back minimum frames the grants fill 99.0% of the port (3,094.5 wire
+bytes per µs), with the closest grants 24 cycles apart.
+
+The rule misses the bound in every case as modelled. With no refused cuts the
+3:1:1:1:1:1:1:1 case comes to 990 bytes. The known causes are:
+
+- ``B`` keeps bytes a destination sent before it left the set, while ``J``
+  limits its share to the time since it joined, so a destination that
+  returns with old entries in the ring is held back. A per-destination sum of
+  its own bytes since joining, used as ``min(B, own)``, is the planned fix.
+- A destination's weight is converted 27 cycles per row after its commit, and
+  a destination is granted before its weight is in. It should stay
+  ineligible until then.
+- A weight commit is applied to the whole 63-frame history, so the changed
+  destination catches up or waits for up to a window.
 
 Packet builder
 --------------
@@ -680,10 +943,9 @@ Budgets
 - Timer wheel. Arms, cancels and expiries come to about 0.05 operations per
   cycle at full load. A level-2 cascade moves up to about 2,200 nodes, spread
   over the 256 µs before they fall due.
-- Fairness. Grants in virtual finish time order keep each backlogged
-  destination within about one maximum frame of its weighted share. The
-  reference model checks the 64-frame bound with unequal weights and the
-  frame lengths of 8,192-byte events.
+- Fairness. The built WF2Q+ order misses the 64-frame bound, and the excess
+  rule planned to replace it is described under egress scheduling with its
+  model results.
 - Timing. At the slow corner a 32-bit add takes 1.1 ns of the 1.875 ns
   period, so a stage holds at most one such add or compare. The 256-bit
   one's-complement sums, the byte rotator and wide priority encoders take two

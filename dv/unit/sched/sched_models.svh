@@ -155,3 +155,119 @@ class wf2q_reference;
     end
   endfunction
 endclass
+
+// SHARE OF A CHANGING SET
+// Each frame of a member destination is shared out among the members of that moment by
+// their weights of that moment, so a destination that joins late earns a share only from
+// its join, and a weight commit applies from the frame after it. Frames of destinations
+// outside the set (a stalled or rate-limited one) count in the window but earn no share.
+// Over a run with one fixed set this is the weighted share of the fairness target.
+typedef struct {
+  int dest;
+  int wire_bytes;
+  int cycle;
+} timed_frame_t;
+
+class share_window;
+  int  from_cycle [int][$];
+  int  to_cycle   [int][$];
+  int  inv_cycle  [int][$];
+  int  inv_value  [int][$];
+  real worst_over;
+  real worst_under;
+  int  worst_over_dest;
+  int  worst_under_dest;
+  int  worst_over_start;
+  int  worst_under_start;
+  int  windows;
+
+  function new();
+    worst_over = 0.0;
+    worst_under = 0.0;
+    worst_over_dest = -1;
+    worst_under_dest = -1;
+    windows = 0;
+  endfunction
+
+  // The destination is a member from one cycle up to another (exclusive).
+  function void member(int dest, int from, int to = 32'h7fffffff);
+    from_cycle[dest].push_back(from);
+    to_cycle[dest].push_back(to);
+  endfunction
+
+  function void weight(int dest, int from, int inv);
+    inv_cycle[dest].push_back(from);
+    inv_value[dest].push_back(inv);
+  endfunction
+
+  function bit is_member(int dest, int cycle);
+    if (!from_cycle.exists(dest)) return 1'b0;
+    foreach (from_cycle[dest][index]) begin
+      if (cycle >= from_cycle[dest][index] && cycle < to_cycle[dest][index]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function real weight_at(int dest, int cycle);
+    int inv;
+    inv = 0;
+    foreach (inv_cycle[dest][index]) if (cycle >= inv_cycle[dest][index]) inv = inv_value[dest][index];
+    return 65536.0 / real'(inv);
+  endfunction
+
+  // Windows whose first frame is at or after first_cycle are checked.
+  function void check(const ref timed_frame_t frames[$], input int window, input int first_cycle = 0);
+    real share[$][int];
+    real part[int];
+    real owed[int];
+    int bytes[int];
+    real total;
+    real excess;
+    int cycle;
+    int old;
+    foreach (from_cycle[dest]) begin
+      owed[dest] = 0.0;
+      bytes[dest] = 0;
+    end
+    foreach (frames[index]) begin
+      total = 0.0;
+      part.delete();
+      cycle = frames[index].cycle;
+      if (is_member(frames[index].dest, cycle)) begin
+        foreach (from_cycle[dest]) if (is_member(dest, cycle)) total += weight_at(dest, cycle);
+        foreach (from_cycle[dest]) begin
+          if (is_member(dest, cycle))
+            part[dest] = weight_at(dest, cycle) / total * real'(frames[index].wire_bytes);
+        end
+      end
+      share.push_back(part);
+    end
+    for (int index = 0; index < frames.size(); index++) begin
+      if (from_cycle.exists(frames[index].dest)) bytes[frames[index].dest] += frames[index].wire_bytes;
+      foreach (share[index][dest]) owed[dest] += share[index][dest];
+      if (index >= window) begin
+        old = index - window;
+        if (from_cycle.exists(frames[old].dest)) bytes[frames[old].dest] -= frames[old].wire_bytes;
+        foreach (share[old][dest]) owed[dest] -= share[old][dest];
+      end
+      if (index >= window - 1 && frames[index-window+1].cycle >= first_cycle) begin
+        windows++;
+        foreach (from_cycle[dest]) begin
+          // a destination is judged in the windows that end while it is a member
+          if (!is_member(dest, frames[index].cycle)) continue;
+          excess = real'(bytes[dest]) - owed[dest];
+          if (excess > worst_over) begin
+            worst_over = excess;
+            worst_over_dest = dest;
+            worst_over_start = index - window + 1;
+          end
+          if (excess < worst_under) begin
+            worst_under = excess;
+            worst_under_dest = dest;
+            worst_under_start = index - window + 1;
+          end
+        end
+      end
+    end
+  endfunction
+endclass
