@@ -18,7 +18,8 @@ VARIANTS := \
 	bru_pipeline:CANCEL_HELD_EXPIRY:false:free.slot.has.no.timer \
 	bru_messages:SELECTIVE_RELEASE:true:liveness.property \
 	bru_messages:NEW_FRAME_REFERENCE:false:timer.armed.on.a.freed.slot \
-	bru_messages:SWITCH_WITH_EPOCH:false:server.delivers.a.frame.twice
+	bru_messages:SWITCH_WITH_EPOCH:false:server.delivers.a.frame.twice \
+	bru_messages:REPORT_ONCE:false:one.dead.server.fails.over.twice
 
 VARIANT_NAMES := $(foreach v,$(VARIANTS),$(word 1,$(subst :, ,$(v)))_$(word 2,$(subst :, ,$(v))))
 

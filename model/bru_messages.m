@@ -18,6 +18,7 @@ const
   NETWORK : 2;                         -- messages in flight
   SERVERS : 2;
   EPOCHS : 2;
+  REPORTS : 2;                         -- dead reports on their way to the loss monitor
   READS : 2;                           -- read references per slot and epoch
   LIFETIME : SEQ_SPACE - HALF_SPACE;   -- frames a message may lag the newest one
 
@@ -29,6 +30,9 @@ const
   -- A selective ack releases the slot at once. The fix keeps the slot until
   -- the cumulative point passes it, so a replay can resend the frame.
   SELECTIVE_RELEASE : false;
+  -- The loss monitor accepts one report per epoch, which drops a second report
+  -- that arrives before the tracker has taken the replay.
+  REPORT_ONCE : true;
 
 type
   FrameCount : 0..FRAMES;
@@ -42,6 +46,7 @@ type
   BufferIndex : 0..HALF_SPACE - 1;
   ReadCount : 0..READS;
   ReadTotal : 0..READS * EPOCHS;
+  ReportIndex : 0..REPORTS - 1;
   NetworkIndex : scalarset(NETWORK);
 
   Kind : enum { DATA, ACK };
@@ -78,7 +83,10 @@ var
   slot : array [Frame] of SlotState;   -- undefined until allocated
   timer : array [Frame] of Epoch;      -- undefined when no timer is linked
   reading : array [Frame] of array [Epoch] of ReadCount;
-  failing : boolean;                   -- dead report out, pops held
+  failing : boolean;                   -- report accepted, replay not yet taken
+  report : array [ReportIndex] of Epoch;  -- undefined when empty
+  accepted : Epoch;                    -- epoch of the last accepted report
+  standby_valid : boolean;
   replaying : boolean;
   replay_pointer : FrameCount;
   replay_end : FrameCount;
@@ -148,6 +156,29 @@ begin
     message.base := base;
   end;
   post(message);
+end;
+
+-- DEAD REPORTS
+
+procedure post_report(stamp : Epoch);
+var
+  placed : boolean;
+begin
+  placed := false;
+  for r : ReportIndex do
+    if !isundefined(report[r]) then
+      if report[r] = stamp then
+        placed := true;
+      end;
+    end;
+  end;
+  for r : ReportIndex do
+    if !placed & isundefined(report[r]) then
+      report[r] := stamp;
+      placed := true;
+    end;
+  end;
+  assert placed "model limit on waiting reports";
 end;
 
 -- SLOTS AND TIMERS
@@ -383,6 +414,9 @@ begin
     end;
   end;
   failing := false;
+  undefine report;
+  undefine accepted;
+  standby_valid := true;
   replaying := false;
   undefine replay_pointer;
   undefine replay_end;
@@ -450,8 +484,7 @@ ruleset f : Frame do
       if replaying then
         error "dead report of the new epoch during replay";
       elsif !halted then
-        -- a second report before the switch is held, then dropped by its epoch
-        failing := true;
+        post_report(stamp);
       end;
     else
       entry[p].retries := entry[p].retries + 1;
@@ -460,29 +493,64 @@ ruleset f : Frame do
   end;
 end;
 
+-- A report waits between the tracker and the loss monitor, so reports of two
+-- frames at the retry limit can both be on their way when the first one fails
+-- the server over. Reports of one epoch that wait together are one report.
+ruleset r : ReportIndex do
+  rule "loss monitor takes dead report"
+    !isundefined(report[r])
+  ==>
+  var
+    stamp : Epoch;
+    live : boolean;
+  begin
+    stamp := report[r];
+    undefine report[r];
+    live := !halted & !replaying;
+    if stamp != epoch then
+      -- report of an old epoch
+      cover "a report of the dead server meets the replay" replaying;
+    elsif !live then
+      -- DEAD or HALTED
+    elsif REPORT_ONCE & !isundefined(accepted) & accepted = stamp then
+      -- second report of one epoch
+      cover "a second report arrives before the tracker takes the replay" failing;
+    else
+      if failing then
+        error "one dead server fails over twice";
+      end;
+      accepted := stamp;
+      if standby_valid then
+        failing := true;
+        standby_valid := false;
+      else
+        halted := true;                -- no standby left
+        cover "a silent standby is declared dead and the destination halts"
+          epoch = 1 & isundefined(session[1]);
+      end;
+    end;
+  end;
+end;
+
 rule "loss monitor switches server"
-  failing & !replaying & !halted & !SWITCH_WITH_EPOCH & server = epoch & epoch < EPOCHS - 1
+  failing & !replaying & !halted & !SWITCH_WITH_EPOCH & server = epoch
 ==>
 begin
   server := server + 1;
 end;
 
 rule "tracker accepts replay"
-  failing & !replaying & !halted & (SWITCH_WITH_EPOCH | server != epoch | epoch = EPOCHS - 1)
+  failing & !replaying & !halted & (SWITCH_WITH_EPOCH | server != epoch)
 ==>
 begin
-  if epoch = EPOCHS - 1 then
-    halted := true;                    -- no standby left
-    failing := false;
-  else
-    if SWITCH_WITH_EPOCH then
-      server := server + 1;
-    end;
-    epoch := epoch + 1;
-    replaying := true;
-    replay_pointer := base;
-    replay_end := next;
+  if SWITCH_WITH_EPOCH then
+    server := server + 1;
   end;
+  epoch := epoch + 1;
+  failing := false;
+  replaying := true;
+  replay_pointer := base;
+  replay_end := next;
 end;
 
 rule "replay mark"
@@ -493,7 +561,6 @@ var
 begin
   if replay_pointer = replay_end then
     replaying := false;
-    failing := false;
     undefine replay_pointer;
     undefine replay_end;
   else
@@ -508,7 +575,7 @@ begin
 end;
 
 rule "pump pops first due frame"
-  !failing & !replaying & !halted &
+  !replaying & !halted &
   exists p : Position do entry[p].state = INFLIGHT & entry[p].due end
 ==>
 var
@@ -619,7 +686,8 @@ invariant "in-flight frame has a timer, a due bit, a read or a queued copy"
     entry[p].state = INFLIGHT ->
       (entry[p].due | !isundefined(timer[entry[p].slot]) |
        reads_of(entry[p].slot) > 0 | entry[p].slot >= queue_head |
-       failing | halted)
+       failing | replaying | halted |
+       exists r : ReportIndex do !isundefined(report[r]) end)
   end;
 
 liveness "every frame is delivered and freed, or the destination halts"
