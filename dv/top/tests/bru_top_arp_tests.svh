@@ -139,12 +139,15 @@
       bit [63:0] v;
       bit [63:0] dropped;
       int sent = 0;
+      int first_window;
+      int last_window;
       map_streams(16, 4, 4);
       set_rto(0, 100, 1000);
       for (int d = 1; d < 4; d++) set_rto(d, 20, 200);
       start_block();
       foreach (used[i]) stream_events(used[i], 2000, 8192, 20);
       repeat (5000) @(posedge env.ctl.clk);
+      first_window = rate_window();
       while (env.sources_idle() == 0 && sent < 3000) begin
         bit [47:0] mac = {32'h02_bb_00_00, 16'(sent)};
         bit [31:0] ip = {8'd10, 8'd0, 8'd6, 8'(sent)};
@@ -152,13 +155,14 @@
         sent++;
         repeat (20) @(posedge env.ctl.clk);
       end
+      last_window = rate_window();
       wait_sources_or_fail(300000);
       settle(200000, "arp_flood");
       $display("arp_flood: %0d requests on port 0, %0d replies", sent, env.sb.arp_replies[0]);
       need(sent > 500, "arp_flood: the traffic ended before the flood built up");
-      if (env.sb.arp_replies[0] > 16 * (rate_window() + 1))
-        bru_log::error($sformatf("port 0 answered %0d requests, more than RATE_LIMIT.ARP per window",
-                                 env.sb.arp_replies[0]));
+      if (env.sb.arp_replies[0] < 16 || env.sb.arp_replies[0] > 16 * (last_window - first_window + 1))
+        bru_log::error($sformatf("port 0 answered %0d requests in %0d rate windows, RATE_LIMIT.ARP is 16",
+                                 env.sb.arp_replies[0], last_window - first_window + 1));
       for (int p = 1; p < 4; p++) begin
         env.regs.stat_port(p, BRU_STAT_PORT_ACKS_LO_OFFSET, v);
         env.regs.stat_port(p, BRU_STAT_PORT_ACKS_DROPPED_LO_OFFSET, dropped);

@@ -233,6 +233,8 @@
       real offer_gbps[4] = '{10.5, 0.0, 5.5, 5.5};
       real cap = 25.0 * 8192.0 / (8192.0 + 6.0 * 98.0);
       longint b0[4];
+      longint f0[4];
+      longint wire0;
       int stalled = 1;
       longint t0;
       longint t1;
@@ -277,11 +279,18 @@
       env.servers[stalled].silent_from = bru_cycle();
       repeat (40000) @(posedge env.ctl.clk);
       foreach (b0[d]) b0[d] = env.sb.dest_bytes[d];
+      foreach (f0[d]) f0[d] = env.sb.dest_tx[d];
+      wire0 = env.sb.tx_data_bytes[0] + 24 * env.sb.tx_data[0];
       t0 = bru_cycle();
       measuring = 1;
       repeat (160000) @(posedge env.ctl.clk);
       measuring = 0;
       t1 = bru_cycle();
+      $display("stalled_dest: port 0 carried %0.1f%% of its line rate, frames sent per destination %0d %0d %0d %0d",
+               100.0 * real'(env.sb.tx_data_bytes[0] + 24 * env.sb.tx_data[0] - wire0) /
+                   (real'(t1 - t0) * env.cfg.port_bytes_per_clk(0)),
+               env.sb.dest_tx[0] - f0[0], env.sb.dest_tx[1] - f0[1], env.sb.dest_tx[2] - f0[2],
+               env.sb.dest_tx[3] - f0[3]);
       for (int d = 0; d < 4; d++) begin
         real g = real'(env.sb.dest_bytes[d] - b0[d]) * 8.0 / (real'(t1 - t0) * 1.876);
         real share = cap * real'(w[d]) / 5.0;
@@ -294,8 +303,8 @@
                                      env.sb.max_occupancy[d], env.cfg.dests[d].quota));
           continue;
         end
-        $display("stalled_dest: destination %0d goodput %0.2f Gb/s, %0.1f%% of its weighted share %0.2f Gb/s (target 95%%), offered %0.2f, %0d cycles of XOFF on its streams",
-                 d, g, 100.0 * g / share, share, offer_gbps[d], xc);
+        $display("stalled_dest: destination %0d goodput %0.2f Gb/s, %0.1f%% of its weighted share %0.2f Gb/s (target 95%%), offered %0.2f, share among the three healthy ones %0.2f, %0d cycles of XOFF on its streams",
+                 d, g, 100.0 * g / share, share, offer_gbps[d], cap * real'(w[d]) / 4.0, xc);
         if (g < 0.95 * share)
           bru_log::error($sformatf("destination %0d kept %0.1f%% of its weighted share", d, 100.0 * g / share));
         if (xc != 0)
