@@ -249,6 +249,39 @@ task automatic case_reset_traffic();
   report_case("reset_traffic", errors_before);
 endtask
 
+// Two destinations fail over while the window takes no replay. The one whose replay is
+// still waiting inside the monitor is disabled and never replayed, and the offered one is.
+task automatic case_disable_waiting();
+  int errors_before = errors;
+  int offered;
+  int waiting;
+  replay_ready_percent = 0;
+  row_write(13, 1, 1, 3125, 32, 128, 200, 8'd70);
+  row_write(14, 1, 1, 3125, 32, 128, 200, 8'd80);
+  @(negedge clk);
+  s_dead_valid <= 1'b1;
+  s_dead_dest  <= 5'd13;
+  s_dead_epoch <= 8'd70;
+  @(negedge clk);
+  s_dead_dest  <= 5'd14;
+  s_dead_epoch <= 8'd80;
+  @(negedge clk);
+  s_dead_valid <= 1'b0;
+  wait_cycles(20);
+  if (!m_replay_valid) fail("disable_waiting: no replay offered");
+  offered = m_replay_dest;
+  waiting = (offered == 13) ? 14 : 13;
+  row_write(waiting, 0, 1, 3125, 32, 128, 200);
+  replays_expected[waiting]--;
+  wait_cycles(10);
+  replay_ready_percent = 100;
+  check_outcomes("disable_waiting");
+  if (replays_seen[offered] != 1 || replays_seen[waiting] != 0)
+    fail($sformatf(
+         "disable_waiting: %0d and %0d replays", replays_seen[offered], replays_seen[waiting]));
+  report_case("disable_waiting", errors_before);
+endtask
+
 task automatic run_cases(string only);
   if (only == "" || only == "multi_sample") begin
     case_multi_sample();
@@ -272,6 +305,10 @@ task automatic run_cases(string only);
   end
   if (only == "" || only == "many_dead") begin
     case_many_dead();
+    reset_block();
+  end
+  if (only == "" || only == "disable_waiting") begin
+    case_disable_waiting();
     reset_block();
   end
   if (only == "" || only == "reset_traffic") begin
