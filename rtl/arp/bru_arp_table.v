@@ -226,7 +226,7 @@ module bru_arp_table #(
       server_write_mac = 1'b1;
       server_next_state = STATE_OFF;
       server_next_pending = 1'b1;
-      server_next_stale = !server_known;
+      server_next_stale = !server_known || stale_reg[row_dest_reg];
     end else if (server_same) begin
       server_next_known   = server_known;
       server_next_state   = server_kept_state;
@@ -238,7 +238,7 @@ module bru_arp_table #(
       server_next_mac = standby_mac;
       server_next_state = swap_state;
       server_next_pending = 1'b1;
-      server_next_stale = !server_known;
+      server_next_stale = !server_known || stale_reg[row_dest_reg];
     end else begin
       server_next_known = 1'b0;
       server_next_state = fresh_state;

@@ -13,6 +13,7 @@ module tb_arp;
   localparam int SCAN_CYCLES = 2 * NUM_DESTS;
   localparam int SETTLE = 8;  // cycles a row write may take to show
   localparam int WATCHDOG_CYCLES = 600000;
+  localparam bit [47:0] RESET_REQUESTER = 48'h0200_00fa_0000;
 
   typedef byte unsigned bytes_t[$];
   typedef longint unsigned key_t;  // port in bits 33:32, IPv4 address in bits 31:0
@@ -116,10 +117,16 @@ module tb_arp;
   row_t row[NUM_DESTS];
   bit [47:0] previous_expected[NUM_DESTS];
   longint row_written_at[NUM_DESTS];
+  bit swap_valid[NUM_DESTS];  // the MAC of a swapped-in standby may still be in use
+  bit [47:0] swap_mac[NUM_DESTS];
+  key_t swap_key[NUM_DESTS];
+  longint swap_ended_at[NUM_DESTS];
   bit [47:0] host_mac[key_t];
   int host_drop[key_t];  // requests still to be ignored
   bit host_silent[key_t];
   bit [47:0] replied_mac[key_t];  // MAC of the last reply injected for the address
+  bit [47:0] replied_before[key_t];  // and the one before, while replies of both may be queued
+  longint replied_changed_at[key_t];
   longint request_times[key_t][$];
   longint unwanted_since[key_t];
   bit [47:0] update_mac[NUM_DESTS];
@@ -166,8 +173,7 @@ module tb_arp;
 
   function automatic bit wanted(key_t key);
     for (int d = 0; d < NUM_DESTS; d++) begin
-      if (!row[d].enable || key_of(row[d].port, row[d].server_ip) == key && row[d].server_mac != 0)
-        continue;
+      if (!row[d].enable) continue;
       if (key_of(row[d].port, row[d].server_ip) == key && row[d].server_mac == 0) return 1;
       if (row[d].standby_valid && row[d].standby_mac == 0 &&
           key_of(row[d].port, row[d].standby_ip) == key)
@@ -209,7 +215,18 @@ module tb_arp;
   end
 
   task automatic write_row(int dest, row_t value);
+    key_t standby_key = key_of(row[dest].port, row[dest].standby_ip);
     previous_expected[dest] = expected_mac(dest);
+    // A new server address equal to the old standby keeps the standby MAC if it was known.
+    swap_valid[dest] = 0;
+    if (value.server_mac == 0 && row[dest].standby_valid && value.port == row[dest].port &&
+        value.server_ip == row[dest].standby_ip &&
+        !(value.server_ip == row[dest].server_ip && row[dest].server_mac == 0)) begin
+      swap_valid[dest] = row[dest].standby_mac != 0 || replied_mac.exists(standby_key);
+      swap_mac[dest] = row[dest].standby_mac != 0 ? row[dest].standby_mac :
+          (replied_mac.exists(standby_key) ? replied_mac[standby_key] : 48'd0);
+      swap_key[dest] = key_of(value.port, value.server_ip);
+    end
     for (int k = 0; k < 2; k++) begin
       key_t old_key = k == 0 ? key_of(row[dest].port, row[dest].server_ip) :
           key_of(row[dest].port, row[dest].standby_ip);
@@ -282,7 +299,18 @@ module tb_arp;
   endtask
 
   task automatic inject_reply(int port, bit [31:0] ip, bit [47:0] mac, bit gratuitous = 0);
-    replied_mac[key_of(port, ip)] = mac;
+    key_t key = key_of(port, ip);
+    if (replied_mac.exists(key) && replied_mac[key] != mac) begin
+      replied_before[key] = replied_mac[key];
+      replied_changed_at[key] = cycle;
+    end
+    replied_mac[key] = mac;
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      if (swap_valid[d] && swap_key[d] == key) begin
+        swap_valid[d] = 0;
+        swap_ended_at[d] = cycle;
+      end
+    end
     inject(port, arp_frame(gratuitous ? 48'hffff_ffff_ffff : port_mac(port), mac, 2, mac, ip,
                            gratuitous ? 48'hffff_ffff_ffff : port_mac(port),
                            gratuitous ? ip : port_ip(port)));
@@ -365,7 +393,12 @@ module tb_arp;
       if (destination != 48'hffff_ffff_ffff) fail($sformatf("%s: request to %h", where, destination));
       if (target_mac != 0) fail($sformatf("%s: request target MAC %h", where, target_mac));
       if (!wanted(key) && !(unwanted_since.exists(key) && cycle - unwanted_since[key] < 300))
+      begin
         fail($sformatf("%s: request for %h, which no row resolves", where, target_ip));
+        if (trace) for (int e = 0; e < 64; e++) if (dut.table_unit.ip_reg[e] == target_ip)
+          $display("  entry %0d state %0d port %0d static %0d; row en %0d port %0d server %h/%h standby %0d %h/%h", e, dut.table_unit.state_reg[e], dut.table_unit.port_reg[e], dut.table_unit.static_reg[e],
+            row[e/2].enable, row[e/2].port, row[e/2].server_ip, row[e/2].server_mac, row[e/2].standby_valid, row[e/2].standby_ip, row[e/2].standby_mac);
+      end
       request_times[key].push_back(cycle);
       host_answer(port, target_ip);
     end else if (opcode == 2) begin
@@ -373,6 +406,9 @@ module tb_arp;
       answers_seen[port]++;
       if (loose_answers && destination[47:8] == 40'h0200_00ef_00 && target_mac == destination &&
           target_ip == (32'h0a00_d000 | 32'(destination[7:0])))
+        return;
+      // a request sent just before the mid-traffic reset may be taken before or after it
+      if (destination == RESET_REQUESTER && target_mac == destination && target_ip == 32'h0a00_fa00)
         return;
       if (expected_answers[port].size() == 0) begin
         fail($sformatf("%s: an answer that no request asked for", where));
@@ -414,9 +450,15 @@ module tb_arp;
   // UPDATES, RESOLVED AND PULSES
   logic [NUM_DESTS-1:0] resolved_before = 0;
 
+  // A reply with the old MAC may still be queued when the host changes it.
   function automatic bit mac_ok(int dest, bit [47:0] mac);
+    key_t key = key_of(row[dest].port, row[dest].server_ip);
     return mac == expected_mac(dest) ||
-        (cycle - row_written_at[dest] < SETTLE && mac == previous_expected[dest]);
+        (cycle - row_written_at[dest] < SETTLE && mac == previous_expected[dest]) ||
+        (row[dest].server_mac == 0 && replied_changed_at.exists(key) &&
+         cycle - replied_changed_at[key] < 200 && mac == replied_before[key]) ||
+        (row[dest].server_mac == 0 && (swap_valid[dest] || cycle - swap_ended_at[dest] < 200) &&
+         mac == swap_mac[dest]);
   endfunction
 
   always @(posedge clk) begin
@@ -508,6 +550,8 @@ module tb_arp;
       row[d] = make_row(0, 0, 0);
       update_mac[d] = 0;
       row_written_at[d] = -1000;
+      swap_valid[d] = 0;
+      swap_ended_at[d] = -1000;
     end
     foreach (expected_answers[p]) expected_answers[p] = {};
   endtask
@@ -754,7 +798,7 @@ module tb_arp;
 
   task automatic mid_traffic_reset();
     // requests and answers in flight, then reset
-    for (int p = 0; p < PORTS; p++) inject_request(p, 48'h0200_00fa_0000, 32'h0a00_fa00, port_ip(p), 0);
+    for (int p = 0; p < PORTS; p++) inject_request(p, RESET_REQUESTER, 32'h0a00_fa00, port_ip(p), 0);
     write_row(16, make_row(1, 0, server_ip_of(16)));
     add_host(0, server_ip_of(16), server_mac_of(16));
     idle(12);
@@ -784,6 +828,61 @@ module tb_arp;
     if (expected_answers[1].size() != 0) fail("mid_traffic_reset: first-cycle request not answered");
     if (m_dest_resolved != (32'd1 << 17)) fail($sformatf("mid_traffic_reset: resolved %h", m_dest_resolved));
     $display("mid_traffic_reset: done");
+  endtask
+
+  // RANDOM TRAFFIC
+  // Rows of destinations 21 to 31 draw their addresses from a small pool per port, so rows
+  // share addresses, swap in their standby and switch between static and dynamic. Hosts go
+  // silent, come back and change their MAC. At the end every host answers, and every enabled
+  // row must be resolved with the MAC of its server once a refresh time has passed.
+  function automatic bit [31:0] pool_ip(int port, int k);
+    return 32'h0a10_0000 | (32'(port) << 8) | 32'(k + 1);
+  endfunction
+
+  task automatic random_traffic(int operations);
+    int version = 1;
+    for (int p = 0; p < PORTS; p++)
+      for (int k = 0; k < 6; k++) add_host(p, pool_ip(p, k), 48'h0210_0000_0000 | 48'(pool_ip(p, k)));
+    for (int n = 0; n < operations; n++) begin
+      int choice = $urandom % 10;
+      int d = 21 + $urandom % 11;
+      int p = $urandom % PORTS;
+      key_t key = key_of(p, pool_ip(p, $urandom % 6));
+      if (choice < 4) begin
+        row_t value = make_row($urandom % 5 != 0, p, pool_ip(p, $urandom % 6));
+        if ($urandom % 4 == 0) value.server_mac = 48'h0230_0000_0000 | 48'($urandom);
+        value.standby_valid = $urandom % 2;
+        value.standby_ip = pool_ip(p, $urandom % 6);
+        if ($urandom % 4 == 0) value.standby_mac = 48'h0240_0000_0000 | 48'($urandom);
+        write_row(d, value);
+      end else if (choice < 6) begin
+        // the failover commit: the standby moves into the server fields
+        row_t value = row[d];
+        if (value.standby_valid) begin
+          value.server_ip = value.standby_ip;
+          value.server_mac = value.standby_mac;
+          value.standby_valid = 0;
+          value.standby_mac = 0;
+          write_row(d, value);
+        end
+      end else if (choice < 8) begin
+        host_silent[key] = !host_silent[key];
+      end else begin
+        host_mac[key] = 48'h0250_0000_0000 | (48'(version++) << 24) | 48'(key[31:0] & 32'hffff);
+        if ($urandom % 2) inject_reply(int'(key >> 32), key[31:0], host_mac[key], 1);
+      end
+      idle($urandom % 120);
+    end
+    foreach (host_silent[k]) host_silent[k] = 0;
+    foreach (host_drop[k]) host_drop[k] = 0;
+    idle(((REFRESH_MS + 1) * 1000 + (ATTEMPTS + 2) * RETRY_US) * TICK_CYCLES + 4 * SCAN_CYCLES);
+    for (int d = 21; d < NUM_DESTS; d++) begin
+      if (!row[d].enable) continue;
+      if (!m_dest_resolved[d]) fail($sformatf("random_traffic: dest %0d unresolved at the end", d));
+      else if (update_mac[d] != expected_mac(d))
+        fail($sformatf("random_traffic: dest %0d MAC %h, expected %h", d, update_mac[d], expected_mac(d)));
+    end
+    $display("random_traffic: done");
   endtask
 
   task automatic check_counts();
@@ -817,6 +916,7 @@ module tb_arp;
     own_requests();
     flood();
     shared_and_malformed();
+    random_traffic(1500);
     check_counts();
     mid_traffic_reset();
     if (errors == 0) $display("TEST arp PASS");
