@@ -19,5 +19,9 @@ bind bru_arp bru_arp_chk #(
     .m_stat_answered    (m_stat_answered),
     .m_stat_limited     (m_stat_limited),
     .m_err_arp_fail     (m_err_arp_fail),
-    .m_err_arp_fail_dest(m_err_arp_fail_dest)
+    .m_err_arp_fail_dest(m_err_arp_fail_dest),
+    .request_valid      (request_valid),
+    .request_busy       (request_busy),
+    .answer_valid       (answer_valid),
+    .answer_busy        (answer_busy)
 );

@@ -19,7 +19,11 @@ module bru_arp_chk #(
     input logic m_stat_answered,
     input logic m_stat_limited,
     input logic m_err_arp_fail,
-    input logic [4:0] m_err_arp_fail_dest
+    input logic [4:0] m_err_arp_fail_dest,
+    input logic [3:0] request_valid,
+    input logic [3:0] request_busy,
+    input logic [3:0] answer_valid,
+    input logic [3:0] answer_busy
 );
 
   // RESET
@@ -36,6 +40,17 @@ module bru_arp_chk #(
   a_fail_dest :
   assert property (@(posedge clk) disable iff (rst)
     m_err_arp_fail |-> m_err_arp_fail_dest < NUM_DESTS);
+
+  // SENDER SLOTS
+  // A slot is loaded only while empty, so no request or answer is overwritten.
+  a_request_slot_free :
+  assert property (@(posedge clk) disable iff (rst) (request_valid & request_busy) == 4'd0);
+
+  a_answer_slot_free :
+  assert property (@(posedge clk) disable iff (rst) (answer_valid & answer_busy) == 4'd0);
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(request_valid));
 
   a_answer_outcome :
   assert property (@(posedge clk) disable iff (rst) !(m_stat_answered && m_stat_limited));
