@@ -393,12 +393,7 @@ module tb_arp;
       if (destination != 48'hffff_ffff_ffff) fail($sformatf("%s: request to %h", where, destination));
       if (target_mac != 0) fail($sformatf("%s: request target MAC %h", where, target_mac));
       if (!wanted(key) && !(unwanted_since.exists(key) && cycle - unwanted_since[key] < 300))
-      begin
         fail($sformatf("%s: request for %h, which no row resolves", where, target_ip));
-        if (trace) for (int e = 0; e < 64; e++) if (dut.table_unit.ip_reg[e] == target_ip)
-          $display("  entry %0d state %0d port %0d static %0d; row en %0d port %0d server %h/%h standby %0d %h/%h", e, dut.table_unit.state_reg[e], dut.table_unit.port_reg[e], dut.table_unit.static_reg[e],
-            row[e/2].enable, row[e/2].port, row[e/2].server_ip, row[e/2].server_mac, row[e/2].standby_valid, row[e/2].standby_ip, row[e/2].standby_mac);
-      end
       request_times[key].push_back(cycle);
       host_answer(port, target_ip);
     end else if (opcode == 2) begin
