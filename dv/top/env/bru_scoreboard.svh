@@ -269,13 +269,18 @@ class bru_scoreboard extends bru_delivery_sink;
       if (p.arp_sha != cfg.ports[port].mac || p.arp_spa != cfg.ports[port].ip)
         bru_log::error($sformatf("%s: ARP sender %012h %s", who, p.arp_sha, bru_ip_str(p.arp_spa)));
       arp_out[port].push_back(p);
+      for (int i = 42; i < f.size(); i++)
+        if (f[i] != 0) begin
+          bru_log::error($sformatf("%s: ARP padding byte %0d is %02h", who, i, f[i]));
+          break;
+        end
       if (p.arp_op == 1) begin
         longint start = macs[port] != null ? macs[port].frame_start : bru_cycle();
         longint now_us = (start - time_origin) / cycles_per_us;
         bit [63:0] key = {32'(port), p.arp_tpa};
         arp_requests[port]++;
-        if (p.eth_dst != MAC_BROADCAST)
-          bru_log::error($sformatf("%s: ARP request to %012h, not broadcast", who, p.eth_dst));
+        if (p.eth_dst != MAC_BROADCAST || p.arp_tha != 0)
+          bru_log::error($sformatf("%s: ARP request to %012h, target MAC %012h", who, p.eth_dst, p.arp_tha));
         if (arp_last_us.exists(key) && now_us - arp_last_us[key] < cfg.arp_retry_us - 1)
           bru_log::error($sformatf("%s: ARP requests for %s %0d us apart, ARP_TIMING.RETRY_US %0d",
                                    who, bru_ip_str(p.arp_tpa), now_us - arp_last_us[key], cfg.arp_retry_us));
@@ -357,6 +362,10 @@ class bru_scoreboard extends bru_delivery_sink;
     if (cfg.dests[d].prev_open && p.ip_dst == cfg.dests[d].server_ip &&
         p.eth_dst == cfg.dests[d].wire_mac())
       cfg.dests[d].prev_open = 0;
+    // the address and the epoch must change in one cycle
+    if (cfg.dests[d].prev_open && p.ip_dst == cfg.dests[d].prev_ip && p.eth_dst == cfg.dests[d].prev_mac)
+      bru_log::error($sformatf("%s: %s sent to the old server %s under the new epoch", who, h.sprint(),
+                               bru_ip_str(p.ip_dst)));
     if (h.length != p.payload_len - BRU_HDR_BYTES)
       bru_log::error($sformatf(
                      "%s: header length %0d, UDP payload %0d", who, h.length, p.payload_len));

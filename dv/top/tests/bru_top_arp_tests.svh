@@ -48,20 +48,38 @@
                                  env.sb.arp_requests[0]));
     endtask
 
-    // The server moves to a new IPv4 and MAC address. Software commits the
-    // new IPv4 address with a zero MAC, so the block resolves it again.
-    // Frames still on their way to the old address are lost and resent.
+    // The server's MAC changes and it announces the new one with a
+    // gratuitous ARP reply, which the block takes at once. Frames still in
+    // the builder may leave with the old MAC, and those are lost and resent.
+    // Then the server moves to a new IPv4 and MAC address, and software
+    // commits the new IPv4 address with a zero MAC, so the block resolves it
+    // again.
     task t_arp_mac_change();
       bit [47:0] new_mac = 48'h02_53_56_00_01_00;
       bit [31:0] new_ip = 32'h0a00_0163;
+      bit [47:0] nic_mac = 48'h02_53_56_00_02_00;
       longint requests;
+      bytes_t g;
       map_streams(2, 1, 1);
       arp_dest(0);
       env.cfg.arp_retry_us = 100;
       set_rto(0, 20, 200);
       start_block();
       foreach (used[i]) stream_events(used[i], 1, 6000, 40, 4000);
-      repeat (40000) @(posedge env.ctl.clk);
+      repeat (30000) @(posedge env.ctl.clk);
+      env.cfg.dests[0].prev_ip = env.cfg.dests[0].server_ip;
+      env.cfg.dests[0].prev_mac = env.cfg.dests[0].resolved_mac;
+      env.cfg.dests[0].prev_until = 64'h7fff_ffff_ffff_ffff;
+      env.servers[0].mac = nic_mac;
+      env.cfg.dests[0].resolved_mac = nic_mac;
+      g = bru_build_arp(2, env.cfg.ports[0].mac, nic_mac, env.cfg.dests[0].server_ip,
+                        env.cfg.ports[0].mac, env.cfg.ports[0].ip);
+      env.mac[0].rx_send(g);
+      repeat (2000) @(posedge env.ctl.clk);
+      env.cfg.dests[0].prev_until = bru_cycle();
+      repeat (30000) @(posedge env.ctl.clk);
+      $display("arp_mac_change: %0d frames reached the server at its old MAC after the gratuitous reply",
+               env.servers[0].misaddressed);
       requests = env.sb.arp_requests[0];
       env.net[0].stray_ok = 1;
       env.cfg.dests[0].prev_ip = env.cfg.dests[0].server_ip;
@@ -104,7 +122,9 @@
           env.mac[p].rx_send(arp_request(p, mac, ip, env.cfg.ports[p].ip));
           if (k == 3) env.mac[p].rx_send(arp_request(p, mac, ip, env.cfg.ports[p].ip + 7));
         end
-        repeat (bru_urange(50, 400)) @(posedge env.ctl.clk);
+        // an answer may wait for the frame in progress, and a request that
+        // comes before it starts is dropped
+        repeat (bru_urange(700, 900)) @(posedge env.ctl.clk);
       end
       repeat (5000) @(posedge env.ctl.clk);
       need(rate_window() == window, "arp_own_ip: the requests crossed a rate window");
@@ -121,6 +141,10 @@
                  p, replies, limit);
         expect_eq($sformatf("port %0d ARP replies", p), replies, limit);
       end
+      env.regs.rd64(BRU_STAT_GLOBAL_ARP_ANSWERED_LO, v);
+      expect_eq("ARP_ANSWERED", v, 4 * limit);
+      env.regs.rd64(BRU_STAT_GLOBAL_ARP_LIMITED_LO, v);
+      expect_eq("ARP_LIMITED", v, 4 * (8 - limit));
       wait_sources_or_fail(300000);
       settle(200000, "arp_own_ip");
       for (int p = 0; p < 4; p++) begin
