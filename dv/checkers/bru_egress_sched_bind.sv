@@ -24,6 +24,10 @@ bind bru_egress_sched bru_egress_sched_chk #(
     .s_dest_quota_room  (s_dest_quota_room),
     .s_dest_resolved    (s_dest_resolved),
     .s_dest_halted      (s_dest_halted),
+    .s_pop_valid        (s_pop_valid),
+    .s_pop_dest         (s_pop_dest),
+    .s_tick             (s_tick),
+    .m_dest_pop_allow   (m_dest_pop_allow),
     .intake_credit      (intake_credit),
     .busy               (busy_reg),
     .grant              (grant),
@@ -35,5 +39,6 @@ bind bru_egress_sched bru_egress_sched_chk #(
     .cut_charge_room    (charge.cut_queue.s_ready),
     .retx_charge_push   (charge.retx_queue.s_valid),
     .retx_charge_room   (charge.retx_queue.s_ready),
-    .lead               (tags.m_lead)
+    .lead               (tags.m_lead),
+    .tick_waiting       (intake.tick_wait_reg)
 );

@@ -24,6 +24,10 @@ module bru_egress_sched_chk #(
     input logic [             NUM_DESTS-1:0] s_dest_quota_room,
     input logic [             NUM_DESTS-1:0] s_dest_resolved,
     input logic [             NUM_DESTS-1:0] s_dest_halted,
+    input logic                              s_pop_valid,
+    input logic [                       4:0] s_pop_dest,
+    input logic                              s_tick,
+    input logic [             NUM_DESTS-1:0] m_dest_pop_allow,
     // internal state
     input logic [             NUM_DESTS-1:0] intake_credit,
     input logic [             NUM_DESTS-1:0] busy,
@@ -36,7 +40,8 @@ module bru_egress_sched_chk #(
     input logic                              cut_charge_room,
     input logic                              retx_charge_push,
     input logic                              retx_charge_room,
-    input logic [          NUM_DESTS*32-1:0] lead
+    input logic [          NUM_DESTS*32-1:0] lead,
+    input logic                              tick_waiting
 );
 
   localparam int RESERVE_WORDS = 281;
@@ -73,6 +78,40 @@ module bru_egress_sched_chk #(
       rst
   ) |-> free_words == QUEUE_WORDS && free_frames == QUEUE_FRAMES && busy == '0)
   else $error("bru_egress_sched_chk: credits or cuts not cleared by reset");
+
+  pop_allow_idle_in_reset :
+  assert property (@(posedge clk) rst |-> m_dest_pop_allow == '0)
+  else $error("bru_egress_sched_chk: m_dest_pop_allow high in reset");
+
+  // POP GATING
+  // A pop takes its destination's allowance away in the next cycle, and only enabled
+  // destinations of this port are ever allowed.
+  logic pop_seen;
+  logic [4:0] pop_seen_dest;
+
+  always_ff @(posedge clk) begin
+    pop_seen <= !rst && s_pop_valid && s_pop_dest < NUM_DESTS;
+    pop_seen_dest <= s_pop_dest;
+  end
+
+  pop_closes_allow :
+  assert property (@(posedge clk) disable iff (rst) pop_seen |-> !m_dest_pop_allow[pop_seen_dest])
+  else $error("bru_egress_sched_chk: destination %0d still allowed after its pop", pop_seen_dest);
+
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : allow_rows
+    allow_enabled_own_port :
+    assert property (@(posedge clk) disable iff (rst) clocked && !$past(
+        rst
+    ) && m_dest_pop_allow[dest] |-> $past(
+        row_enable[dest] && row_port[dest] == PORT
+    ))
+    else $error("bru_egress_sched_chk: pops allowed for destination %0d off this port", dest);
+  end
+
+  // Pops never come so close together that a tick waits until the next one.
+  tick_kept :
+  assert property (@(posedge clk) disable iff (rst) s_tick |-> !tick_waiting)
+  else $error("bru_egress_sched_chk: microsecond tick lost behind pop charges");
 
   // CUT HANDSHAKE
   cut_hold :

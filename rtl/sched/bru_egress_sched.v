@@ -1,4 +1,4 @@
-// Per-port egress scheduler: weighted fair grants of new frames under port and intake pacing.
+// Per-port egress scheduler: weighted fair grants of new frames, pacing and pop gating.
 module bru_egress_sched (
     clk,
     rst,
@@ -8,8 +8,9 @@ module bru_egress_sched (
     cfg_dest_enable,
     cfg_dest_port,
     cfg_dest_inv_weight,
-    cfg_dest_intake_rate,
     cfg_dest_intake_burst,
+    cfg_dest_retx_rate,
+    s_dest_intake_rate,
     s_dest_ready,
     s_dest_window_room,
     s_dest_quota_room,
@@ -27,8 +28,12 @@ module bru_egress_sched (
     s_retx_sent_valid,
     s_retx_sent_dest,
     s_retx_sent_length,
+    s_pop_valid,
+    s_pop_dest,
+    s_pop_length,
     s_tick,
-    m_dest_cut_busy
+    m_dest_cut_busy,
+    m_dest_pop_allow
 );
 
   parameter PORT = 0;
@@ -68,6 +73,7 @@ module bru_egress_sched (
   localparam [INV_W-1:0] INV_RESET = 256;
   localparam [RATE_W-1:0] RATE_RESET = 3125;
   localparam [BURST_W-1:0] BURST_RESET = 16384;
+  localparam [RATE_W-1:0] RETX_RATE_RESET = 3125;
 
   // Every outstanding cut charge belongs to a destination with a cut in flight, and each
   // such cut holds one queue reservation, so this depth never overflows.
@@ -87,8 +93,9 @@ module bru_egress_sched (
   input wire cfg_dest_enable;
   input wire [BRU_PORT_W-1:0] cfg_dest_port;
   input wire [INV_W-1:0] cfg_dest_inv_weight;
-  input wire [RATE_W-1:0] cfg_dest_intake_rate;
   input wire [BURST_W-1:0] cfg_dest_intake_burst;
+  input wire [RATE_W-1:0] cfg_dest_retx_rate;
+  input wire [NUM_DESTS*RATE_W-1:0] s_dest_intake_rate;
 
   // ELIGIBILITY INPUTS
   input wire [NUM_DESTS-1:0] s_dest_ready;
@@ -112,8 +119,12 @@ module bru_egress_sched (
   input wire s_retx_sent_valid;
   input wire [BRU_DEST_W-1:0] s_retx_sent_dest;
   input wire [BRU_LEN_W-1:0] s_retx_sent_length;
+  input wire s_pop_valid;
+  input wire [BRU_DEST_W-1:0] s_pop_dest;
+  input wire [BRU_LEN_W-1:0] s_pop_length;
   input wire s_tick;
   output wire [NUM_DESTS-1:0] m_dest_cut_busy;
+  output wire [NUM_DESTS-1:0] m_dest_pop_allow;
 
   // INTERNAL WIRES
   wire [NUM_DESTS*TAG_W-1:0] lead;
@@ -138,6 +149,7 @@ module bru_egress_sched (
   wire [TAG_W-1:0] apply_advance;
   wire apply_fire = apply_valid && apply_ready;
   wire [NUM_DESTS-1:0] intake_credit;
+  wire [NUM_DESTS-1:0] pop_credit;
   wire port_credit;
   wire grant;
   wire jump;
@@ -146,8 +158,9 @@ module bru_egress_sched (
   reg [NUM_DESTS-1:0] enable_reg;
   reg [NUM_DESTS*BRU_PORT_W-1:0] port_reg;
   reg [NUM_DESTS*INV_W-1:0] inv_reg;
-  reg [NUM_DESTS*RATE_W-1:0] rate_reg;
   reg [NUM_DESTS*BURST_W-1:0] burst_reg;
+  reg [NUM_DESTS*RATE_W-1:0] retx_rate_reg;
+  reg [NUM_DESTS*RATE_W-1:0] rate_reg;  // effective intake rates
   reg start_valid_reg;
   reg [DEST_INDEX_W-1:0] start_dest_reg;
   reg [INV_W-1:0] start_inv_reg;
@@ -171,19 +184,27 @@ module bru_egress_sched (
       enable_reg <= {NUM_DESTS{1'b0}};
       port_reg   <= {(NUM_DESTS * BRU_PORT_W) {1'b0}};
       inv_reg    <= {NUM_DESTS{INV_RESET}};
-      rate_reg   <= {NUM_DESTS{RATE_RESET}};
       burst_reg  <= {NUM_DESTS{BURST_RESET}};
+      retx_rate_reg <= {NUM_DESTS{RETX_RATE_RESET}};
     end else if (row_write) begin
       enable_reg[row_dest] <= cfg_dest_enable;
       port_reg[row_dest*BRU_PORT_W+:BRU_PORT_W] <= cfg_dest_port;
       inv_reg[row_dest*INV_W+:INV_W] <= cfg_dest_inv_weight;
-      rate_reg[row_dest*RATE_W+:RATE_W] <= cfg_dest_intake_rate;
       burst_reg[row_dest*BURST_W+:BURST_W] <= cfg_dest_intake_burst;
+      retx_rate_reg[row_dest*RATE_W+:RATE_W] <= cfg_dest_retx_rate;
     end
   end
 
-  // A rising enable starts a session: the tag meets the virtual time and the intake
-  // bucket is filled one cycle after the row lands.
+  always @(posedge clk) begin
+    if (rst) begin
+      rate_reg <= {NUM_DESTS{RATE_RESET}};
+    end else begin
+      rate_reg <= s_dest_intake_rate;
+    end
+  end
+
+  // A rising enable starts a session: the tag meets the virtual time and the intake and
+  // retransmit buckets are filled one cycle after the row lands.
   always @(posedge clk) begin
     if (rst) begin
       start_valid_reg <= 1'b0;
@@ -215,14 +236,18 @@ module bru_egress_sched (
     end
   endgenerate
 
-  wire [NUM_DESTS-1:0] eligible = s_dest_ready & s_dest_window_room & s_dest_quota_room &
-      s_dest_resolved & ~s_dest_halted & enable_reg & own_port & intake_credit & ~busy_reg;
+  reg [NUM_DESTS-1:0] want_reg;  // would take a cut but for intake credit
+  wire [NUM_DESTS-1:0] want = s_dest_ready & s_dest_window_room & s_dest_quota_room &
+      s_dest_resolved & ~s_dest_halted & enable_reg & own_port;
+  wire [NUM_DESTS-1:0] eligible = want & intake_credit & ~busy_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       eligible_reg <= {NUM_DESTS{1'b0}};
+      want_reg     <= {NUM_DESTS{1'b0}};
     end else begin
       eligible_reg <= eligible;
+      want_reg     <= want;
     end
   end
 
@@ -261,6 +286,52 @@ module bru_egress_sched (
     end
     if (s_queue_credit_valid) begin
       credit_words_reg <= s_queue_credit_words;
+    end
+  end
+
+  // RETRANSMISSION POPS
+  // Only pops of this port's destinations are charged. A pop takes the destination's pop
+  // allowance away at once, before its charge reaches the buckets. Pops reach the buckets
+  // one cycle late, and so do grants for the turn rule, so a pop in the cycle the cut
+  // request rises counts as after the cut.
+  reg pop_valid_reg;
+  reg [DEST_INDEX_W-1:0] pop_dest_reg;
+  reg [WIRE_W-1:0] pop_wire_reg;
+  reg [NUM_DESTS-1:0] allow_reg;
+  reg turn_grant_reg;
+  reg [DEST_INDEX_W-1:0] m_cut_dest_reg;
+
+  wire pop_in_range;
+
+  generate
+    if (NUM_DESTS < (1 << BRU_DEST_W)) begin : pop_index_check
+      assign pop_in_range = s_pop_dest < NUM_DESTS;
+    end else begin : pop_index_full
+      assign pop_in_range = 1'b1;
+    end
+  endgenerate
+
+  wire [DEST_INDEX_W-1:0] pop_dest = s_pop_dest[DEST_INDEX_W-1:0];
+  wire pop_own = s_pop_valid && pop_in_range && own_port[pop_dest];
+  wire [NUM_DESTS-1:0] pop_hold = ({{(NUM_DESTS - 1) {1'b0}}, pop_own} << pop_dest) |
+      ({{(NUM_DESTS - 1) {1'b0}}, pop_valid_reg} << pop_dest_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pop_valid_reg  <= 1'b0;
+      allow_reg      <= {NUM_DESTS{1'b0}};
+      turn_grant_reg <= 1'b0;
+    end else begin
+      pop_valid_reg  <= pop_own;
+      turn_grant_reg <= grant;
+      allow_reg      <= enable_reg & own_port & pop_credit & ~pop_hold;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_pop_valid) begin
+      pop_dest_reg <= pop_dest;
+      pop_wire_reg <= s_pop_length + WIRE_OVERHEAD;
     end
   end
 
@@ -399,26 +470,36 @@ module bru_egress_sched (
       .m_apply_advance    (apply_advance)
   );
 
-  // INTAKE BUCKETS
+  // INTAKE AND RETRANSMIT BUCKETS
   bru_egress_sched_intake #(
       .NUM_DESTS   (NUM_DESTS),
       .DEST_INDEX_W(DEST_INDEX_W),
       .RATE_W      (RATE_W),
       .BURST_W     (BURST_W),
-      .WIRE_W      (WIRE_W)
+      .WIRE_W      (WIRE_W),
+      .RETX_DEPTH  (WIRE_MAX)
   ) intake (
       .clk          (clk),
       .rst          (rst),
       .s_tick       (s_tick),
       .s_rate       (rate_reg),
       .s_burst      (burst_reg),
+      .s_retx_rate  (retx_rate_reg),
       .s_start_valid(start_valid_reg),
       .s_start_dest (start_dest_reg),
-      .s_apply_valid(apply_fire),
+      .s_apply_valid(apply_valid),
+      .s_apply_new  (apply_new),
       .s_apply_dest (apply_dest),
       .s_apply_wire (apply_wire),
       .m_apply_ready(apply_ready),
-      .m_credit     (intake_credit)
+      .s_pop_valid  (pop_valid_reg),
+      .s_pop_dest   (pop_dest_reg),
+      .s_pop_wire   (pop_wire_reg),
+      .s_want       (want_reg),
+      .s_grant_valid(turn_grant_reg),
+      .s_grant_dest (m_cut_dest_reg),
+      .m_credit     (intake_credit),
+      .m_pop_credit (pop_credit)
   );
 
   // PORT BUCKET
@@ -499,7 +580,6 @@ module bru_egress_sched (
   reg [SUM_WORDS_W-1:0] free_words_reg;
   reg [FRAMES_W-1:0] free_frames_reg;
   reg m_cut_valid_reg;
-  reg [DEST_INDEX_W-1:0] m_cut_dest_reg;
 
   wire queue_credit = free_words_reg >= RESERVE_WORDS && free_frames_reg != FRAMES_ZERO;
   // A grant takes its reservation one cycle later, which is safe because the next grant
@@ -573,5 +653,6 @@ module bru_egress_sched (
   assign m_cut_valid = m_cut_valid_reg && !rst;
   assign m_cut_dest = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, m_cut_dest_reg};
   assign m_dest_cut_busy = busy_reg;
+  assign m_dest_pop_allow = allow_reg & {NUM_DESTS{!rst}};
 
 endmodule

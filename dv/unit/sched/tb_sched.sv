@@ -17,38 +17,41 @@ module tb_sched;
   localparam int RATE_10G = 1250;
   localparam real PACE_TOLERANCE = 0.01;
   localparam int FULL_INTAKE = 65535;
-  localparam int WATCHDOG_CYCLES = 8_000_000;
+  localparam int WATCHDOG_CYCLES = 12_000_000;
 
   // DUT PORTS
-  logic                 clk = 1'b0;
-  logic                 rst = 1'b1;
-  logic                 cfg_port_rate_25g;
-  logic                 cfg_dest_we;
-  logic [          4:0] cfg_dest_index;
-  logic                 cfg_dest_enable;
-  logic [          1:0] cfg_dest_port;
-  logic [         15:0] cfg_dest_inv_weight;
-  logic [         15:0] cfg_dest_intake_rate;
-  logic [         15:0] cfg_dest_intake_burst;
-  logic [NUM_DESTS-1:0] s_dest_ready;
-  logic [NUM_DESTS-1:0] s_dest_window_room;
-  logic [NUM_DESTS-1:0] s_dest_quota_room;
-  logic [NUM_DESTS-1:0] s_dest_resolved;
-  logic [NUM_DESTS-1:0] s_dest_halted;
-  logic                 m_cut_valid;
-  logic                 m_cut_ready;
-  logic [          4:0] m_cut_dest;
-  logic                 s_cut_done_valid;
-  logic                 s_cut_done_ok;
-  logic [          4:0] s_cut_done_dest;
-  logic [         13:0] s_cut_done_length;
-  logic                 s_queue_credit_valid;
-  logic [          8:0] s_queue_credit_words;
-  logic                 s_retx_sent_valid;
-  logic [          4:0] s_retx_sent_dest;
-  logic [         13:0] s_retx_sent_length;
-  logic                 s_tick;
-  logic [NUM_DESTS-1:0] m_dest_cut_busy;
+  logic                    clk = 1'b0;
+  logic                    rst = 1'b1;
+  logic                    cfg_port_rate_25g;
+  logic                    cfg_dest_we;
+  logic [             4:0] cfg_dest_index;
+  logic                    cfg_dest_enable;
+  logic [             1:0] cfg_dest_port;
+  logic [            15:0] cfg_dest_inv_weight;
+  logic [            15:0] cfg_dest_intake_rate;
+  logic [            15:0] cfg_dest_intake_burst;
+  logic [            15:0] cfg_dest_retx_rate;
+  logic [NUM_DESTS*16-1:0] s_dest_intake_rate;
+  logic [   NUM_DESTS-1:0] s_dest_ready;
+  logic [   NUM_DESTS-1:0] s_dest_window_room;
+  logic [   NUM_DESTS-1:0] s_dest_quota_room;
+  logic [   NUM_DESTS-1:0] s_dest_resolved;
+  logic [   NUM_DESTS-1:0] s_dest_halted;
+  logic                    m_cut_valid;
+  logic                    m_cut_ready;
+  logic [             4:0] m_cut_dest;
+  logic                    s_cut_done_valid;
+  logic                    s_cut_done_ok;
+  logic [             4:0] s_cut_done_dest;
+  logic [            13:0] s_cut_done_length;
+  logic                    s_queue_credit_valid;
+  logic [             8:0] s_queue_credit_words;
+  logic                    s_retx_sent_valid;
+  logic [             4:0] s_retx_sent_dest;
+  logic [            13:0] s_retx_sent_length;
+  logic                    s_tick;
+  logic [   NUM_DESTS-1:0] m_dest_cut_busy;
+  logic [   NUM_DESTS-1:0] m_dest_pop_allow;
 
   bru_egress_sched #(
       .PORT        (PORT),
@@ -65,8 +68,9 @@ module tb_sched;
       .cfg_dest_enable      (cfg_dest_enable),
       .cfg_dest_port        (cfg_dest_port),
       .cfg_dest_inv_weight  (cfg_dest_inv_weight),
-      .cfg_dest_intake_rate (cfg_dest_intake_rate),
       .cfg_dest_intake_burst(cfg_dest_intake_burst),
+      .cfg_dest_retx_rate   (cfg_dest_retx_rate),
+      .s_dest_intake_rate   (s_dest_intake_rate),
       .s_dest_ready         (s_dest_ready),
       .s_dest_window_room   (s_dest_window_room),
       .s_dest_quota_room    (s_dest_quota_room),
@@ -84,13 +88,20 @@ module tb_sched;
       .s_retx_sent_valid    (s_retx_sent_valid),
       .s_retx_sent_dest     (s_retx_sent_dest),
       .s_retx_sent_length   (s_retx_sent_length),
+      .s_pop_valid          (s_pop_valid),
+      .s_pop_dest           (s_pop_dest),
+      .s_pop_length         (s_pop_length),
       .s_tick               (s_tick),
-      .m_dest_cut_busy      (m_dest_cut_busy)
+      .m_dest_cut_busy      (m_dest_cut_busy),
+      .m_dest_pop_allow     (m_dest_pop_allow)
   );
 
   always #5 clk = !clk;
 
   `include "sched_cycle_model.svh"
+  `include "sched_bucket_model.svh"
+
+  assign pop_gate = m_dest_pop_allow;
 
   // Wire bytes per microsecond between the first and the last grant of a phase after
   // a settling time, counting the frames granted in between and the retransmissions.
@@ -428,6 +439,8 @@ module tb_sched;
     int grants_before;
     int grants_after = 0;
     int first_row_grants = 0;
+    int reset_end;
+    longint pops_after;
     phase = 30;
     rate_25g = 1'b1;
     p_cut_ready = 60;
@@ -440,6 +453,11 @@ module tb_sched;
       set_inputs(dests[index], 1'b1);
       write_row(dests[index], 1'b1, PORT, 4096 * (index + 1), FULL_INTAKE, FULL_INTAKE);
     end
+    retx_source[dests[0]] = 1'b1;
+    retx_source[dests[1]] = 1'b1;
+    use_pop_gate = 1'b1;
+    single_pop = 1'b1;
+    p_retx = 20;
     wait_rows();
     repeat (20 * CLK_MHZ + $urandom_range(CLK_MHZ)) @(posedge clk);
     grants_before = 0;
@@ -450,8 +468,16 @@ module tb_sched;
     while (!rst) @(posedge clk);
     // first cycle after reset: this row reaches the scheduler on the edge that ends reset
     write_row(dests[0], 1'b1, PORT, 4096, FULL_INTAKE, FULL_INTAKE);
-    while (rst) @(posedge clk);
+    while (rst) begin
+      if (m_dest_pop_allow != '0) fail("pop allowed during reset");
+      @(posedge clk);
+    end
+    reset_end = cycle;
     phase = 31;
+    // the first row's buckets are full, the others are not enabled yet
+    repeat (6) @(posedge clk);
+    if (!m_dest_pop_allow[dests[0]]) fail("no pop allowed for the row written after reset");
+    if (m_dest_pop_allow[dests[1]]) fail("pop allowed for a row not written since reset");
     for (int index = 1; index < 6; index++) begin
       write_row(dests[index], 1'b1, PORT, 4096 * (index + 1), FULL_INTAKE, FULL_INTAKE);
     end
@@ -464,8 +490,288 @@ module tb_sched;
     $display(
         "reset: %0d grants before reset, %0d after, %0d for the row written in the first cycle",
         grants_before, grants_after, first_row_grants);
+    pops_after = pop_bytes(dests[0], reset_end, cycle) + pop_bytes(dests[1], reset_end, cycle);
+    $display("reset: %0d bytes popped after reset", pops_after);
     if (grants_after < 20) fail($sformatf("only %0d grants in 20 us after reset", grants_after));
     if (first_row_grants == 0) fail("row written in the first cycle after reset was lost");
+    if (pops_after == 0) fail("no pop after reset");
+    p_retx = 0;
+    use_pop_gate = 1'b0;
+    single_pop = 1'b0;
+    quiet_all();
+    drain(100_000);
+  endtask
+
+  // POP GATING PER DESTINATION
+  // Two destinations pop as fast as their gates allow, one with a low retransmit rate and
+  // one at the port rate, and a destination of another port tries to pop as well.
+  localparam int SLOW_DEST = 3;
+  localparam int FAST_DEST = 8;
+  localparam int AWAY_DEST = 11;
+  localparam int SLOW_RETX_RATE = 200;
+
+  task automatic pop_gating_phase(int span_us);
+    int start_cycle;
+    int start_ticks;
+    int end_cycle;
+    int span_ticks;
+    int split_cycles = 0;
+    longint slow_bytes;
+    longint fast_bytes;
+    longint away_bytes;
+    longint slow_limit;
+    longint slow_floor;
+    real fast_floor;
+    phase = 60;
+    rate_25g = 1'b1;
+    p_cut_ready = 100;
+    p_refuse = 0;
+    p_stall = 0;
+    retx_rate_row[SLOW_DEST] = SLOW_RETX_RATE;
+    retx_rate_row[FAST_DEST] = RATE_25G;
+    retx_rate_row[AWAY_DEST] = RATE_25G;
+    foreach (retx_source[dest])
+      retx_source[dest] = dest == SLOW_DEST || dest == FAST_DEST || dest == AWAY_DEST;
+    foreach (want_ready[dest]) want_ready[dest] = 1'b0;
+    write_row(SLOW_DEST, 1'b1, PORT, 4096, FULL_INTAKE, FULL_INTAKE);
+    write_row(FAST_DEST, 1'b1, PORT, 4096, FULL_INTAKE, FULL_INTAKE);
+    write_row(AWAY_DEST, 1'b1, OTHER_PORT, 4096, FULL_INTAKE, FULL_INTAKE);
+    wait_rows();
+    use_pop_gate = 1'b1;
+    single_pop = 1'b1;
+    p_retx = 10000;
+    start_cycle = cycle;
+    start_ticks = ticks;
+    for (int step = 0; step < span_us * CLK_MHZ; step++) begin
+      @(posedge clk);
+      if (!m_dest_pop_allow[SLOW_DEST] && m_dest_pop_allow[FAST_DEST]) split_cycles++;
+    end
+    end_cycle = cycle;
+    span_ticks = ticks - start_ticks;
+    p_retx = 0;
+    slow_bytes = pop_bytes(SLOW_DEST, start_cycle, end_cycle);
+    fast_bytes = pop_bytes(FAST_DEST, start_cycle, end_cycle);
+    away_bytes = pop_bytes(AWAY_DEST, start_cycle, end_cycle);
+    slow_limit = RETX_DEPTH + longint'(SLOW_RETX_RATE) * (span_ticks + 1) + 2 * MIX_FRAME;
+    slow_floor = longint'(SLOW_RETX_RATE) * span_ticks - 2 * MIX_FRAME;
+    fast_floor = 0.9 * real'(RATE_25G - SLOW_RETX_RATE) * real'(span_ticks);
+    $display("pop gating: %0d us, limited destination popped %0d bytes (limits %0d to %0d)",
+             span_ticks, slow_bytes, slow_floor, slow_limit);
+    $display("pop gating: other destination popped %0d bytes (at least %.0f), %0d cycles held",
+             fast_bytes, fast_floor, split_cycles);
+    $display("pop gating: destination of another port popped %0d bytes", away_bytes);
+    if (slow_bytes > slow_limit || slow_bytes < slow_floor)
+      fail($sformatf(
+           "retransmit bucket: %0d bytes popped in %0d us at %0d bytes per us",
+           slow_bytes,
+           span_ticks,
+           SLOW_RETX_RATE
+           ));
+    if (real'(fast_bytes) < fast_floor)
+      fail($sformatf("unlimited destination held back to %0d bytes", fast_bytes));
+    if (away_bytes != 0) fail("a destination of another port was allowed to pop");
+    if (split_cycles == 0) fail("the limited destination was never held alone");
+    use_pop_gate = 1'b0;
+    single_pop   = 1'b0;
+    quiet_all();
+    drain(100_000);
+  endtask
+
+  // POPS AND CUTS ON ONE INTAKE BUCKET
+  // A backlogged destination retransmits as fast as its gate allows. Its cuts and pops share
+  // the intake rate, and after a pop further pops wait for a cut.
+  localparam int SHARE_DEST = 20;
+  localparam int SHARE_PEER = 21;
+  localparam int SHARE_RATE = 800;
+  localparam int SHARE_BURST = 4000;
+
+  task automatic pop_share_phase(int span_us);
+    int start_cycle;
+    int start_ticks;
+    int end_cycle;
+    int span_ticks;
+    int previous = -1;
+    int out_of_turn = 0;
+    int owed = 0;
+    int pops_counted = 0;
+    longint pops;
+    longint cuts;
+    longint total;
+    longint limit;
+    longint floor;
+    phase = 61;
+    rate_25g = 1'b1;
+    p_cut_ready = 80;
+    latency_low = 8;
+    latency_high = 60;
+    p_refuse = 0;
+    p_stall = 0;
+    retx_rate_row[SHARE_DEST] = RATE_25G;
+    streams[SHARE_DEST] = new();
+    streams[SHARE_PEER] = new();
+    set_inputs(SHARE_DEST, 1'b1);
+    set_inputs(SHARE_PEER, 1'b1);
+    retx_source[SHARE_DEST] = 1'b1;
+    write_row(SHARE_DEST, 1'b1, PORT, 4096, SHARE_RATE, SHARE_BURST);
+    write_row(SHARE_PEER, 1'b1, PORT, 4096, FULL_INTAKE, FULL_INTAKE);
+    wait_rows();
+    use_pop_gate = 1'b1;
+    single_pop = 1'b1;
+    p_retx = 10000;
+    start_cycle = cycle;
+    start_ticks = ticks;
+    repeat (span_us * CLK_MHZ) @(posedge clk);
+    end_cycle = cycle;
+    span_ticks = ticks - start_ticks;
+    p_retx = 0;
+    pops = pop_bytes(SHARE_DEST, start_cycle, end_cycle);
+    cuts = cut_bytes(SHARE_DEST, start_cycle, end_cycle);
+    total = pops + cuts;
+    limit = SHARE_BURST + longint'(SHARE_RATE) * (span_ticks + 1) + 3 * MIX_FRAME;
+    floor = longint'(SHARE_RATE) * span_ticks - 3 * MIX_FRAME;
+
+    // Every pop is owed a cut request before the next pop, apart from a pop in the cycle
+    // right after another, which the gate cannot stop yet.
+    foreach (pop_log[index]) begin
+      automatic int at = pop_log[index].cycle;
+      if (pop_log[index].dest != SHARE_DEST || at < start_cycle || at >= end_cycle) continue;
+      if (previous >= 0) begin
+        foreach (rise_log[SHARE_DEST][rise]) begin
+          if (rise_log[SHARE_DEST][rise] > previous && rise_log[SHARE_DEST][rise] <= at && owed > 0)
+            owed--;
+        end
+        if (owed > 0 && at > previous + 1) out_of_turn++;
+      end
+      owed++;
+      pops_counted++;
+      previous = at;
+    end
+    $display("pop share: %0d us, %0d bytes of cuts and %0d of %0d pops (limits %0d to %0d)",
+             span_ticks, cuts, pops, pops_counted, floor, limit);
+    $display("pop share: %0d pops without a cut since the last pop", out_of_turn);
+    if (total > limit || total < floor)
+      fail($sformatf(
+           "shared intake bucket: %0d bytes in %0d us at %0d bytes per us",
+           total,
+           span_ticks,
+           SHARE_RATE
+           ));
+    if (cuts * 10 < total * 3)
+      fail($sformatf("cuts starved by pops: %0d of %0d bytes", cuts, total));
+    if (pops * 10 < total * 3)
+      fail($sformatf("pops starved by cuts: %0d of %0d bytes", pops, total));
+    if (out_of_turn != 0) fail($sformatf("%0d pops out of turn", out_of_turn));
+    use_pop_gate = 1'b0;
+    single_pop   = 1'b0;
+    quiet_all();
+    drain(100_000);
+  endtask
+
+  // INTAKE RATE CHANGES
+  // The loss monitor's effective rate for a backlogged destination changes twice, and the
+  // cut bytes of each period follow the rate of that period.
+  localparam int RATE_DEST = 24;
+  localparam int RATE_PEER = 25;
+  localparam int RATE_BURST = 2000;
+
+  task automatic intake_rate_phase(int span_us);
+    int rates[3] = '{600, 1200, 300};
+    phase = 62;
+    rate_25g = 1'b1;
+    p_cut_ready = 80;
+    latency_low = 8;
+    latency_high = 60;
+    p_refuse = 0;
+    p_stall = 0;
+    streams[RATE_DEST] = new();
+    streams[RATE_PEER] = new();
+    set_inputs(RATE_DEST, 1'b1);
+    set_inputs(RATE_PEER, 1'b1);
+    intake_override[RATE_DEST] = rates[0];
+    write_row(RATE_DEST, 1'b1, PORT, 4096, 3125, RATE_BURST);
+    write_row(RATE_PEER, 1'b1, PORT, 4096, FULL_INTAKE, FULL_INTAKE);
+    wait_rows();
+    foreach (rates[period]) begin
+      automatic int start_cycle;
+      automatic int start_ticks;
+      automatic int span_ticks;
+      automatic longint bytes;
+      automatic longint limit;
+      automatic longint floor;
+      intake_override[RATE_DEST] = rates[period];
+      start_cycle = cycle;
+      start_ticks = ticks;
+      repeat (span_us * CLK_MHZ) @(posedge clk);
+      span_ticks = ticks - start_ticks;
+      bytes = cut_bytes(RATE_DEST, start_cycle, cycle);
+      // a period can start or end with a full bucket and a frame in flight
+      limit = RATE_BURST + longint'(rates[period]) * (span_ticks + 1) + 2 * MIX_FRAME;
+      floor = longint'(rates[period]) * span_ticks - RATE_BURST - 2 * MIX_FRAME;
+      $display("intake rate %0d: %0d bytes in %0d us (limits %0d to %0d)", rates[period], bytes,
+               span_ticks, floor, limit);
+      if (bytes > limit || bytes < floor)
+        fail($sformatf("intake rate %0d: %0d bytes in %0d us", rates[period], bytes, span_ticks));
+    end
+    intake_override[RATE_DEST] = -1;
+    quiet_all();
+    drain(100_000);
+  endtask
+
+  // NO RETRANSMIT LIMIT
+  // With RETX_RATE zero, one destination pops at the port rate and another is held only by
+  // its intake bucket.
+  localparam int FREE_DEST = 27;
+  localparam int FREE_LIMITED_DEST = 26;  // the lower index pops first when both may
+  localparam int FREE_RATE = 500;
+  localparam int FREE_BURST = 3000;
+
+  task automatic no_retx_limit_phase(int span_us);
+    int start_cycle;
+    int start_ticks;
+    int end_cycle;
+    int span_ticks;
+    longint free_bytes;
+    longint limited_bytes;
+    longint limit;
+    longint floor;
+    real free_floor;
+    phase = 63;
+    rate_25g = 1'b1;
+    p_stall = 0;
+    retx_rate_row[FREE_DEST] = 0;
+    retx_rate_row[FREE_LIMITED_DEST] = 0;
+    foreach (want_ready[dest]) want_ready[dest] = 1'b0;
+    retx_source[FREE_DEST] = 1'b1;
+    retx_source[FREE_LIMITED_DEST] = 1'b1;
+    write_row(FREE_DEST, 1'b1, PORT, 4096, FULL_INTAKE, FULL_INTAKE);
+    write_row(FREE_LIMITED_DEST, 1'b1, PORT, 4096, FREE_RATE, FREE_BURST);
+    wait_rows();
+    use_pop_gate = 1'b1;
+    single_pop = 1'b1;
+    p_retx = 10000;
+    start_cycle = cycle;
+    start_ticks = ticks;
+    repeat (span_us * CLK_MHZ) @(posedge clk);
+    end_cycle = cycle;
+    span_ticks = ticks - start_ticks;
+    p_retx = 0;
+    free_bytes = pop_bytes(FREE_DEST, start_cycle, end_cycle);
+    limited_bytes = pop_bytes(FREE_LIMITED_DEST, start_cycle, end_cycle);
+    free_floor = 0.9 * real'(RATE_25G - FREE_RATE) * real'(span_ticks);
+    limit = FREE_BURST + longint'(FREE_RATE) * (span_ticks + 1) + 2 * MIX_FRAME;
+    floor = longint'(FREE_RATE) * span_ticks - 2 * MIX_FRAME;
+    $display("RETX_RATE 0: %0d us, %0d bytes popped without a limit (at least %.0f)", span_ticks,
+             free_bytes, free_floor);
+    $display("RETX_RATE 0: %0d bytes popped under the intake bucket (limits %0d to %0d)",
+             limited_bytes, floor, limit);
+    if (real'(free_bytes) < free_floor)
+      fail($sformatf("RETX_RATE 0 held pops to %0d bytes", free_bytes));
+    if (limited_bytes > limit || limited_bytes < floor)
+      fail($sformatf("RETX_RATE 0: %0d bytes popped at intake rate %0d", limited_bytes, FREE_RATE));
+    use_pop_gate = 1'b0;
+    single_pop = 1'b0;
+    retx_rate_row[FREE_DEST] = RATE_25G;
+    retx_rate_row[FREE_LIMITED_DEST] = RATE_25G;
     quiet_all();
     drain(100_000);
   endtask
@@ -513,6 +819,10 @@ module tb_sched;
     retx_phase(600);
     slow_cut_phase(400);
     latency_phase();
+    pop_gating_phase(300);
+    pop_share_phase(400);
+    intake_rate_phase(150);
+    no_retx_limit_phase(100);
     reset_phase();
 
     foreach (grants[index]) if (grants[index].overlapped) summary_overlaps++;
@@ -520,6 +830,9 @@ module tb_sched;
              summary_overlaps);
     $display("ineligible grants %0d, grants without credit %0d, second cuts %0d",
              ineligible_grants, credit_violations, double_cuts);
+    $display("pop allow checked %0d times high and %0d times low, %0d errors", allow_checks_high,
+             allow_checks_low, allow_errors);
+    if (allow_checks_high == 0 || allow_checks_low == 0) fail("pop allow never checked");
     if (summary_overlaps == 0) fail("no grant overlapped a cut in flight");
     if (failures.size() == 0) begin
       $display("TEST sched PASS");

@@ -21,35 +21,38 @@ module tb_sched_fairness;
   localparam int WATCHDOG_CYCLES = 3_000_000;
 
   // DUT PORTS
-  logic                 clk = 1'b0;
-  logic                 rst = 1'b1;
-  logic                 cfg_port_rate_25g;
-  logic                 cfg_dest_we;
-  logic [          4:0] cfg_dest_index;
-  logic                 cfg_dest_enable;
-  logic [          1:0] cfg_dest_port;
-  logic [         15:0] cfg_dest_inv_weight;
-  logic [         15:0] cfg_dest_intake_rate;
-  logic [         15:0] cfg_dest_intake_burst;
-  logic [NUM_DESTS-1:0] s_dest_ready;
-  logic [NUM_DESTS-1:0] s_dest_window_room;
-  logic [NUM_DESTS-1:0] s_dest_quota_room;
-  logic [NUM_DESTS-1:0] s_dest_resolved;
-  logic [NUM_DESTS-1:0] s_dest_halted;
-  logic                 m_cut_valid;
-  logic                 m_cut_ready;
-  logic [          4:0] m_cut_dest;
-  logic                 s_cut_done_valid;
-  logic                 s_cut_done_ok;
-  logic [          4:0] s_cut_done_dest;
-  logic [         13:0] s_cut_done_length;
-  logic                 s_queue_credit_valid;
-  logic [          8:0] s_queue_credit_words;
-  logic                 s_retx_sent_valid;
-  logic [          4:0] s_retx_sent_dest;
-  logic [         13:0] s_retx_sent_length;
-  logic                 s_tick;
-  logic [NUM_DESTS-1:0] m_dest_cut_busy;
+  logic                    clk = 1'b0;
+  logic                    rst = 1'b1;
+  logic                    cfg_port_rate_25g;
+  logic                    cfg_dest_we;
+  logic [             4:0] cfg_dest_index;
+  logic                    cfg_dest_enable;
+  logic [             1:0] cfg_dest_port;
+  logic [            15:0] cfg_dest_inv_weight;
+  logic [            15:0] cfg_dest_intake_rate;
+  logic [            15:0] cfg_dest_intake_burst;
+  logic [            15:0] cfg_dest_retx_rate;
+  logic [NUM_DESTS*16-1:0] s_dest_intake_rate;
+  logic [   NUM_DESTS-1:0] s_dest_ready;
+  logic [   NUM_DESTS-1:0] s_dest_window_room;
+  logic [   NUM_DESTS-1:0] s_dest_quota_room;
+  logic [   NUM_DESTS-1:0] s_dest_resolved;
+  logic [   NUM_DESTS-1:0] s_dest_halted;
+  logic                    m_cut_valid;
+  logic                    m_cut_ready;
+  logic [             4:0] m_cut_dest;
+  logic                    s_cut_done_valid;
+  logic                    s_cut_done_ok;
+  logic [             4:0] s_cut_done_dest;
+  logic [            13:0] s_cut_done_length;
+  logic                    s_queue_credit_valid;
+  logic [             8:0] s_queue_credit_words;
+  logic                    s_retx_sent_valid;
+  logic [             4:0] s_retx_sent_dest;
+  logic [            13:0] s_retx_sent_length;
+  logic                    s_tick;
+  logic [   NUM_DESTS-1:0] m_dest_cut_busy;
+  logic [   NUM_DESTS-1:0] m_dest_pop_allow;
 
   bru_egress_sched #(
       .PORT        (PORT),
@@ -66,8 +69,9 @@ module tb_sched_fairness;
       .cfg_dest_enable      (cfg_dest_enable),
       .cfg_dest_port        (cfg_dest_port),
       .cfg_dest_inv_weight  (cfg_dest_inv_weight),
-      .cfg_dest_intake_rate (cfg_dest_intake_rate),
       .cfg_dest_intake_burst(cfg_dest_intake_burst),
+      .cfg_dest_retx_rate   (cfg_dest_retx_rate),
+      .s_dest_intake_rate   (s_dest_intake_rate),
       .s_dest_ready         (s_dest_ready),
       .s_dest_window_room   (s_dest_window_room),
       .s_dest_quota_room    (s_dest_quota_room),
@@ -85,13 +89,26 @@ module tb_sched_fairness;
       .s_retx_sent_valid    (s_retx_sent_valid),
       .s_retx_sent_dest     (s_retx_sent_dest),
       .s_retx_sent_length   (s_retx_sent_length),
+      .s_pop_valid          (s_pop_valid),
+      .s_pop_dest           (s_pop_dest),
+      .s_pop_length         (s_pop_length),
       .s_tick               (s_tick),
-      .m_dest_cut_busy      (m_dest_cut_busy)
+      .m_dest_cut_busy      (m_dest_cut_busy),
+      .m_dest_pop_allow     (m_dest_pop_allow)
   );
 
   always #5 clk = !clk;
 
   `include "sched_cycle_model.svh"
+
+  // LOSS MONITOR AND RETRANSMIT RATE
+  // The effective intake rate is the row's rate, and no retransmit limit is set.
+  assign pop_gate = m_dest_pop_allow;
+  assign cfg_dest_retx_rate = 16'd0;
+
+  always @(posedge clk) begin
+    for (int dest = 0; dest < NUM_DESTS; dest++) s_dest_intake_rate[dest*16+:16] <= cfg_rate[dest];
+  end
 
   // Frames of one phase that were cut, in grant order.
   function automatic void phase_frames(int which, output frame_t frames[$]);
