@@ -513,189 +513,86 @@ again each cycle, so a row write takes effect one cycle later. Time is a
 Egress scheduling
 -----------------
 
-Each port's scheduler grants new frames to the destinations of that port by
-the excess rule. It grants the eligible destination whose bytes would exceed
-its weighted share by the least if its next frame were added to the last 63
-frames of the port. Weights are taken over the destinations that are
-backlogged now, so the share moves with the set.
+Each port's scheduler grants new frames to the destinations of that port.
+Deficit round robin cannot hold every destination within one maximum frame of
+its weighted share over any 64 frames when weights differ, because it bunches
+a heavy destination's frames into the rounds the light ones skip. The
+scheduler therefore orders grants by virtual finish time (WF2Q+). A
+destination's finish tag grows by its frame's wire bytes times a
+software-written inverse weight, worked out by shifts and adds over several
+cycles, and the eligible destination with the smallest tag wins.
+Retransmitted bytes (``s_retx_sent_*``) are charged to the destination's tag
+as well, so its retransmissions come out of its own share. This order still
+misses the fairness target (``make test-sched_fairness``).
 
-The rule is specified here and checked in the cycle model of the scheduler
-test ``sched_rule``. The built RTL still orders grants by virtual finish time
-(WF2Q+) and misses the fairness target (``make test-sched_fairness``).
+A destination is eligible when one of its streams is frame-ready, its window
+and quota have room, its server address is resolved, it is enabled and
+neither dead nor halted, and its intake bucket has credit. A grant reserves
+queue space for a maximum frame. The splicer reports the real length, and the
+scheduler keeps at most one cut in flight per destination. Each new-frame
+queue holds at least two maximum frames.
 
-Grant history
-~~~~~~~~~~~~~
-
-Each port keeps a ring of its last frames, one entry per frame with the
-destination (5 bits) and the wire bytes (14 bits). A grant pushes an entry
-with the destination's estimated length, and the cut result corrects it to
-the real length. A refused cut turns its entry into an empty one that holds
-no frame, and the ring then keeps one more entry so that it still holds 63
-frames. Each retransmission that the builder sends is pushed too, so the
-destination's retransmitted bytes come out of its own share. The ring has 128
-cells in ``bru_ram_1r1w`` (flops at this size). Empty entries at the tail are
-skipped one per cycle.
-
-Beside the ring, each destination keeps two 20-bit byte sums:
-
-- ``B``: its bytes in the ring, updated on every push, correction and
-  eviction;
-- ``J``: the bytes pushed by backlogged destinations since it joined the
-  backlogged set, saturating, cleared while it is out of the set.
-
-The estimate of a destination's next frame is the wire length of its last new
-frame, and zero before the first frame of a session.
-
-Backlogged set
-~~~~~~~~~~~~~~
-
-A destination is backlogged while it is eligible or has a cut in flight, and
-for 64 cycles after that, so the set does not flicker between a cut result
-and the next ready. A destination held by its window, quota, intake bucket,
-address or state leaves the set after 64 cycles. It earns no share while it is
-out, and on return ``J`` limits its share to the bytes sent since it joined,
-so an idle period is not paid back as a burst.
-
-Decision
-~~~~~~~~
-
-For a candidate ``c``, with ``L`` its estimate, ``T`` the sum of ``B`` over the
-backlogged set, ``w`` the weights and ``W`` their sum over the set, the
-excess is ``B_c + L - (w_c / W) x (min(T, J_c) + L)``. The scheduler compares
-``W`` times that:
-
-``K_c = W' x (B_c + L) - w'_c x (min(T, J_c) + L)``
-
-- Weights are ``ceil(2^24 / INV_WEIGHT)``, 25 bits, from the existing serial
-  divider, one row at a time in 27 cycles.
-- ``W`` is summed over the set by an adder tree (5 stages), its leading one
-  found, and ``W`` and every ``w_c`` are shifted so that ``W'`` has its
-  leading one at bit 15. Bits shifted out are ORed into bit 0, so a weight
-  never becomes zero. This path runs all the time, about 7 cycles behind
-  the set.
-- Each product is formed by a radix-4 shift and add, least significant digit
-  first, with two bits dropped per step: 8 steps of one 22-bit add. The
-  result is the product over 2^16, within one unit (1 to 2 bytes).
-- ``K_c`` is 21 bits signed. The smallest eligible ``K_c`` wins, equal keys to
-  the lower index.
-
-There is no divide and no multiply on signals. Every stage holds one add or
-compare of at most 30 bits.
-
-.. list-table:: Decision pipeline
-   :header-rows: 1
-
-   * - stage
-     - work
-   * - 0
-     - snapshot of ``B``, ``J``, estimates and the eligible and backlogged
-       masks
-   * - 1 to 5
-     - ``B_c + L`` and ``J_c + L`` per lane, tree sum ``T``
-   * - 6
-     - ``min(T, J_c) + L`` (compare and add side by side, then a select)
-   * - 2 to 9, 7 to 14
-     - the two products, 8 steps each
-   * - 15
-     - ``K_c``
-   * - 16 to 20
-     - minimum tree over 32 lanes
-   * - 21
-     - grant: the winner is checked again against this cycle's
-       eligibility, the port bucket, the queue credit and the cut handshake
-
-A snapshot enters every 8 cycles, because the multipliers are serial. A
-grant discards every decision in flight and starts a new one 3 cycles later,
-once its history entry is in. The next grant can therefore follow 24 cycles
-after a grant (``sched_rule`` measures 24). A minimum frame (64-byte
-payload, 162 wire bytes) lasts 27.6 cycles at 25 Gb/s, so each port keeps up
-with back-to-back minimum frames, with 3 cycles to spare. The history takes
-one event per cycle, grants first, and the other events wait in a small
-FIFO.
-
-Pacing and pop gating
-~~~~~~~~~~~~~~~~~~~~~
-
-The port token bucket paces every frame to the port rate, counting preamble,
-FCS and gap. A grant takes the estimate from it and the cut result settles
-the difference, and a retransmission may take it one frame negative. The
-port's retransmit share is kept in the builder as before.
-
-Each destination has two buckets in wire bytes, filled on the microsecond
-tick:
-
-- the intake bucket, at the effective rate ``s_dest_intake_rate`` from the
-  loss monitor, up to ``INTAKE.BURST``;
-- the retransmit bucket, at the row's ``RETX_RATE`` (``cfg_dest_retx_rate``),
-  up to one maximum frame (9,038 bytes), filled at session start.
-
-New cuts need intake credit. Pops need intake credit and retransmit credit,
-and the scheduler drives ``m_dest_pop_allow`` for its own destinations (zero
-for the others). Every cut result and every pop (``s_pop_*``) is charged to
-the intake bucket, and a pop also to the retransmit bucket. Cuts and pops
-take turns at the intake bucket: a pop charged while the destination wants a
-cut holds further pops until the destination has been granted a cut or no
-longer wants one. New data thus gets at least every other frame of the
-intake, and retransmissions take all of it while the window is full. A pop
-already in the window's pipeline when the gate closes can overdraw a bucket
-by one frame.
-
-Results
+Buckets
 ~~~~~~~
 
-The model runs the rule with the arithmetic above against the splicer,
-builder and retransmission models shared with the RTL tests
-(``make test-sched_rule``, seed 1). Each 64-frame window is compared with
-the share of every frame among the destinations backlogged when it was sent,
-which for a fixed set is the fairness target. The bound is one maximum frame,
-1,498 wire bytes.
+The port token bucket paces every frame to the port rate, counting preamble,
+FCS and gap. A grant takes the destination's last wire length from it, the
+cut result settles the difference, and a retransmission may take it one frame
+negative. The port's retransmit share is kept in the builder.
 
-.. list-table::
-   :header-rows: 1
+Each destination has two buckets in wire bytes, both filled on the
+microsecond tick and both full at session start:
 
-   * - case
-     - worst over, under (bytes)
-   * - weights 3:1:1:1:1:1:1:1, 25 Gb/s
-     - 2,230, -2,118
-   * - weights 8:4:2:1:1:1:1:1, 25 Gb/s
-     - 2,554, -2,137
-   * - weights 3:1:1:1:1:1:1:1, 10 Gb/s
-     - 2,355, -3,212
-   * - weights 8:4:2:1:1:1:1:1, 10 Gb/s
-     - 2,554, -2,698
-   * - destination back after 300 frames idle
-     - 2,334, -2,728
-   * - weight commit, every window
-     - 14,879, -6,336
-   * - weight commit, windows from the commit on
-     - 1,770, -2,133
-   * - one destination held by its intake bucket, the seven others
-     - 2,016, -3,065
-   * - retransmissions of two destinations in the windows
-     - 2,418, -3,387
-   * - one of four stalled, the three others
-     - 1,997, -2,497
-   * - minimum frames (64-byte payload, bound 162 bytes)
-     - 259, -1,037
+- the intake bucket, at the effective intake rate from the loss monitor
+  (``s_dest_intake_rate``), up to ``INTAKE.BURST``, charged with every cut
+  result and every retransmission pop;
+- the retransmit bucket, at the row's ``RETX_RATE``, up to one maximum frame
+  (9,038 wire bytes), charged with every pop. A zero ``RETX_RATE`` sets no
+  limit, and the bucket is kept full.
 
-With one of four destinations stalled, the three others get 123% of a
-quarter of the port each, and the stalled one retransmits 231 wire bytes per
-µs against a ``RETX_RATE`` of 200 (the bucket's 9,038 bytes included). With
-back-to-back minimum frames the grants fill 99.0% of the port (3,094.5 wire
-bytes per µs), with the closest grants 24 cycles apart.
+The buckets are 18-bit signed levels in flops, one adder each, and take one
+change per cycle. A pop goes first because it is a pulse, the tick waits
+behind it, and a cut charge from the charge engine waits behind both. Pops of
+one port come no faster than its retransmit queue drains, so the tick waits a
+few cycles at most, and the checker asserts that no tick is lost.
 
-The rule misses the bound in every case as modelled. With no refused cuts the
-3:1:1:1:1:1:1:1 case comes to 990 bytes. The known causes are:
+Pop gating
+~~~~~~~~~~
 
-- ``B`` keeps bytes a destination sent before it left the set, while ``J``
-  limits its share to the time since it joined, so a destination that
-  returns with old entries in the ring is held back. A per-destination sum of
-  its own bytes since joining, used as ``min(B, own)``, is the planned fix.
-- A destination's weight is converted 27 cycles per row after its commit, and
-  a destination is granted before its weight is in. It should stay
-  ineligible until then.
-- A weight commit is applied to the whole 63-frame history, so the changed
-  destination catches up or waits for up to a window.
+The retransmit pump does not wait for a grant. Instead each scheduler drives
+``m_dest_pop_allow``, the top level ORs the four vectors, and the window
+tracker holds the pops of every destination whose bit is low. The pump skips
+held destinations, so one destination's empty bucket never delays another's
+pops. A bit is high for an enabled destination of the port while both its
+buckets are not negative and it owes no cut.
+
+Cuts and pops share the intake bucket, and the turn rule keeps either from
+starving the other. A destination wants a cut when it is eligible but for its
+intake credit and its cut in flight. Each pop charged while it wants a cut
+owes one cut, each grant to it pays one, and pops wait while a cut is owed.
+The count clears when the destination no longer wants a cut and saturates at
+seven. A full window or quota therefore gives the whole intake to
+retransmissions, and otherwise new frames get at least every other frame.
+
+A pop is registered with its wire length (length plus 98) and charged in the
+next cycle, and the bit follows the charged level one cycle later. The bit is
+also cleared in the cycle after the pop, before the charge is in. Pops that
+slip through while the gate closes (one at the scheduler, more in the
+tracker's pipeline) overdraw the buckets, and the count makes cuts pay them
+back. A grant reaches the count one cycle late, like a pop, so a pop in the
+cycle in which the cut request rises counts as after that cut.
+
+Grant-history rule
+~~~~~~~~~~~~~~~~~~
+
+We modelled a rule that grants the destination whose bytes over the port's
+last 63 frames, plus its next frame, would exceed its weighted share by the
+least (``make test-sched_rule``, seed 1, a cycle model with the planned
+arithmetic). It missed the bound as well, by 2,230 bytes over the share at
+weights 3:1:1:1:1:1:1:1 and 2,554 at 8:4:2:1:1:1:1:1 against 1,498. The causes
+found were refused cuts leaving empty history entries, bytes a destination
+sent before it rejoined the backlogged set holding it back, and weight commits
+applied to the whole history. The rule is not built.
 
 Packet builder
 --------------
@@ -943,9 +840,8 @@ Budgets
 - Timer wheel. Arms, cancels and expiries come to about 0.05 operations per
   cycle at full load. A level-2 cascade moves up to about 2,200 nodes, spread
   over the 256 µs before they fall due.
-- Fairness. The built WF2Q+ order misses the 64-frame bound, and the excess
-  rule planned to replace it is described under egress scheduling with its
-  model results.
+- Fairness. The built WF2Q+ order misses the 64-frame bound, and so does the
+  grant-history rule in its model (see egress scheduling).
 - Timing. At the slow corner a 32-bit add takes 1.1 ns of the 1.875 ns
   period, so a stage holds at most one such add or compare. The 256-bit
   one's-complement sums, the byte rotator and wide priority encoders take two
