@@ -1,4 +1,4 @@
-// AXI4 write channel, burst and write buffer assertions for bru_mem_if.
+// AXI4 channel, burst, arbitration, queue and buffer assertions for bru_mem_if.
 module bru_mem_if_chk #(
     parameter int WBUF_WORDS = 1024,
     parameter int WBUF_FRAMES = 32,
@@ -21,12 +21,26 @@ module bru_mem_if_chk #(
     input logic                         m_axi_wvalid,
     input logic                         m_axi_wready,
     input logic                         m_axi_bready,
+    input logic [         AXI_ID_W-1:0] m_axi_arid,
+    input logic [                 39:0] m_axi_araddr,
+    input logic [                  7:0] m_axi_arlen,
+    input logic [                  2:0] m_axi_arsize,
+    input logic [                  1:0] m_axi_arburst,
     input logic                         m_axi_arvalid,
+    input logic                         m_axi_arready,
+    input logic [         AXI_ID_W-1:0] m_axi_rid,
+    input logic                         m_axi_rlast,
+    input logic                         m_axi_rvalid,
     input logic                         m_axi_rready,
     input logic                         s_read_ready,
     input logic [                  3:0] m_retx_room,
     input logic [                  3:0] m_retx_desc_valid,
+    input logic [                  3:0] m_retx_desc_ready,
+    input logic [               1023:0] m_retx_desc,
     input logic [                  3:0] m_retx_data_valid,
+    input logic [                  3:0] m_retx_data_ready,
+    input logic [               1023:0] m_retx_data,
+    input logic [                  3:0] m_retx_data_last,
     input logic                         m_nocopy_valid,
     input logic                         m_nocopy_ready,
     input logic [          5+14+14-1:0] m_nocopy_fields,
@@ -43,7 +57,14 @@ module bru_mem_if_chk #(
     input logic                         nocopy_space,
     input logic [                  2:0] nocopy_count,
     input logic                         record_push,
-    input logic                         record_space
+    input logic                         record_space,
+    // read path
+    input logic                         read_nocopy_push,
+    input logic                         read_nocopy_space,
+    input logic                         fresh_push,
+    input logic                         fresh_space,
+    input logic                         again_push,
+    input logic                         again_space
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -58,14 +79,19 @@ module bru_mem_if_chk #(
   reset_quiet :
   assert property (@(posedge clk) rst |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready &&
       !m_axi_rready && !m_axi_arvalid && !s_frame_data_ready && !s_frame_desc_ready &&
-      !m_nocopy_valid && !m_write_done_valid && !s_read_ready)
+      !m_nocopy_valid && !m_write_done_valid && !s_read_ready && m_retx_room == '0 &&
+      m_retx_desc_valid == '0 && m_retx_data_valid == '0)
   else $error("valid or ready output high during reset");
 
-  // READ PATH NOT BUILT
-  read_path_idle :
-  assert property (@(posedge clk) disable iff (rst) !m_axi_arvalid && m_axi_rready &&
-      !s_read_ready && m_retx_room == '0 && m_retx_desc_valid == '0 && m_retx_data_valid == '0)
-  else $error("read path port not idle");
+  // RREADY never holds off, so every read reserves its buffer space before its AR.
+  read_ready_high :
+  assert property (@(posedge clk) disable iff (rst) m_axi_rready)
+  else $error("RREADY low outside reset");
+
+  // ARBITRATION
+  one_address_granted :
+  assert property (@(posedge clk) disable iff (rst) !(m_axi_awvalid && m_axi_arvalid))
+  else $error("AWVALID and ARVALID granted together");
 
   // BREADY is held low only while the no-copy queue is full, so every give-up has room.
   write_response_ready :
@@ -94,6 +120,31 @@ module bru_mem_if_chk #(
   ))
   else $error("no-copy report dropped or changed before its ready");
 
+  ar_hold :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && !m_axi_arready |=>
+      m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ))
+  else $error("AR dropped or changed before ARREADY");
+
+  for (genvar port = 0; port < 4; port++) begin : g_retx_hold
+    retx_desc_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        m_retx_desc_valid[port] && !m_retx_desc_ready[port] |=>
+        m_retx_desc_valid[port] && $stable(
+        m_retx_desc[port*256+:256]
+    ))
+    else $error("retransmit descriptor of port %0d dropped or changed before its ready", port);
+
+    retx_data_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        m_retx_data_valid[port] && !m_retx_data_ready[port] |=>
+        m_retx_data_valid[port] && $stable(
+        {m_retx_data_last[port], m_retx_data[port*256+:256]}
+    ))
+    else $error("retransmit word of port %0d dropped or changed before its ready", port);
+  end
+
   // BURST FORM
   aw_form :
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |-> m_axi_awid == '0 &&
@@ -116,6 +167,35 @@ module bru_mem_if_chk #(
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |->
       int'(m_axi_awlen) + 1 <= MAX_BURST_BEATS)
   else $error("burst longer than AXI4 allows");
+
+  ar_form :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> m_axi_arsize == 3'd5 &&
+      m_axi_arburst == 2'b01 && m_axi_araddr[4:0] == '0)
+  else $error("AR with size %0d, burst %0d, address %h", m_axi_arsize, m_axi_arburst, m_axi_araddr);
+
+  ar_page :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |->
+      int'(m_axi_araddr[11:0]) + (int'(m_axi_arlen) + 1) * BEAT_BYTES <= PAGE_BYTES)
+  else $error("read burst at %h of %0d beats crosses 4 KB", m_axi_araddr, m_axi_arlen + 1);
+
+  // READ IDS
+  // An ID is issued again only after the RLAST of its burst.
+  logic [(1<<AXI_ID_W)-1:0] id_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      id_outstanding <= '0;
+    end else begin
+      automatic logic [(1<<AXI_ID_W)-1:0] next = id_outstanding;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) next[m_axi_rid] = 1'b0;
+      if (m_axi_arvalid && m_axi_arready) next[m_axi_arid] = 1'b1;
+      id_outstanding <= next;
+    end
+  end
+
+  ar_id_free :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> !id_outstanding[m_axi_arid])
+  else $error("ARID %0d issued while its burst is outstanding", m_axi_arid);
 
   w_strobes :
   assert property (@(posedge clk) disable iff (rst) m_axi_wvalid |-> m_axi_wstrb == '1)
@@ -143,12 +223,14 @@ module bru_mem_if_chk #(
       end
       if (m_axi_wvalid && m_axi_wready) begin
         beats_now++;
-        if (aw_beats.size() > 0) begin
+        // W may be several bursts ahead of AW while reads hold the address turn
+        if (aw_beats.size() > w_bursts.size()) begin
+          automatic int burst_beats = aw_beats[w_bursts.size()];
           a_wlast_place :
-          assert (m_axi_wlast == (beats_now == aw_beats[0]) && beats_now <= aw_beats[0])
+          assert (m_axi_wlast == (beats_now == burst_beats) && beats_now <= burst_beats)
           else
             $error(
-                "beat %0d of a %0d-beat burst with WLAST %0b", beats_now, aw_beats[0], m_axi_wlast
+                "beat %0d of a %0d-beat burst with WLAST %0b", beats_now, burst_beats, m_axi_wlast
             );
         end
         if (m_axi_wlast) begin
@@ -192,5 +274,17 @@ module bru_mem_if_chk #(
   record_queue_space :
   assert property (@(posedge clk) disable iff (rst) record_push |-> record_space)
   else $error("burst record queue overflow");
+
+  read_nocopy_queue_space :
+  assert property (@(posedge clk) disable iff (rst) read_nocopy_push |-> read_nocopy_space)
+  else $error("read no-copy queue overflow");
+
+  fresh_queue_space :
+  assert property (@(posedge clk) disable iff (rst) fresh_push |-> fresh_space)
+  else $error("read issue queue overflow");
+
+  again_queue_space :
+  assert property (@(posedge clk) disable iff (rst) again_push |-> again_space)
+  else $error("read retry queue overflow");
 
 endmodule

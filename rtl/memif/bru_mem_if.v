@@ -1,13 +1,18 @@
-// DRAM memory interface: frame writes with retry, and the retransmission read ports.
+// DRAM memory interface: frame writes with retry, retransmission reads and their arbitration.
 module bru_mem_if #(
     parameter WBUF_WORDS  = 1024,
     parameter WBUF_FRAMES = 32,
+    parameter RETX_WORDS  = 512,
+    parameter RETX_FRAMES = 4,
+    parameter NUM_DESTS   = 32,
     parameter AXI_ID_W    = 4
 ) (
     clk,
     rst,
     cfg_dram_base,
     cfg_slot_size_log2,
+    cfg_mem_write_weight,
+    cfg_mem_read_weight,
     s_frame_data_valid,
     s_frame_data_ready,
     s_frame_data,
@@ -24,6 +29,8 @@ module bru_mem_if #(
     m_nocopy_dest,
     m_nocopy_pos,
     m_nocopy_slot,
+    m_read_drop_valid,
+    m_read_drop_slot,
     s_read_valid,
     s_read_ready,
     s_read_port,
@@ -42,6 +49,7 @@ module bru_mem_if #(
     m_retx_data_ready,
     m_retx_data,
     m_retx_data_last,
+    m_dest_reading,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -90,12 +98,23 @@ module bru_mem_if #(
   localparam FRAME_WORDS_W = 9;
   localparam RETRY_W = 2;
   localparam RECORDS = 64;  // bursts in flight, at most a few per frame held
+  localparam RETX_WORD_ADDRESS_W = $clog2(RETX_WORDS);
+  localparam RETX_INDEX_W = $clog2(RETX_FRAMES);
+  localparam CONTEXTS = PORTS * RETX_FRAMES;
+  localparam CONTEXT_W = $clog2(CONTEXTS);
+  localparam NOCOPY_DEPTH = CONTEXTS;  // every read context may give up once
+  localparam NOCOPY_COUNT_W = $clog2(NOCOPY_DEPTH + 1);
+  localparam FRAME_BEATS_W = 9;
+  localparam BURSTS_W = 2;
+  localparam WEIGHT_W = 16;
 
   // PORTS
   input wire clk;
   input wire rst;
   input wire [BRU_AXI_ADDR_W-1:0] cfg_dram_base;
   input wire [3:0] cfg_slot_size_log2;
+  input wire [WEIGHT_W-1:0] cfg_mem_write_weight;
+  input wire [WEIGHT_W-1:0] cfg_mem_read_weight;
   input wire s_frame_data_valid;
   output wire s_frame_data_ready;
   input wire [BRU_DATA_W-1:0] s_frame_data;
@@ -112,12 +131,10 @@ module bru_mem_if #(
   output wire [BRU_DEST_W-1:0] m_nocopy_dest;
   output wire [BRU_POS_W-1:0] m_nocopy_pos;
   output wire [BRU_SLOT_W-1:0] m_nocopy_slot;
+  output wire m_read_drop_valid;
+  output wire [BRU_SLOT_W-1:0] m_read_drop_slot;
 
   // RETRANSMISSION READ PORTS
-  // The read path is built with retransmission. Until then no read is taken or issued:
-  // s_read_ready, m_retx_room, every retransmit queue valid and ARVALID stay low, RREADY is
-  // high outside reset, and every R beat is dropped and flagged as unexpected.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire s_read_valid;
   input wire [BRU_PORT_W-1:0] s_read_port;
   input wire [BRU_SLOT_W-1:0] s_read_slot;
@@ -134,7 +151,6 @@ module bru_mem_if #(
   input wire [BRU_DATA_W-1:0] m_axi_rdata;
   input wire [1:0] m_axi_rresp;
   input wire m_axi_rlast;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire s_read_ready;
   output wire [PORTS-1:0] m_retx_room;
   output wire [PORTS-1:0] m_retx_desc_valid;
@@ -142,6 +158,7 @@ module bru_mem_if #(
   output wire [PORTS-1:0] m_retx_data_valid;
   output wire [PORTS*BRU_DATA_W-1:0] m_retx_data;
   output wire [PORTS-1:0] m_retx_data_last;
+  output wire [NUM_DESTS-1:0] m_dest_reading;
   output wire [AXI_ID_W-1:0] m_axi_arid;
   output wire [BRU_AXI_ADDR_W-1:0] m_axi_araddr;
   output wire [AXI_LEN_W-1:0] m_axi_arlen;
@@ -176,57 +193,61 @@ module bru_mem_if #(
   output wire m_stat_write_retry;
 
   // WRITE BUFFER
-  wire                      new_valid;
-  wire [       FRAME_W-1:0] new_frame;
-  wire                      new_take;
-  wire [       FRAME_W-1:0] issue_frame;
-  wire [WORD_ADDRESS_W-1:0] issue_start;
-  wire [ FRAME_WORDS_W-1:0] issue_words;
-  wire [BRU_AXI_ADDR_W-1:0] issue_address;
-  wire [       FRAME_W-1:0] result_frame;
-  wire [    BRU_SLOT_W-1:0] result_slot;
-  wire [    BRU_DEST_W-1:0] result_dest;
-  wire [     BRU_POS_W-1:0] result_pos;
-  wire [       RETRY_W-1:0] result_retries;
-  wire                      retry_count_valid;
-  wire                      done_valid;
-  wire                      word_read;
-  wire [WORD_ADDRESS_W-1:0] word_address;
-  wire [    BRU_DATA_W-1:0] word_data;
+  wire                              new_valid;
+  wire [               FRAME_W-1:0] new_frame;
+  wire                              new_take;
+  wire [               FRAME_W-1:0] issue_frame;
+  wire [        WORD_ADDRESS_W-1:0] issue_start;
+  wire [         FRAME_WORDS_W-1:0] issue_words;
+  wire [        BRU_AXI_ADDR_W-1:0] issue_address;
+  wire [               FRAME_W-1:0] result_frame;
+  wire [            BRU_SLOT_W-1:0] result_slot;
+  wire [            BRU_DEST_W-1:0] result_dest;
+  wire [             BRU_POS_W-1:0] result_pos;
+  wire [               RETRY_W-1:0] result_retries;
+  wire                              retry_count_valid;
+  wire                              done_valid;
+  wire                              word_read;
+  wire [        WORD_ADDRESS_W-1:0] word_address;
+  wire [            BRU_DATA_W-1:0] word_data;
+  wire [           WBUF_FRAMES-1:0] write_pending;
+  wire [WBUF_FRAMES*BRU_SLOT_W-1:0] write_pending_slots;
 
   bru_mem_if_write_buffer #(
       .WORDS (WBUF_WORDS),
       .FRAMES(WBUF_FRAMES)
   ) write_buffer (
-      .clk               (clk),
-      .rst               (rst),
-      .cfg_dram_base     (cfg_dram_base),
-      .cfg_slot_size_log2(cfg_slot_size_log2),
-      .s_frame_data_valid(s_frame_data_valid),
-      .s_frame_data_ready(s_frame_data_ready),
-      .s_frame_data      (s_frame_data),
-      .s_frame_data_last (s_frame_data_last),
-      .s_frame_desc_valid(s_frame_desc_valid),
-      .s_frame_desc_ready(s_frame_desc_ready),
-      .s_frame_desc      (s_frame_desc),
-      .m_wbuf_room       (m_wbuf_room),
-      .new_valid         (new_valid),
-      .new_frame         (new_frame),
-      .new_take          (new_take),
-      .issue_frame       (issue_frame),
-      .issue_start       (issue_start),
-      .issue_words       (issue_words),
-      .issue_address     (issue_address),
-      .result_frame      (result_frame),
-      .result_slot       (result_slot),
-      .result_dest       (result_dest),
-      .result_pos        (result_pos),
-      .result_retries    (result_retries),
-      .retry_count_valid (retry_count_valid),
-      .done_valid        (done_valid),
-      .word_read         (word_read),
-      .word_address      (word_address),
-      .word_data         (word_data)
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_dram_base      (cfg_dram_base),
+      .cfg_slot_size_log2 (cfg_slot_size_log2),
+      .s_frame_data_valid (s_frame_data_valid),
+      .s_frame_data_ready (s_frame_data_ready),
+      .s_frame_data       (s_frame_data),
+      .s_frame_data_last  (s_frame_data_last),
+      .s_frame_desc_valid (s_frame_desc_valid),
+      .s_frame_desc_ready (s_frame_desc_ready),
+      .s_frame_desc       (s_frame_desc),
+      .m_wbuf_room        (m_wbuf_room),
+      .new_valid          (new_valid),
+      .new_frame          (new_frame),
+      .new_take           (new_take),
+      .issue_frame        (issue_frame),
+      .issue_start        (issue_start),
+      .issue_words        (issue_words),
+      .issue_address      (issue_address),
+      .result_frame       (result_frame),
+      .result_slot        (result_slot),
+      .result_dest        (result_dest),
+      .result_pos         (result_pos),
+      .result_retries     (result_retries),
+      .retry_count_valid  (retry_count_valid),
+      .done_valid         (done_valid),
+      .word_read          (word_read),
+      .word_address       (word_address),
+      .word_data          (word_data),
+      .write_pending      (write_pending),
+      .write_pending_slots(write_pending_slots)
   );
 
   // WRITE ISSUE
@@ -238,6 +259,9 @@ module bru_mem_if #(
   wire [FRAME_W-1:0] record_frame;
   wire               record_last;
   wire               burst_retry;
+  wire               aw_grant;
+  wire               aw_waiting;
+  wire               aw_busy;
 
   bru_mem_if_write_issue #(
       .WORDS   (WBUF_WORDS),
@@ -264,6 +288,9 @@ module bru_mem_if #(
       .word_read    (word_read),
       .word_address (word_address),
       .word_data    (word_data),
+      .aw_grant     (aw_grant),
+      .aw_waiting   (aw_waiting),
+      .aw_busy      (aw_busy),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -279,6 +306,13 @@ module bru_mem_if #(
   );
 
   // WRITE RESPONSE
+  wire                  write_nocopy_valid;
+  wire                  write_nocopy_ready;
+  wire [BRU_DEST_W-1:0] write_nocopy_dest;
+  wire [ BRU_POS_W-1:0] write_nocopy_pos;
+  wire [BRU_SLOT_W-1:0] write_nocopy_slot;
+  wire                  read_unexpected;
+
   bru_mem_if_write_response #(
       .FRAMES  (WBUF_FRAMES),
       .RECORDS (RECORDS),
@@ -296,7 +330,7 @@ module bru_mem_if #(
       .m_axi_bresp        (m_axi_bresp),
       .m_axi_bvalid       (m_axi_bvalid),
       .m_axi_bready       (m_axi_bready),
-      .read_beat          (m_axi_rvalid && m_axi_rready),
+      .read_unexpected    (read_unexpected),
       .burst_retry        (burst_retry),
       .result_frame       (result_frame),
       .result_slot        (result_slot),
@@ -311,31 +345,294 @@ module bru_mem_if #(
       .m_write_done_valid (m_write_done_valid),
       .m_write_done_slot  (m_write_done_slot),
       .m_write_done_nocopy(m_write_done_nocopy),
-      .m_nocopy_valid     (m_nocopy_valid),
-      .m_nocopy_ready     (m_nocopy_ready),
-      .m_nocopy_dest      (m_nocopy_dest),
-      .m_nocopy_pos       (m_nocopy_pos),
-      .m_nocopy_slot      (m_nocopy_slot),
+      .m_nocopy_valid     (write_nocopy_valid),
+      .m_nocopy_ready     (write_nocopy_ready),
+      .m_nocopy_dest      (write_nocopy_dest),
+      .m_nocopy_pos       (write_nocopy_pos),
+      .m_nocopy_slot      (write_nocopy_slot),
       .m_err_write        (m_err_write),
       .m_err_unexpected   (m_err_unexpected),
       .m_stat_write_retry (m_stat_write_retry)
   );
 
-  // READ PATH OUTPUTS
-  assign s_read_ready      = 1'b0;
-  assign m_retx_room       = {PORTS{1'b0}};
-  assign m_retx_desc_valid = {PORTS{1'b0}};
-  assign m_retx_desc       = {(PORTS * BRU_DATA_W) {1'b0}};
-  assign m_retx_data_valid = {PORTS{1'b0}};
-  assign m_retx_data       = {(PORTS * BRU_DATA_W) {1'b0}};
-  assign m_retx_data_last  = {PORTS{1'b0}};
-  assign m_axi_arid        = {AXI_ID_W{1'b0}};
-  assign m_axi_araddr      = {BRU_AXI_ADDR_W{1'b0}};
-  assign m_axi_arlen       = {AXI_LEN_W{1'b0}};
-  assign m_axi_arsize      = 3'd0;
-  assign m_axi_arburst     = 2'd0;
-  assign m_axi_arvalid     = 1'b0;
-  assign m_axi_rready      = !rst;
-  assign m_err_read        = 1'b0;
+  // ADDRESS ARBITRATION
+  wire ar_grant;
+  wire ar_waiting;
+  wire ar_busy;
+
+  bru_mem_if_arbiter arbiter (
+      .clk                 (clk),
+      .rst                 (rst),
+      .cfg_mem_write_weight(cfg_mem_write_weight),
+      .cfg_mem_read_weight (cfg_mem_read_weight),
+      .write_valid         (aw_waiting),
+      .write_busy          (aw_busy),
+      .write_length        (m_axi_awlen),
+      .write_accepted      (m_axi_awvalid && m_axi_awready),
+      .read_valid          (ar_waiting),
+      .read_busy           (ar_busy),
+      .read_length         (m_axi_arlen),
+      .read_accepted       (m_axi_arvalid && m_axi_arready),
+      .write_grant         (aw_grant),
+      .read_grant          (ar_grant)
+  );
+
+  // READ ISSUE
+  wire [                    PORTS-1:0] port_room;
+  wire [   PORTS*(RETX_INDEX_W+1)-1:0] port_frames_used;
+  wire [       PORTS*RETX_INDEX_W-1:0] port_alloc_index;
+  wire [PORTS*RETX_WORD_ADDRESS_W-1:0] port_alloc_word;
+  wire [           NOCOPY_COUNT_W-1:0] read_nocopy_count;
+  wire                                 read_room;
+  wire                                 accept_valid;
+  wire [               BRU_PORT_W-1:0] accept_port;
+  wire [            FRAME_BEATS_W-1:0] accept_words;
+  wire [               BRU_DEST_W-1:0] accept_dest;
+  wire [                CONTEXT_W-1:0] accept_context;
+  wire                                 retry_read_valid;
+  wire [                CONTEXT_W-1:0] retry_read_context;
+  wire                                 start_valid;
+  wire [                CONTEXT_W-1:0] start_context;
+  wire [                 BURSTS_W-1:0] start_bursts;
+  wire                                 emit_valid;
+  wire [                 AXI_ID_W-1:0] emit_id;
+  wire [                CONTEXT_W-1:0] emit_context;
+  wire [            FRAME_BEATS_W-1:0] emit_last_beat;
+  wire [      RETX_WORD_ADDRESS_W-1:0] emit_ram_start;
+  wire                                 emit_first;
+  wire [                BRU_SEQ_W-1:0] emit_seq;
+  wire [               BRU_DEST_W-1:0] emit_dest;
+  wire [               BRU_SLOT_W-1:0] emit_slot;
+  wire [              BRU_EPOCH_W-1:0] emit_epoch;
+  wire [                BRU_POS_W-1:0] emit_pos;
+  wire [              BRU_RETRY_W-1:0] emit_retries;
+  wire                                 id_free_valid;
+  wire [                 AXI_ID_W-1:0] id_free;
+
+  bru_mem_if_read_issue #(
+      .PORTS       (PORTS),
+      .QUEUE_WORDS (RETX_WORDS),
+      .QUEUE_FRAMES(RETX_FRAMES),
+      .WBUF_FRAMES (WBUF_FRAMES),
+      .NOCOPY_DEPTH(NOCOPY_DEPTH),
+      .AXI_ID_W    (AXI_ID_W)
+  ) read_issue (
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_dram_base      (cfg_dram_base),
+      .cfg_slot_size_log2 (cfg_slot_size_log2),
+      .s_read_valid       (s_read_valid),
+      .s_read_ready       (s_read_ready),
+      .s_read_port        (s_read_port),
+      .s_read_slot        (s_read_slot),
+      .s_read_dest        (s_read_dest),
+      .s_read_seq         (s_read_seq),
+      .s_read_length      (s_read_length),
+      .s_read_epoch       (s_read_epoch),
+      .s_read_pos         (s_read_pos),
+      .s_read_retries     (s_read_retries),
+      .port_room          (port_room),
+      .port_frames_used   (port_frames_used),
+      .port_alloc_index   (port_alloc_index),
+      .port_alloc_word    (port_alloc_word),
+      .nocopy_count       (read_nocopy_count),
+      .read_room          (read_room),
+      .accept_valid       (accept_valid),
+      .accept_port        (accept_port),
+      .accept_words       (accept_words),
+      .accept_dest        (accept_dest),
+      .accept_context     (accept_context),
+      .retry_valid        (retry_read_valid),
+      .retry_context      (retry_read_context),
+      .write_pending      (write_pending),
+      .write_pending_slots(write_pending_slots),
+      .start_valid        (start_valid),
+      .start_context      (start_context),
+      .start_bursts       (start_bursts),
+      .emit_valid         (emit_valid),
+      .emit_id            (emit_id),
+      .emit_context       (emit_context),
+      .emit_last_beat     (emit_last_beat),
+      .emit_ram_start     (emit_ram_start),
+      .emit_first         (emit_first),
+      .emit_seq           (emit_seq),
+      .emit_dest          (emit_dest),
+      .emit_slot          (emit_slot),
+      .emit_epoch         (emit_epoch),
+      .emit_pos           (emit_pos),
+      .emit_retries       (emit_retries),
+      .id_free_valid      (id_free_valid),
+      .id_free            (id_free),
+      .ar_grant           (ar_grant),
+      .ar_waiting         (ar_waiting),
+      .ar_busy            (ar_busy),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready)
+  );
+
+  // READ RETURN
+  wire                           store_valid;
+  wire                           store_desc;
+  wire [         BRU_PORT_W-1:0] store_port;
+  wire [RETX_WORD_ADDRESS_W-1:0] store_address;
+  wire [       RETX_INDEX_W-1:0] store_index;
+  wire [         BRU_DATA_W-1:0] store_data;
+  wire                           done_valid_read;
+  wire                           drop_valid_read;
+  wire [          CONTEXT_W-1:0] event_context;
+  wire                           read_nocopy_valid;
+  wire                           read_nocopy_ready;
+  wire [         BRU_DEST_W-1:0] read_nocopy_dest;
+  wire [          BRU_POS_W-1:0] read_nocopy_pos;
+  wire [         BRU_SLOT_W-1:0] read_nocopy_slot;
+
+  bru_mem_if_read_return #(
+      .PORTS       (PORTS),
+      .QUEUE_WORDS (RETX_WORDS),
+      .QUEUE_FRAMES(RETX_FRAMES),
+      .NOCOPY_DEPTH(NOCOPY_DEPTH),
+      .AXI_ID_W    (AXI_ID_W)
+  ) read_return (
+      .clk              (clk),
+      .rst              (rst),
+      .accept_valid     (accept_valid),
+      .accept_context   (accept_context),
+      .start_valid      (start_valid),
+      .start_context    (start_context),
+      .start_bursts     (start_bursts),
+      .emit_valid       (emit_valid),
+      .emit_id          (emit_id),
+      .emit_context     (emit_context),
+      .emit_last_beat   (emit_last_beat),
+      .emit_ram_start   (emit_ram_start),
+      .emit_first       (emit_first),
+      .emit_seq         (emit_seq),
+      .emit_dest        (emit_dest),
+      .emit_slot        (emit_slot),
+      .emit_epoch       (emit_epoch),
+      .emit_pos         (emit_pos),
+      .emit_retries     (emit_retries),
+      .ar_accepted      (m_axi_arvalid && m_axi_arready),
+      .ar_accepted_id   (m_axi_arid),
+      .id_free_valid    (id_free_valid),
+      .id_free          (id_free),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .write_valid      (store_valid),
+      .write_desc       (store_desc),
+      .write_port       (store_port),
+      .write_address    (store_address),
+      .write_index      (store_index),
+      .write_data       (store_data),
+      .done_valid       (done_valid_read),
+      .drop_valid       (drop_valid_read),
+      .event_context    (event_context),
+      .retry_valid      (retry_read_valid),
+      .retry_context    (retry_read_context),
+      .nocopy_valid     (read_nocopy_valid),
+      .nocopy_ready     (read_nocopy_ready),
+      .nocopy_dest      (read_nocopy_dest),
+      .nocopy_pos       (read_nocopy_pos),
+      .nocopy_slot      (read_nocopy_slot),
+      .nocopy_count     (read_nocopy_count),
+      .m_read_drop_valid(m_read_drop_valid),
+      .m_read_drop_slot (m_read_drop_slot),
+      .m_err_read       (m_err_read),
+      .read_unexpected  (read_unexpected)
+  );
+
+  // RETRANSMIT QUEUES
+  wire    [PORTS*NUM_DESTS-1:0] port_dest_reading;
+  reg     [      NUM_DESTS-1:0] dest_reading;
+  integer                       reading_port;
+
+  genvar port;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_retx
+      localparam [BRU_PORT_W-1:0] PORT_NUMBER = port;
+      bru_mem_if_retx_queue #(
+          .WORDS    (RETX_WORDS),
+          .FRAMES   (RETX_FRAMES),
+          .NUM_DESTS(NUM_DESTS)
+      ) retx_queue (
+          .clk          (clk),
+          .rst          (rst),
+          .accept_valid (accept_valid && accept_port == PORT_NUMBER),
+          .accept_words (accept_words),
+          .accept_dest  (accept_dest),
+          .alloc_index  (port_alloc_index[port*RETX_INDEX_W+:RETX_INDEX_W]),
+          .alloc_word   (port_alloc_word[port*RETX_WORD_ADDRESS_W+:RETX_WORD_ADDRESS_W]),
+          .room         (port_room[port]),
+          .frames_used  (port_frames_used[port*(RETX_INDEX_W+1)+:RETX_INDEX_W+1]),
+          .write_valid  (store_valid && store_port == PORT_NUMBER),
+          .write_desc   (store_desc),
+          .write_address(store_address),
+          .write_index  (store_index),
+          .write_data   (store_data),
+          .done_valid   (done_valid_read && event_context[CONTEXT_W-1:RETX_INDEX_W] == PORT_NUMBER),
+          .drop_valid   (drop_valid_read && event_context[CONTEXT_W-1:RETX_INDEX_W] == PORT_NUMBER),
+          .event_index  (event_context[RETX_INDEX_W-1:0]),
+          .dest_reading (port_dest_reading[port*NUM_DESTS+:NUM_DESTS]),
+          .m_desc_valid (m_retx_desc_valid[port]),
+          .m_desc_ready (m_retx_desc_ready[port]),
+          .m_desc       (m_retx_desc[port*BRU_DATA_W+:BRU_DATA_W]),
+          .m_data_valid (m_retx_data_valid[port]),
+          .m_data_ready (m_retx_data_ready[port]),
+          .m_data       (m_retx_data[port*BRU_DATA_W+:BRU_DATA_W]),
+          .m_data_last  (m_retx_data_last[port])
+      );
+    end
+  endgenerate
+
+  always @* begin
+    dest_reading = {NUM_DESTS{1'b0}};
+    for (reading_port = 0; reading_port < PORTS; reading_port = reading_port + 1) begin
+      dest_reading = dest_reading | port_dest_reading[reading_port*NUM_DESTS+:NUM_DESTS];
+    end
+  end
+
+  assign m_retx_room    = port_room & {PORTS{read_room}};
+  assign m_dest_reading = dest_reading;
+
+  // NO-COPY REPORTS
+  // Write and read give-ups share the port, in turns when both wait. A report stays
+  // selected until it is taken.
+  reg nocopy_locked_reg;
+  reg nocopy_read_reg;
+  reg nocopy_turn_reg;  // the read queue goes first when both wait
+
+  wire nocopy_read = nocopy_locked_reg ? nocopy_read_reg :
+      (read_nocopy_valid && (!write_nocopy_valid || nocopy_turn_reg));
+  wire nocopy_taken = m_nocopy_valid && m_nocopy_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      nocopy_locked_reg <= 1'b0;
+      nocopy_read_reg   <= 1'b0;
+      nocopy_turn_reg   <= 1'b0;
+    end else begin
+      nocopy_locked_reg <= m_nocopy_valid && !m_nocopy_ready;
+      nocopy_read_reg   <= nocopy_read;
+      if (nocopy_taken) begin
+        nocopy_turn_reg <= !nocopy_read;
+      end
+    end
+  end
+
+  assign m_nocopy_valid     = (nocopy_read ? read_nocopy_valid : write_nocopy_valid) && !rst;
+  assign m_nocopy_dest      = nocopy_read ? read_nocopy_dest : write_nocopy_dest;
+  assign m_nocopy_pos       = nocopy_read ? read_nocopy_pos : write_nocopy_pos;
+  assign m_nocopy_slot      = nocopy_read ? read_nocopy_slot : write_nocopy_slot;
+  assign read_nocopy_ready  = m_nocopy_ready && nocopy_read;
+  assign write_nocopy_ready = m_nocopy_ready && !nocopy_read;
 
 endmodule

@@ -31,7 +31,9 @@ module bru_mem_if_write_buffer #(
     done_valid,
     word_read,
     word_address,
-    word_data
+    word_data,
+    write_pending,
+    write_pending_slots
 );
 
   // The shared definitions hold every field of the block and most are not used here.
@@ -98,6 +100,8 @@ module bru_mem_if_write_buffer #(
   input wire word_read;
   input wire [ADDRESS_W-1:0] word_address;
   output wire [BRU_DATA_W-1:0] word_data;
+  output wire [FRAMES-1:0] write_pending;
+  output wire [FRAMES*BRU_SLOT_W-1:0] write_pending_slots;
 
   // FRAME INTAKE
   // Payload words go behind a word kept for the metadata word, which arrives last and is
@@ -152,6 +156,7 @@ module bru_mem_if_write_buffer #(
   reg [FRAMES*BRU_AXI_ADDR_W-1:0] record_address_reg;
   reg [FRAMES*RETRY_W-1:0] record_retries_reg;
   reg [FRAMES-1:0] record_done_reg;
+  reg [FRAMES-1:0] record_live_reg;
   integer record;
 
   // SLOT ADDRESS
@@ -229,11 +234,13 @@ module bru_mem_if_write_buffer #(
     if (rst) begin
       record_retries_reg <= {(FRAMES * RETRY_W) {1'b0}};
       record_done_reg    <= {FRAMES{1'b0}};
+      record_live_reg    <= {FRAMES{1'b0}};
     end else begin
       for (record = 0; record < FRAMES; record = record + 1) begin
         if (desc_accept && head_frame == record[FRAME_W-1:0]) begin
           record_retries_reg[record*RETRY_W+:RETRY_W] <= {RETRY_W{1'b0}};
           record_done_reg[record] <= 1'b0;
+          record_live_reg[record] <= 1'b1;
         end
         if (retry_count_valid && result_frame == record[FRAME_W-1:0]) begin
           record_retries_reg[record*RETRY_W+:RETRY_W] <=
@@ -244,6 +251,7 @@ module bru_mem_if_write_buffer #(
         end
         if (retire && tail_frame == record[FRAME_W-1:0]) begin
           record_done_reg[record] <= 1'b0;
+          record_live_reg[record] <= 1'b0;
         end
       end
     end
@@ -330,8 +338,13 @@ module bru_mem_if_write_buffer #(
     end
   end
 
-  assign m_wbuf_room = room_reg && !rst;
-  assign new_valid   = frame_issue_reg != frame_ready_reg;
-  assign new_frame   = frame_issue_reg[FRAME_W-1:0];
+  // WRITES IN PROGRESS
+  // A read of a slot waits while a record of that slot has not ended.
+  assign write_pending       = record_live_reg & ~record_done_reg;
+  assign write_pending_slots = record_slot_reg;
+
+  assign m_wbuf_room         = room_reg && !rst;
+  assign new_valid           = frame_issue_reg != frame_ready_reg;
+  assign new_frame           = frame_issue_reg[FRAME_W-1:0];
 
 endmodule

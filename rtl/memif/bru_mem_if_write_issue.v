@@ -24,6 +24,9 @@ module bru_mem_if_write_issue #(
     word_read,
     word_address,
     word_data,
+    aw_grant,
+    aw_waiting,
+    aw_busy,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -83,6 +86,9 @@ module bru_mem_if_write_issue #(
   output wire word_read;
   output wire [ADDRESS_W-1:0] word_address;
   input wire [BRU_DATA_W-1:0] word_data;
+  input wire aw_grant;
+  output wire aw_waiting;
+  output wire aw_busy;  // a frame is waiting for or in the burst split
   output wire [AXI_ID_W-1:0] m_axi_awid;
   output wire [BRU_AXI_ADDR_W-1:0] m_axi_awaddr;
   output wire [AXI_LEN_W-1:0] m_axi_awlen;
@@ -172,7 +178,7 @@ module bru_mem_if_write_issue #(
       .s_ready(aw_queue_ready),
       .s_data ({burst_address, burst_length}),
       .m_valid(aw_valid),
-      .m_ready(m_axi_awready && !rst),
+      .m_ready(m_axi_awready && aw_grant && !rst),
       .m_data (aw_head),
       .count  ()
   );
@@ -269,7 +275,9 @@ module bru_mem_if_write_issue #(
   assign m_axi_awlen   = aw_head[AXI_LEN_W-1:0];
   assign m_axi_awsize  = AXI_SIZE_32_BYTES;
   assign m_axi_awburst = AXI_BURST_INCR;
-  assign m_axi_awvalid = aw_valid && !rst;
+  assign m_axi_awvalid = aw_valid && aw_grant && !rst;
+  assign aw_waiting    = aw_valid && !rst;
+  assign aw_busy       = split_active_reg || new_valid || retry_valid;
   assign m_axi_wdata   = data_head[BRU_DATA_W-1:0];
   assign m_axi_wstrb   = {BRU_DATA_BYTES{1'b1}};
   assign m_axi_wlast   = data_head[BRU_DATA_W];

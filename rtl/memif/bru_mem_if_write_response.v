@@ -16,7 +16,7 @@ module bru_mem_if_write_response #(
     m_axi_bresp,
     m_axi_bvalid,
     m_axi_bready,
-    read_beat,
+    read_unexpected,
     burst_retry,
     result_frame,
     result_slot,
@@ -75,7 +75,7 @@ module bru_mem_if_write_response #(
   input wire [1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
-  input wire read_beat;
+  input wire read_unexpected;  // an R beat for an ID with no outstanding burst
   input wire burst_retry;  // a burst of a frame written again is issued
   output wire [FRAME_W-1:0] result_frame;
   input wire [BRU_SLOT_W-1:0] result_slot;
@@ -221,7 +221,7 @@ module bru_mem_if_write_response #(
   // UNEXPECTED RESPONSES
   // A B response and an R beat may both be unexpected in one cycle, and each is counted.
   wire [BACKLOG_W-1:0] unexpected_new = {{(BACKLOG_W - 1) {1'b0}}, b_unexpected} +
-      {{(BACKLOG_W - 1) {1'b0}}, read_beat};
+      {{(BACKLOG_W - 1) {1'b0}}, read_unexpected};
   wire [BACKLOG_W:0] unexpected_total = {1'b0, backlog_reg} + {1'b0, unexpected_new};
   wire unexpected_pulse = unexpected_total != {(BACKLOG_W + 1) {1'b0}};
   wire [BACKLOG_W:0] backlog_left = unexpected_total - {{BACKLOG_W{1'b0}}, unexpected_pulse};
@@ -236,7 +236,6 @@ module bru_mem_if_write_response #(
     end else begin
       write_done_valid_reg <= done_valid;
       err_write_reg        <= give_up;
-      // every read beat is unexpected until the read path issues reads
       err_unexpected_reg   <= unexpected_pulse;
       backlog_reg          <= backlog_left[BACKLOG_W] ? BACKLOG_MAX : backlog_left[BACKLOG_W-1:0];
       stat_write_retry_reg <= burst_retry;

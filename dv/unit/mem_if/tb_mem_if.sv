@@ -1,10 +1,10 @@
-// Test of the bru_mem_if write path against an AXI4 write slave model and a shadow memory.
+// Test of bru_mem_if writes, retransmission reads and their arbitration against an AXI4 slave model.
 module tb_mem_if;
 
   localparam int WBUF_WORDS = 1024;
   localparam int WBUF_FRAMES = 32;
   localparam int MAX_PAYLOAD_WORDS = 280;
-  localparam int SLOTS_USED = 48;  // slots cycled through by the frame source
+  localparam int SLOTS_USED = 160;  // slots cycled through by the frame source
   localparam int ATTEMPTS = 4;  // first write and three retries
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam logic [1:0] OKAY = 2'b00;
@@ -17,6 +17,8 @@ module tb_mem_if;
 
   logic [  39:0] cfg_dram_base;
   logic [   3:0] cfg_slot_size_log2;
+  logic [  15:0] cfg_mem_write_weight;
+  logic [  15:0] cfg_mem_read_weight;
   logic          s_frame_data_valid;
   logic          s_frame_data_ready;
   logic [ 255:0] s_frame_data;
@@ -33,13 +35,27 @@ module tb_mem_if;
   logic [   4:0] m_nocopy_dest;
   logic [  13:0] m_nocopy_pos;
   logic [  13:0] m_nocopy_slot;
+  logic          m_read_drop_valid;
+  logic [  13:0] m_read_drop_slot;
+  logic          s_read_valid;
   logic          s_read_ready;
+  logic [   1:0] s_read_port;
+  logic [  13:0] s_read_slot;
+  logic [   4:0] s_read_dest;
+  logic [  31:0] s_read_seq;
+  logic [  13:0] s_read_length;
+  logic [   7:0] s_read_epoch;
+  logic [  13:0] s_read_pos;
+  logic [   3:0] s_read_retries;
   logic [   3:0] m_retx_room;
   logic [   3:0] m_retx_desc_valid;
+  logic [   3:0] m_retx_desc_ready;
   logic [1023:0] m_retx_desc;
   logic [   3:0] m_retx_data_valid;
+  logic [   3:0] m_retx_data_ready;
   logic [1023:0] m_retx_data;
   logic [   3:0] m_retx_data_last;
+  logic [  31:0] m_dest_reading;
   logic [   3:0] m_axi_awid;
   logic [  39:0] m_axi_awaddr;
   logic [   7:0] m_axi_awlen;
@@ -62,6 +78,7 @@ module tb_mem_if;
   logic [   2:0] m_axi_arsize;
   logic [   1:0] m_axi_arburst;
   logic          m_axi_arvalid;
+  logic          m_axi_arready;
   logic [   3:0] m_axi_rid;
   logic [ 255:0] m_axi_rdata;
   logic [   1:0] m_axi_rresp;
@@ -82,6 +99,8 @@ module tb_mem_if;
       .rst                (rst),
       .cfg_dram_base      (cfg_dram_base),
       .cfg_slot_size_log2 (cfg_slot_size_log2),
+      .cfg_mem_write_weight(cfg_mem_write_weight),
+      .cfg_mem_read_weight(cfg_mem_read_weight),
       .s_frame_data_valid (s_frame_data_valid),
       .s_frame_data_ready (s_frame_data_ready),
       .s_frame_data       (s_frame_data),
@@ -98,24 +117,27 @@ module tb_mem_if;
       .m_nocopy_dest      (m_nocopy_dest),
       .m_nocopy_pos       (m_nocopy_pos),
       .m_nocopy_slot      (m_nocopy_slot),
-      .s_read_valid       (1'b0),
+      .m_read_drop_valid  (m_read_drop_valid),
+      .m_read_drop_slot   (m_read_drop_slot),
+      .s_read_valid       (s_read_valid),
       .s_read_ready       (s_read_ready),
-      .s_read_port        (2'd0),
-      .s_read_slot        (14'd0),
-      .s_read_dest        (5'd0),
-      .s_read_seq         (32'd0),
-      .s_read_length      (14'd0),
-      .s_read_epoch       (8'd0),
-      .s_read_pos         (14'd0),
-      .s_read_retries     (4'd0),
+      .s_read_port        (s_read_port),
+      .s_read_slot        (s_read_slot),
+      .s_read_dest        (s_read_dest),
+      .s_read_seq         (s_read_seq),
+      .s_read_length      (s_read_length),
+      .s_read_epoch       (s_read_epoch),
+      .s_read_pos         (s_read_pos),
+      .s_read_retries     (s_read_retries),
       .m_retx_room        (m_retx_room),
       .m_retx_desc_valid  (m_retx_desc_valid),
-      .m_retx_desc_ready  (4'hf),
+      .m_retx_desc_ready  (m_retx_desc_ready),
       .m_retx_desc        (m_retx_desc),
       .m_retx_data_valid  (m_retx_data_valid),
-      .m_retx_data_ready  (4'hf),
+      .m_retx_data_ready  (m_retx_data_ready),
       .m_retx_data        (m_retx_data),
       .m_retx_data_last   (m_retx_data_last),
+      .m_dest_reading     (m_dest_reading),
       .m_axi_awid         (m_axi_awid),
       .m_axi_awaddr       (m_axi_awaddr),
       .m_axi_awlen        (m_axi_awlen),
@@ -138,7 +160,7 @@ module tb_mem_if;
       .m_axi_arsize       (m_axi_arsize),
       .m_axi_arburst      (m_axi_arburst),
       .m_axi_arvalid      (m_axi_arvalid),
-      .m_axi_arready      (1'b1),
+      .m_axi_arready      (m_axi_arready),
       .m_axi_rid          (m_axi_rid),
       .m_axi_rdata        (m_axi_rdata),
       .m_axi_rresp        (m_axi_rresp),
@@ -153,6 +175,7 @@ module tb_mem_if;
 
   always #5 clk = !clk;
 
+
   // FRAME MODEL
   // Per slot: the frame in flight, metadata word first, and the slave's view of its attempts.
   logic [255:0] frame_words[int][$];
@@ -166,7 +189,12 @@ module tb_mem_if;
   int slot_pool[$];
   int all_slots[$];
   logic [255:0] shadow[logic [34:0]];
-  int nocopy_expected[$];  // slots given up, in order
+  typedef struct {
+    int slot;
+    int dest;
+    int pos;
+  } nocopy_t;
+  nocopy_t nocopy_expected[$];  // write and read give-ups not yet reported
 
   // KNOBS (percent per cycle)
   int unsigned p_start = 0;
@@ -224,6 +252,8 @@ module tb_mem_if;
     return (by_slot < MAX_PAYLOAD_WORDS) ? by_slot : MAX_PAYLOAD_WORDS;
   endfunction
 
+  `include "mem_if_read.svh"
+
   // AXI SLAVE MODEL
   typedef struct {
     logic [39:0] address;
@@ -236,12 +266,16 @@ module tb_mem_if;
   typedef struct {
     logic [1:0]  resp;
     int unsigned due;
+    int          slot;
+    bit          final_ok;  // the last burst of an attempt that succeeded
   } b_t;
   aw_t         aw_queue                                              [$];
   w_t          w_queue                                               [$];
   b_t          b_queue                                               [$];
   int unsigned last_due = 0;
   bit          b_injected;  // the B on the bus now was not asked for
+  b_t          b_current;
+  bit          r_spurious;  // the R beat on the bus now has an ID with no burst
 
   task automatic complete_burst();
     aw_t aw = aw_queue.pop_front();
@@ -289,6 +323,8 @@ module tb_mem_if;
     end
     if (error && error_exokay && fail_plan.exists(slot)) b.resp = EXOKAY;
     else b.resp = error ? ($urandom_range(1) ? SLVERR : DECERR) : OKAY;
+    b.slot = slot;
+    b.final_ok = final_burst && attempt_ok[slot];
     b.due = cycle + $urandom_range(latency_high, latency_low);
     if (b.due < last_due) b.due = last_due;
     last_due = b.due;
@@ -321,7 +357,11 @@ module tb_mem_if;
     end
     // a B response and an R beat the block did not ask for are counted apart
     if (m_axi_bvalid && m_axi_bready && b_injected) unexpected_expected++;
-    if (m_axi_rvalid && m_axi_rready) unexpected_expected++;
+    if (m_axi_bvalid && m_axi_bready && !b_injected && b_current.final_ok) begin
+      // the slot now holds its frame and may be read
+      write_open[b_current.slot] = 1'b0;
+      stored_ok[b_current.slot]  = 1'b1;
+    end
     while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) complete_burst();
 
     // next cycle
@@ -331,12 +371,14 @@ module tb_mem_if;
       if (force_both_unexpected) begin
         // one cycle with both responses the block did not ask for
         force_both_unexpected <= 1'b0;
+        force_r_spurious = 1'b1;
         m_axi_bvalid <= 1'b1;
         m_axi_bid    <= 4'd9;
         m_axi_bresp  <= OKAY;
         b_injected   <= 1'b1;
       end else if (b_queue.size() > 0 && b_queue[0].due <= cycle) begin
         b_t b = b_queue.pop_front();
+        b_current = b;
         m_axi_bvalid <= 1'b1;
         m_axi_bid    <= 4'd0;
         m_axi_bresp  <= b.resp;
@@ -355,13 +397,6 @@ module tb_mem_if;
         b_injected   <= 1'b1;
       end
     end
-    m_axi_rvalid <= $urandom_range(
-        99
-    ) < p_read_beat || (force_both_unexpected && (!m_axi_bvalid || m_axi_bready));
-    m_axi_rid <= 4'($urandom);
-    m_axi_rdata <= {8{$urandom}};
-    m_axi_rresp <= 2'($urandom);
-    m_axi_rlast <= 1'($urandom);
     m_axi_awready <= $urandom_range(99) < p_awready;
     m_axi_wready <= $urandom_range(99) < p_wready;
   endtask
@@ -382,8 +417,10 @@ module tb_mem_if;
       index = -1;
       foreach (slot_pool[position]) if (slot_pool[position] == directed_slot) index = position;
       if (index < 0) return;
-      directed_slot = -1;
     end
+    // a slot with a read outstanding still holds a reference and is not cut again
+    if (read_of_slot.exists(slot_pool[index])) return;
+    directed_slot = -1;
     slot = slot_pool[index];
     slot_pool.delete(index);
     payload = $urandom_range(payload_high, payload_low);
@@ -394,12 +431,14 @@ module tb_mem_if;
     meta[173:160] = 14'(slot);
     meta[189:176] = 14'($urandom);
     meta[44:40] = 5'($urandom);
+    meta[79:64] = (payload == 0) ? 16'd0 : 16'(payload * 32 - $urandom_range(31));
     frame_words[slot] = {};
     frame_words[slot].push_back(meta);
     for (int word = 0; word < payload; word++) frame_words[slot].push_back({8{$urandom}});
     frame_dest[slot] = int'(meta[44:40]);
     frame_pos[slot] = int'(meta[189:176]);
     in_flight[slot] = 1'b1;
+    stored_ok[slot] = 1'b0;
     failed_attempts[slot] = 0;
     attempt_error[slot] = 1'b0;
     attempt_ok[slot] = 1'b0;
@@ -429,6 +468,7 @@ module tb_mem_if;
     end
     if (s_frame_desc_valid && s_frame_desc_ready) begin
       s_frame_desc_valid <= 1'b0;
+      write_open[source_slot] = 1'b1;
       source_state = 0;
     end
     case (source_state)
@@ -461,6 +501,14 @@ module tb_mem_if;
   endtask
 
   // RESULTS
+  function automatic void expect_nocopy(int slot, int dest, int pos);
+    nocopy_t entry;
+    entry.slot = slot;
+    entry.dest = dest;
+    entry.pos  = pos;
+    nocopy_expected.push_back(entry);
+  endfunction
+
   task automatic result_cycle();
     if (m_write_done_valid) begin
       int slot = int'(m_write_done_slot);
@@ -492,7 +540,8 @@ module tb_mem_if;
                ));
         end
         if (!m_err_write) fail("give-up without the write error event");
-        nocopy_expected.push_back(slot);
+        write_open[slot] = 1'b0;
+        expect_nocopy(slot, frame_dest[slot], frame_pos[slot]);
         frames_given_up++;
       end
       if (in_flight.exists(slot) && in_flight[slot]) begin
@@ -506,20 +555,23 @@ module tb_mem_if;
     if (m_stat_write_retry) retries_seen++;
     if (m_err_unexpected) unexpected_seen++;
     if (m_nocopy_valid && m_nocopy_ready) begin
-      if (nocopy_expected.size() == 0) begin
-        fail("no-copy report without a give-up");
+      int found = -1;
+      foreach (nocopy_expected[index]) begin
+        if (found < 0 && nocopy_expected[index].slot == int'(m_nocopy_slot)) found = index;
+      end
+      if (found < 0) begin
+        fail($sformatf("no-copy report for slot %0d without a give-up", m_nocopy_slot));
       end else begin
-        int slot = nocopy_expected.pop_front();
-        if (int'(m_nocopy_slot) != slot || int'(m_nocopy_dest) != frame_dest[slot] ||
-            int'(m_nocopy_pos) != frame_pos[slot]) begin
+        nocopy_t entry = nocopy_expected[found];
+        nocopy_expected.delete(found);
+        if (int'(m_nocopy_dest) != entry.dest || int'(m_nocopy_pos) != entry.pos) begin
           fail($sformatf(
-               "no-copy report slot %0d dest %0d pos %0d, expected %0d %0d %0d",
+               "no-copy report slot %0d dest %0d pos %0d, expected dest %0d pos %0d",
                m_nocopy_slot,
                m_nocopy_dest,
                m_nocopy_pos,
-               slot,
-               frame_dest[slot],
-               frame_pos[slot]
+               entry.dest,
+               entry.pos
                ));
         end
       end
@@ -535,6 +587,7 @@ module tb_mem_if;
         in_flight[slot] = 1'b0;
       end
     end
+    read_model_reset();
     slot_pool = all_slots;
     // events of frames cut off by the reset may be lost with them
     retries_expected = retries_seen;
@@ -574,22 +627,34 @@ module tb_mem_if;
       m_axi_wready       <= 1'b0;
       m_axi_bvalid       <= 1'b0;
       m_axi_rvalid       <= 1'b0;
+      m_axi_arready      <= 1'b0;
       b_injected         <= 1'b0;
+      r_spurious         <= 1'b0;
       m_nocopy_ready     <= 1'b0;
+      s_read_valid       <= 1'b0;
+      m_retx_desc_ready  <= '0;
+      m_retx_data_ready  <= '0;
       if (reset_request == 1) begin
         start_after_reset = 1'b1;
         source_cycle();
+        read_source_cycle(1'b1);
       end
     end else if (!rst) begin
+      // read give-ups are expected before the no-copy port is checked
+      read_result_cycle();
       result_cycle();
       slave_cycle();
+      slave_read_cycle();
       source_cycle();
+      read_source_cycle(1'b0);
     end
   end
 
   // PHASES
   task automatic configure(int slot_log2);
     cfg_slot_size_log2 = 4'(slot_log2);
+    // a new layout leaves no frame readable
+    foreach (stored_ok[slot]) stored_ok[slot] = 1'b0;
     cfg_dram_base = {12'($urandom_range(4095)), 28'd0} | {12'd0, 14'($urandom), 14'd0};
   endtask
 
@@ -610,6 +675,7 @@ module tb_mem_if;
       @(posedge clk);
       waited++;
     end
+    read_settle(limit);
     repeat (20) @(posedge clk);
     if (slot_pool.size() != SLOTS_USED) begin
       fail($sformatf("%0d frames never ended", SLOTS_USED - slot_pool.size()));
@@ -635,6 +701,7 @@ module tb_mem_if;
            ));
     end
     if (mid_frame_stalls != 0) fail($sformatf("%0d stalls inside a frame", mid_frame_stalls));
+    read_check_counts();
   endtask
 
   task automatic random_traffic(int cycles);
@@ -798,6 +865,8 @@ module tb_mem_if;
     $display("CASE unexpected_same_cycle %s", (failure == "") ? "PASS" : "FAIL");
   endtask
 
+  `include "mem_if_read_cases.svh"
+
   initial begin
     int unsigned stream_start;
     int unsigned beats_start;
@@ -827,6 +896,13 @@ module tb_mem_if;
     m_axi_rvalid = 1'b0;
     m_nocopy_ready = 1'b0;
     b_injected = 1'b0;
+    r_spurious = 1'b0;
+    m_axi_arready = 1'b0;
+    s_read_valid = 1'b0;
+    m_retx_desc_ready = '0;
+    m_retx_data_ready = '0;
+    cfg_mem_write_weight = 16'd4096;
+    cfg_mem_read_weight = 16'd4096;
     configure(13);
 
     // RESET WITH A FRAME IN THE FIRST CYCLE AFTER IT
@@ -846,6 +922,21 @@ module tb_mem_if;
     end else if (only_case == "unexpected_same_cycle") begin
       do_reset(2, 14);
       case_unexpected_same_cycle();
+    end else if (only_case == "reads") begin
+      do_reset(2, 14);
+      case_random_reads();
+    end else if (only_case == "read_errors") begin
+      do_reset(2, 14);
+      case_read_errors();
+    end else if (only_case == "read_after_write") begin
+      do_reset(2, 14);
+      case_read_after_write();
+    end else if (only_case == "full_load") begin
+      do_reset(2, 14);
+      case_full_load();
+    end else if (only_case == "retx_rate") begin
+      do_reset(2, 14);
+      case_retx_rate();
     end else begin
       // PLAIN WRITES WITH BURST SPLITS
       phase_name   = "plain writes";
@@ -941,6 +1032,15 @@ module tb_mem_if;
       settle(100000);
       check_counts();
 
+      // RETRANSMISSION READS
+      p_nocopy_ready = 100;
+      do_reset(2, 14);
+      case_random_reads();
+      case_read_errors();
+      case_read_after_write();
+      case_full_load();
+      case_retx_rate();
+
       // RESET IN MID-TRAFFIC
       for (int round = 0; round < 4; round++) begin
         phase_name = $sformatf("reset round %0d", round);
@@ -951,8 +1051,13 @@ module tb_mem_if;
         payload_low = 0;
         payload_high = 280;
         latency_high = 100;
+        p_read_start = 30;
+        p_read_err = 5;
+        p_arready = 70;
+        p_retx_ready = 70;
         random_traffic($urandom_range(6000, 200));
-        do_reset($urandom_range(4, 1), $urandom_range(14, 11));
+        // odd rounds keep the slot layout, so a read can be issued in the first cycle after it
+        do_reset($urandom_range(4, 1), (round % 2 == 1) ? 0 : $urandom_range(14, 11));
         random_traffic(6000);
         settle(100000);
         check_counts();
@@ -962,10 +1067,20 @@ module tb_mem_if;
     if (first_cycle_frames == 0) fail("no frame started in the first cycle after reset");
     if (only_case == "" && split_frames == 0) fail("no frame was split at a 4 KB boundary");
     if (only_case == "" && w_before_aw == 0) fail("W never ran ahead of AW");
+    if (only_case == "") check_read_coverage();
     $display("frames %0d done %0d given up %0d lost to reset %0d bursts %0d split %0d", frames_sent,
              frames_done, frames_given_up, frames_lost_to_reset, bursts, split_frames);
     $display("retries %0d unexpected %0d first-cycle frames %0d W ahead of AW %0d", retries_seen,
              unexpected_seen, first_cycle_frames, w_before_aw);
+    $display("reads %0d delivered %0d given up %0d lost to reset %0d read errors %0d",
+             reads_issued, reads_delivered, reads_dropped, reads_lost_to_reset, read_errors_seen);
+    $display("read bursts %0d split frames %0d interleaved beats %0d out-of-order ends %0d",
+             read_bursts, read_split_frames, interleaved_beats, out_of_order_ends);
+    $display("failure kinds: response %0d early RLAST %0d late RLAST %0d metadata %0d",
+             failure_kinds[0], failure_kinds[1], failure_kinds[2], failure_kinds[3]);
+    $display("deliveries per port %0d %0d %0d %0d, reads behind a write %0d, first-cycle reads %0d",
+             port_deliveries[0], port_deliveries[1], port_deliveries[2], port_deliveries[3],
+             reads_waited_write, first_cycle_reads);
     if (failure == "") begin
       $display("TEST mem_if PASS");
     end else begin
