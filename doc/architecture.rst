@@ -300,6 +300,35 @@ does not need. Four entries per port keep every pop within the allocator's 32
 pop references, together with the tracker's four pops in flight and the four
 frames being sent.
 
+The memory interface unit test (``make test-mem_if``, seeds 1 to 3) measures
+both the sizing and the arbitration. In the rate case port 0 takes frames at
+25 Gb/s of wire time, reads see the full 0.4 µs of DRAM latency, and writes
+keep the address budget of one beat per cycle busy. In the split case both
+directions are backlogged on that budget. The split counts write bytes issued
+while a read was waiting.
+
+.. list-table:: Measured by ``make test-mem_if``
+   :header-rows: 1
+
+   * - case
+     - target
+     - result
+   * - port 0 at 25 Gb/s, 1,400-byte frames
+     - no wait for a frame
+     - 79 frames in 20,000 cycles, 0 cycles waiting
+   * - port 0 at 25 Gb/s, 8,940-byte frames
+     - no wait for a frame
+     - 13 frames in 20,000 cycles, 0 cycles waiting
+   * - write share, quanta 4,096 and 4,096
+     - 0.50 ± 0.05
+     - 0.489 to 0.500
+   * - write share, quanta 8,192 and 2,048
+     - 0.80 ± 0.05
+     - 0.796 to 0.799
+   * - write share, quanta 2,048 and 8,192
+     - 0.20 ± 0.05
+     - 0.192 to 0.215
+
 Window tracker and frame state
 ------------------------------
 

@@ -812,7 +812,8 @@ copy. Its first transmission
 goes out as usual, because it was sent from the port queue.
 
 A read with an error response on any beat, or with a metadata mismatch, is
-counted in ``DRAM_READ_ERROR`` and issued again, up to 3 times. When the last
+counted in ``DRAM_READ_ERROR`` and issued again, up to 3 times. Every failed
+attempt is counted, so a read that is given up counts 4. When the last
 attempt fails, the frame has no copy. It sets ``ERR_STATUS.READ_FAIL`` and
 the entry is marked as having no copy.
 

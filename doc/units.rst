@@ -492,9 +492,9 @@ bru_mem_if
 ----------
 
 Parameters ``WBUF_WORDS`` (1,024 payload words in the write buffer),
-``WBUF_FRAMES`` (32 frames in the write buffer) and ``AXI_ID_W`` (4). The
-unit has no weight inputs yet. The AW/AR arbitration by ``MEM_WEIGHT`` comes
-with the read path.
+``WBUF_FRAMES`` (32 frames in the write buffer), ``RETX_WORDS`` (512 payload
+words per port in the retransmit queue), ``RETX_FRAMES`` (4 frames per port in
+the retransmit queue), ``NUM_DESTS`` (32) and ``AXI_ID_W`` (4, so 16 read IDs).
 
 .. list-table::
    :header-rows: 1
@@ -507,6 +507,10 @@ with the read path.
      - in
      - 40, 4
      - levels
+   * - ``cfg_mem_write_weight``, ``cfg_mem_read_weight``
+     - in
+     - 16, 16
+     - AW and AR quanta in bytes (``MEM_WEIGHT``), levels
    * - ``s_frame_data_valid``, ``s_frame_data_ready``, ``s_frame_data``,
        ``s_frame_data_last``
      - in, out, in, in
@@ -528,7 +532,12 @@ with the read path.
        ``m_nocopy_pos``, ``m_nocopy_slot``
      - out, in, out, out, out
      - 1, 1, 5, 14, 14
-     - a write was given up; the tracker marks the entry as having no copy
+     - a write or a read was given up; the tracker marks the entry as having
+       no copy
+   * - ``m_read_drop_valid``, ``m_read_drop_slot``
+     - out
+     - 1, 14
+     - a read was given up; drop its read reference (allocator lane 4)
    * - ``s_read_valid``, ``s_read_ready``, ``s_read_port``, ``s_read_slot``,
        ``s_read_dest``, ``s_read_seq``, ``s_read_length``, ``s_read_epoch``,
        ``s_read_pos``, ``s_read_retries``
@@ -549,6 +558,11 @@ with the read path.
      - out, in, out, out
      - 4, 4, 4 x 256, 4
      - retransmit queue payload per port
+   * - ``m_dest_reading``
+     - out
+     - 32
+     - the destination has a read accepted whose descriptor has not yet been
+       taken from its retransmit queue, and which was not given up
    * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
      - out/in
      - as ``bru_top``
@@ -558,13 +572,42 @@ with the read path.
      - out
      - 1 each
      - event pulses; ``m_stat_write_retry`` pulses once per burst written
-       again, and unexpected responses that meet in one cycle give one pulse
-       each, in later cycles
+       again, ``m_err_read`` once per failed read attempt (so four times for
+       a read that is given up), and unexpected responses that meet in one
+       cycle give one pulse each, in later cycles
 
-The read path is built with retransmission. Until then ``s_read_ready``,
-``m_retx_room``, every retransmit queue valid and ``m_axi_arvalid`` stay low,
-``m_axi_rready`` is high outside reset, and every R beat is dropped as
-unexpected.
+``m_read_drop_valid`` pulses exactly when a read is given up, so it also
+marks ``ERR_STATUS.READ_FAIL``, while ``m_err_read`` counts
+``DRAM_READ_ERROR``.
+
+Each port's retransmit queue is also the reorder buffer of the reads issued
+for that port. A read accepted on ``s_read`` takes a queue entry and the
+payload words of its frame at once, so R data is never held off and frames
+leave each queue in the order of their pops. A frame is offered (descriptor,
+then its payload words) once all its beats have arrived without error and its
+metadata word matches. A frame that is given up is skipped. ``m_retx_room`` is
+high while the port's queue has a free entry and 280 free words and the
+no-copy queue has room for every read that could still be given up. It is low
+in the cycle after each accepted read. ``s_read_ready`` is the room of the
+read's port, so a read without room waits.
+
+A read waits before its first AR while the write buffer holds a write of the
+same slot that has not ended. Reads then queue behind it, which lasts no
+longer than that write and its retries. A write that was given up has ended,
+so a read of its slot is issued. DRAM holds no valid copy then, and the read
+is normally given up on its metadata check.
+
+AW and AR issue take turns by deficit round robin with the two quanta. A grant
+is held until its handshake, and a new decision is made in the cycle after,
+so one burst address leaves at most every two cycles. A direction has work
+from the intake of its frame until its last burst address is taken. While
+only one direction has work it issues without charge, and the other direction
+gets the next turn with a full quantum as soon as it has work, so a read that
+finds reads idle waits for at most the write burst already granted. While both
+have work, a burst is issued only when its direction's deficit covers its
+bytes. A direction whose next burst is not yet formed lets the other issue
+what its deficit covers, so a read that waits for a write never holds that
+write up.
 
 bru_window
 ----------
