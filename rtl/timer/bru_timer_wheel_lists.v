@@ -414,20 +414,28 @@ module bru_timer_wheel_lists (
 
   // ARM PLACEMENT
   // Level 0 holds the current and the next 256-tick block, level 1 the current and the next
-  // 16,384-tick frame and level 2 the 62 frames after them. A deadline further out waits.
+  // 16,384-tick frame and level 2 the 62 frames after them. A deadline further out waits. An
+  // arm can reach this stage after the wheel has passed its deadline, because time moves while
+  // it waits in the deadline pipeline. It goes to the bucket of the next tick, which the wheel
+  // cannot pass before the link.
+  wire [BRU_TIME_W-1:0] deadline_distance = s_op_deadline - wheel_time_reg;
+  wire overdue = deadline_distance[BRU_TIME_W-1] || (deadline_distance == {BRU_TIME_W{1'b0}});
+  wire [8:0] next_index = wheel_time_reg[8:0] + 9'd1;
   wire [BLOCK_W-1:0] block_distance = s_op_deadline[BRU_TIME_W-1:8] - wheel_time_reg[BRU_TIME_W-1:8];
   wire [FRAME_W-1:0] frame_distance = s_op_deadline[BRU_TIME_W-1:14] -
       wheel_time_reg[BRU_TIME_W-1:14];
   wire place_level0 = (block_distance <= BLOCK_ONE);
   wire place_level1 = (frame_distance <= FRAME_ONE);
   wire place_level2 = (frame_distance <= FRAME_LAST);
-  wire [LIST_W-1:0] arm_bucket = place_level0 ? {1'b0, s_op_deadline[8:0]} :
+  wire arm_in_range = overdue || place_level2;
+  wire [LIST_W-1:0] arm_bucket = overdue ? {1'b0, next_index} :
+      place_level0 ? {1'b0, s_op_deadline[8:0]} :
       place_level1 ? {LEVEL1_TAG, s_op_deadline[14:8]} : {LEVEL2_TAG, s_op_deadline[19:14]};
 
   // ISSUE
   reg prefer_background_reg;
   wire foreground_available = s_op_valid && !clear_reg && !s1_arm &&
-      (s_op_cancel || place_level2) && !(advance_wanted && s1_link);
+      (s_op_cancel || arm_in_range) && !(advance_wanted && s1_link);
   wire background_available = pop_available || cascade_available;
   wire issue_link = s1_arm;
   wire issue_foreground = foreground_available && (!background_available || !prefer_background_reg);

@@ -86,6 +86,8 @@ module tb_timer_wheel;
   longint races = 0;
   longint worst_late = 0;  // ticks past the deadline, at transfer
   longint timely_worst_late = 0;
+  longint phase_worst_late = 0;
+  longint late_cycles[$];  // transfers of late expiries, kept to settle the count at a reset
 
   function automatic void fail(string text);
     errors++;
@@ -189,6 +191,7 @@ module tb_timer_wheel;
 
   function automatic void supersede(int slot);
     if (current[slot].armed) begin
+      if (current[slot].group >= 0) group_size[current[slot].group]--;
       replaced[slot] = current[slot];
       replaced_at[slot] = cycle;
       current[slot].armed = 1'b0;
@@ -209,6 +212,7 @@ module tb_timer_wheel;
   longint arm_request_at[LANES];
   longint worst_arm_wait = 0;
   arm_t lane_arm[LANES];
+  longint foreground_ops = 0;  // list cycles taken by arms (two) and cancels (one)
   bit [LANES-1:0] lane_done = '0;
   bit cancel_done = 1'b0;
 
@@ -249,11 +253,13 @@ module tb_timer_wheel;
             worst_arm_wait = cycle - arm_request_at[lane];
           end
           lane_done[lane] = 1'b1;
+          foreground_ops += 2;
         end
       end
       if (s_cancel_valid && s_cancel_ready) begin
         supersede(s_cancel_slot);
         cancel_done = 1'b1;
+        foreground_ops += 1;
       end
     end
   end
@@ -335,6 +341,7 @@ module tb_timer_wheel;
         replaced[slot].armed = 1'b0;
         found = 1'b1;
         races++;
+        if (timer.group >= 0) group_size[timer.group]++;
         if (replaced_at[slot] + RACE_CYCLES < cycle_of_time(timer.deadline)) begin
           fail($sformatf(
                "slot %0d fired although replaced at cycle %0d, deadline tick at %0d",
@@ -356,7 +363,11 @@ module tb_timer_wheel;
                "slot %0d fired at %0d before its deadline %0d", slot, s_time_us, timer.deadline));
         end
         if (late > worst_late) worst_late = late;
-        if (late > 1) late_expiries++;
+        if (late > 1) begin
+          late_expiries++;
+          late_cycles.push_back(cycle);
+        end
+        if (late > phase_worst_late) phase_worst_late = late;
         if (timely && late > timely_worst_late) timely_worst_late = late;
         if (timely && late > 1) begin
           fail($sformatf("slot %0d fired %0d ticks after its deadline", slot, late));
@@ -382,7 +393,7 @@ module tb_timer_wheel;
   endtask
 
   // Groups in deadline order each take a cycle per timer after the previous group and its tick.
-  task automatic check_groups(string phase, longint first, longint last);
+  task automatic check_groups(string phase, longint first, longint last, longint extra);
     longint finish = 0;
     for (longint group = first; group <= last; group++) begin
       longint start;
@@ -397,7 +408,7 @@ module tb_timer_wheel;
       start = cycle_of_time(group_deadline[group]);
       if (finish > start) start = finish;
       finish = start + group_size[group];
-      if (group_last[group] > finish + DRAIN_SLACK) begin
+      if (group_last[group] > finish + DRAIN_SLACK + extra) begin
         fail($sformatf(
              "%s: group %0d of %0d at %0d ended at cycle %0d, bound %0d",
              phase,
@@ -405,7 +416,7 @@ module tb_timer_wheel;
              group_size[group],
              group_deadline[group],
              group_last[group],
-             finish + DRAIN_SLACK
+             finish + DRAIN_SLACK + extra
              ));
       end
       $display("%s: group %0d, %0d timers due %0d, done %0d cycles after the deadline tick", phase,
@@ -440,6 +451,8 @@ module tb_timer_wheel;
   task automatic do_reset(int cycles);
     @(negedge clk);
     rst <= 1'b1;
+    // The late pulse follows its transfer by three cycles, so a reset drops the last ones.
+    foreach (late_cycles[index]) if (late_cycles[index] > cycle - 4) late_expiries--;
     for (int lane = 0; lane < LANES; lane++) arm_queue[lane].delete();
     cancel_queue.delete();
     s_arm_valid <= '0;
@@ -459,10 +472,24 @@ module tb_timer_wheel;
 
   // DIRECTED: DENSE BUCKETS AT LEVEL BOUNDARIES
   // Time stands still while the groups are armed, so each group shares one deadline.
+  // Cancels and re-arms of group members meet the cascades and the drain.
+  bit disturb = 1'b0;
+  int disturb_slots  [$];
+
+  always @(negedge clk) begin
+    if (disturb && disturb_slots.size() != 0 && $urandom_range(3) == 0 && drivers_idle()) begin
+      int slot;
+      slot = disturb_slots[$urandom_range(disturb_slots.size()-1)];
+      if ($urandom_range(1) == 0) cancel(slot);
+      else arm(slot, 31, 0);
+    end
+  end
+
   task automatic dense_boundaries(string phase, int unsigned mask, int unsigned lead, int per_group,
-                                  longint first_group, int offsets[$]);
+                                  longint first_group, int offsets[$], bit disturbed = 1'b0);
     int unsigned start;
     int unsigned boundary;
+    longint foreground_start;
     time_paused = 1'b1;
     @(negedge clk);
     start = s_time_us;
@@ -474,14 +501,23 @@ module tb_timer_wheel;
     end
     for (int group = 0; group < offsets.size(); group++) begin
       for (int index = 0; index < per_group; index++) begin
-        arm(free_slot(), group, $urandom_range(3), first_group + group);
+        int slot;
+        slot = free_slot();
+        if (index % 4 == 0) disturb_slots.push_back(slot);
+        arm(slot, group, $urandom_range(3), first_group + group);
       end
       wait_drivers();
     end
     time_paused = 1'b0;
+    foreground_start = foreground_ops;
+    disturb = disturbed;
     wait_time(boundary + offsets[offsets.size()-1] + 2);
     repeat (per_group * offsets.size() + 200) @(negedge clk);
-    check_groups(phase, first_group, first_group + offsets.size() - 1);
+    disturb = 1'b0;
+    disturb_slots.delete();
+    wait_drivers();
+    check_groups(phase, first_group, first_group + offsets.size() - 1,
+                 foreground_ops - foreground_start);
     check_none_lost(phase, 1);
   endtask
 
@@ -549,6 +585,137 @@ module tb_timer_wheel;
     repeat (50) @(negedge clk);
     check_none_lost("rearm", 1);
     timely = 1'b0;
+  endtask
+
+  // DIRECTED: OPERATIONS BACK TO BACK ON ONE NODE OR ONE BUCKET
+  // Requests presented in the same cycle reach the lists two cycles apart, so each pair below
+  // meets a link of the cycle before: a cancel of the old tail behind an arm into its bucket, a
+  // cancel or a second arm of the node just linked, and an arm of the bucket tail.
+  task automatic hazard_pairs();
+    timely = 1'b1;
+    set_rto(12, 300);
+    set_rto(13, 300);
+    set_rto(14, 100);
+    write_row(12, 65535, 0);
+    write_row(13, 65535, 0);
+    write_row(14, 65535, 0);
+    for (int round = 0; round < 60; round++) begin
+      int   first;
+      int   second;
+      arm_t request;
+      time_paused = 1'b1;
+      first = free_slot();
+      second = free_slot();
+      arm(first, 12, 0);
+      wait_drivers();
+      request.slot = second;
+      request.dest = (round % 2 == 0) ? 12 : 13;
+      request.retries = 0;
+      request.group = -1;
+      case (round % 4)
+        0: begin
+          arm_queue[0].push_back(request);
+          cancel(first);
+        end
+        1: begin
+          arm_queue[1].push_back(request);
+          request.slot = first;
+          request.dest = 14;
+          arm_queue[2].push_back(request);
+        end
+        2: begin
+          arm_queue[3].push_back(request);
+          cancel(second);
+        end
+        default: begin
+          // two arms of one slot on two lanes, a cycle apart to fix their order
+          arm_queue[0].push_back(request);
+          cancel(first);
+          @(negedge clk);
+          request.dest = 14;
+          arm_queue[1].push_back(request);
+        end
+      endcase
+      wait_drivers();
+      time_paused = 1'b0;
+      repeat ($urandom_range(8)) @(negedge clk);
+    end
+    wait_all("hazard pairs");
+    timely = 1'b0;
+  endtask
+
+  // DIRECTED: CANCEL OF EXPIRIES HELD INSIDE THE WHEEL
+  // With the output held, one expiry is on the output and the others wait inside the wheel. A
+  // cancel removes every one of them except the one on the output.
+  bit watched[NUM_SLOTS];
+  int watched_fired = 0;
+  int watched_last = -1;
+
+  always @(posedge clk) begin
+    if (!rst && m_expire_valid && m_expire_ready && watched[m_expire_slot]) begin
+      watched_fired++;
+      watched_last = m_expire_slot;
+    end
+  end
+
+  task automatic cancel_held();
+    int slots[$];
+    int unsigned deadline;
+    int shown;
+    set_rto(15, 50);
+    write_row(15, 65535, 0);
+    for (int round = 0; round < 4; round++) begin
+      time_paused = 1'b1;
+      ready_hold  = 1'b1;
+      @(negedge clk);
+      deadline = s_time_us + 50;
+      slots.delete();
+      for (int index = 0; index < 8; index++) begin
+        slots.push_back(free_slot());
+        watched[slots[index]] = 1'b1;
+        arm(slots[index], 15, 0);
+      end
+      wait_drivers();
+      time_paused = 1'b0;
+      wait_time(deadline + 20);
+      shown = m_expire_valid ? int'(m_expire_slot) : -1;
+      foreach (slots[index]) cancel(slots[index]);
+      wait_drivers();
+      repeat (20) @(negedge clk);
+      watched_fired = 0;
+      ready_hold = 1'b0;
+      repeat (60) @(negedge clk);
+      if (watched_fired > 1 || (watched_fired == 1 && watched_last != shown)) begin
+        fail($sformatf(
+             "%0d cancelled expiries left the wheel, the one on the output was %0d",
+             watched_fired,
+             shown
+             ));
+      end
+      foreach (slots[index]) watched[slots[index]] = 1'b0;
+    end
+  endtask
+
+  // DIRECTED: A TICK EVERY OTHER CYCLE
+  // The wheel steps at most once per cycle, so this is the fastest time it can follow. Arms with
+  // short timeouts meet a step of the wheel between their placement and their link.
+  task automatic tick_every_other_cycle();
+    tick_cycles = 2;
+    phase_worst_late = 0;
+    for (int dest = 16; dest < 20; dest++) begin
+      write_row(dest, 65535, 0);
+      set_rto(dest, 1 + dest - 16);
+    end
+    for (int index = 0; index < 400; index++) begin
+      arm(free_slot(), 16 + $urandom_range(3), 0);
+      repeat (8 + $urandom_range(8)) @(negedge clk);
+    end
+    wait_all("tick every other cycle");
+    $display("tick every other cycle: worst lateness %0d ticks", phase_worst_late);
+    if (phase_worst_late > 16) begin
+      fail($sformatf("tick every other cycle: an expiry came %0d ticks late", phase_worst_late));
+    end
+    tick_cycles = FAST_TICK;
   endtask
 
   // DIRECTED: CANCEL RACING THE EXPIRY
@@ -653,9 +820,15 @@ module tb_timer_wheel;
       dense_boundaries("real tick dense", 32'hff, 300, 300, 100, '{-1, 0, 1});
       timely = 1'b0;
     end else begin
-      dense_boundaries("level-1 boundaries", 32'hff, 600, 150, 10, '{-1, 0, 1, 255, 256, 512});
+      write_row(31, 65535, 0);
+      set_rto(31, 700);
+      dense_boundaries("level-1 boundaries", 32'hff, 600, 150, 10, '{-1, 0, 1, 255, 256, 512},
+                       1'b1);
       dense_boundaries("level-2 boundary", 32'h3fff, 33000, 150, 20, '{-1, 0, 1, 256});
       rearm_cases();
+      hazard_pairs();
+      cancel_held();
+      tick_every_other_cycle();
       cancel_races();
       random_traffic(4000, 6, 400, 80);
       // reset in mid-traffic, then an arm in the first cycle after the reset
