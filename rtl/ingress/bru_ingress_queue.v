@@ -144,6 +144,8 @@ module bru_ingress_queue #(
   reg [STREAMS-1:0] admit;
   reg [STREAMS-1:0] admit_direct;
   reg [STREAMS-1:0] close_ram_hit;
+  reg [STREAMS-1:0] taken;  // a refused event enters the head
+  reg [STREAMS-1:0] taken_reg;
   reg [STREAMS*BRU_DEST_W-1:0] oldest_dest;
   reg [STREAMS*SEGMENTS*DESC_COUNT_W-1:0] segment_count_next;
   reg [STREAMS*SEGMENTS-1:0] segment_refused_next;
@@ -240,12 +242,16 @@ module bru_ingress_queue #(
 
       // runs: a refused event entering the head is the oldest one, and a refused event joins
       // the newest run or opens one. Every count the runs can take is formed from the
-      // registers beside the control, so each stage holds one add.
+      // registers beside the control, so each stage holds one add. The head takes its
+      // destination at once and the run count drops a cycle later, which keeps the cut
+      // request off the counts. Two refused events reach the head of one stream at least
+      // three cycles apart, because a cut of a new head waits for its ready to be recomputed.
+      taken[stream] = (refill_start_hit[stream] && front_refused[stream]) || admit_direct[stream];
       count_first = run_counts[REFUSED_W-1:0];
       count_second = run_counts[RUNS*REFUSED_W-1-:REFUSED_W];
       dest_first = run_dests[BRU_DEST_W-1:0];
       dest_second = run_dests[RUNS*BRU_DEST_W-1-:BRU_DEST_W];
-      consume = (refill_start_hit[stream] && front_refused[stream]) || admit_direct[stream];
+      consume = taken_reg[stream];
       drop = consume && count_first == REFUSED_ONE;
       runs_left = drop ? runs_used - RUN_ONE : runs_used;
       // An event refused while runs of two other destinations are held joins the newer run.
@@ -336,6 +342,7 @@ module bru_ingress_queue #(
       run_count_reg <= {(STREAMS * RUNS * REFUSED_W) {1'b0}};
       run_dest_reg <= {(STREAMS * RUNS * BRU_DEST_W) {1'b0}};
       run_used_reg <= {(STREAMS * RUN_W) {1'b0}};
+      taken_reg <= {STREAMS{1'b0}};
     end else begin
       refill_valid_reg <= refill_start;
       segment_count_reg <= segment_count_next;
@@ -345,6 +352,7 @@ module bru_ingress_queue #(
       run_count_reg <= run_count_next;
       run_dest_reg <= run_dest_next;
       run_used_reg <= run_used_next;
+      taken_reg <= taken;
       for (stream = 0; stream < STREAMS; stream = stream + 1) begin
         if ((close_hit[stream] || admit[stream]) && !pop_hit[stream]) begin
           closed_reg[stream*DESC_COUNT_W+:DESC_COUNT_W] <=
