@@ -467,11 +467,12 @@ We move a higher-level bucket into the level below during the period before
 it falls due, not at the boundary. When ``W`` enters a block, the level-1
 bucket of the next block becomes the cascade source, and when it enters a
 frame, so does the level-2 bucket of the next frame. Level 0 and level 1
-therefore hold two blocks or frames at once, which is why they have twice the
-buckets of the first plan. ``W`` leaves a block only after both sources are
+therefore hold two blocks or frames at once, which is why level 0 has 512
+buckets and level 1 has 128. ``W`` leaves a block only after both sources are
 empty. A source receives no new arms, because a deadline in the next block is
 placed in level 0 directly. At the real tick a cascade has 256 µs (136,000
-cycles) for at most 16,384 nodes, so it never holds ``W``. A timeout is at
+cycles) for at most 16,384 nodes, so it holds ``W`` only when expiry drains
+take nearly every cycle. A timeout is at
 most ``RTO.MAX``, below 2^16 µs, so a deadline lies at most four frames
 ahead of ``TIME_US``. An arm whose deadline is more than 63 frames ahead of
 ``W`` waits in the deadline pipeline until ``W`` catches up. This cannot
@@ -490,7 +491,9 @@ Stage 1 applies it, with at most one write per RAM. The operations are:
 - cascade: take the head of a source bucket and link it in the level below.
 
 A pop or cascade that did not empty its bucket hands the next node to the
-read port in the same cycle, so a bucket drains at one node per cycle. Pops
+read port in the same cycle, so a bucket drains at one node per cycle
+(in ``make test-timer_wheel`` about 16,000 timers of one tick leave in as
+many cycles). Pops
 go ahead of cascades. Arms and cancels alternate with pops and cascades when
 both wait, so neither side starves. An arm is never held by the expiry
 output, because a full output queue only stops the pops.
@@ -509,6 +512,9 @@ node or bucket:
 - ``W`` does not step while stage 1 holds an arm or link. A placement is then
   at most one step old. A node placed for ``W - 1`` lands either in the due
   bucket or in the new cascade source, and is still found.
+- An arm can reach the lists after ``W`` has passed its deadline, because
+  time moves while it waits in the deadline pipeline. It is placed in the
+  bucket of ``W + 1``, which ``W`` cannot pass before the link.
 - A cancel waits in its register behind every arm of the same slot that was
   accepted before it or in the same cycle. Everything after the lanes is in
   order, so the lists apply arms and cancels of one slot in the order they
@@ -520,7 +526,8 @@ does not remove an expiry that has already left the lists.
 After reset the bucket RAM is cleared over ``NUM_SLOTS`` cycles (31 µs),
 while every ready is low. A lane's ready is low only while it holds an arm
 not yet taken. With all lanes, the cancel and an expiry drain busy, an arm
-waits about 15 cycles at most (9 in the unit test).
+waits about 15 cycles at most (9 measured by ``make test-timer_wheel``). With
+the 533-cycle tick that test measures no expiry later than its deadline tick.
 
 Two paths need checking in synthesis: the node RAM's read data to the next
 read address in a walk, and the 704-way head and tail select on the bucket

@@ -951,11 +951,23 @@ Timers, backoff and retry limit
 Every frame has one timer, held by its slot. The builder arms it when the
 frame leaves header insertion, first transmissions and retransmissions alike,
 with deadline ``now + min(RTO << min(retries, BACKOFF_CAP), RTO.MAX)``. Here
-``now`` is ``TIME_US`` at header insertion and ``retries`` is the retry count
-the frame is sent with. A timer fires at the tick where ``TIME_US`` reaches
-its deadline. Arming a slot that is already armed replaces its deadline. The
-allocator cancels the timer when it frees the slot, and a slot returns to
-the free list only after its cancel has been accepted. A frame's first copy
+``now`` is ``TIME_US`` when the wheel accepts the arm, which is at header
+insertion unless the arm has to wait, and ``retries`` is the retry count the
+frame is sent with. A timer fires at the tick where ``TIME_US`` reaches its
+deadline. The wheel delivers at most one expiry per cycle, in no fixed order
+within a tick, so expiries can be late when more timers fall due together
+than the cycles of a tick allow, or while the expiry output is held off. An
+expiry delivered after ``TIME_US`` has passed its deadline + 1 is counted in
+``LATE_EXPIRIES``. Arming a slot that is already armed replaces its deadline.
+The allocator cancels the timer when it frees the slot, and a slot returns to
+the free list only after its cancel has been accepted. The wheel applies arms
+and cancels of one slot in the order it accepts them. A cancel accepted in
+the same cycle as an arm of its slot comes after the arm, and two arms of one
+slot accepted in the same cycle take effect in either order. An arm or cancel
+accepted at least 24 cycles before the tick of the old deadline removes the
+old timer, and one accepted later may let it fire once. A cancel also
+removes the slot's expiry while it is still inside the wheel. The wheel
+accepts no arm or cancel for 16,384 cycles after reset. A frame's first copy
 in the new-frame queue holds a reference on its slot until the builder has
 sent it and the wheel has accepted its arm, as a retransmission does.
 
@@ -973,7 +985,8 @@ RTT estimator
 ~~~~~~~~~~~~~
 
 Each destination keeps SRTT and RTTVAR in microseconds, as integers. The RTT
-sample is saturated to 16 bits. The first sample of a session sets
+sample is ``TIME_US - echo`` modulo 2^32, saturated to 16 bits, so an echo
+from the future gives 65,535. The first sample of a session sets
 ``SRTT = sample`` and ``RTTVAR = sample >> 1``. Every later sample updates
 both from the old SRTT, with arithmetic shifts of signed differences:
 
@@ -981,7 +994,10 @@ both from the old SRTT, with arithmetic shifts of signed differences:
 - ``SRTT += (sample - SRTT) >> 3``
 
 ``RTO = SRTT + 4 x RTTVAR``, clamped to ``[RTO.MIN, RTO.MAX]``. Until the
-first sample of a session, ``RTO`` is ``RTO.MAX``. The header's time field
+first sample of a session, ``RTO`` is ``RTO.MAX``. A session start clears
+the estimate and drops any sample of that destination that arrived in the
+same cycle or the two before. The
+header's time field
 is fresh in every transmission, so a sample taken from a retransmitted frame
 is exact.
 

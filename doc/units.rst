@@ -1222,6 +1222,104 @@ that divides ``s_tick`` by 1,000.
      - 1, 5
      - a resolution failed after its attempts
 
+bru_timer_wheel
+---------------
+
+Parameters ``NUM_SLOTS`` (16,384), ``NUM_DESTS`` (32) and ``ARM_LANES`` (4).
+The lists live in ``bru_timer_wheel_lists``: four node RAMs (next, previous,
+bucket and payload) and the heads, tails and occupancy bits of 704 buckets in
+flops. The wrapper holds the arm lanes, the cancel register, the four-stage
+deadline pipeline, the destination rows and a four-entry output queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_tick``, ``s_time_us``
+     - in
+     - 1, 32
+     - microsecond tick and ``TIME_US``; the wheel follows ``s_time_us``
+       and does not use the tick
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_rto_max``,
+       ``cfg_dest_backoff_cap``
+     - in
+     - 1, 5, 16, 3
+     - destination rows
+   * - ``s_dest_rto``
+     - in
+     - ``NUM_DESTS`` x 16
+     - current RTO per destination, from ``bru_rtt``
+   * - ``s_arm_valid``, ``s_arm_ready``, ``s_arm_slot``, ``s_arm_dest``,
+       ``s_arm_pos``, ``s_arm_epoch``, ``s_arm_retries``
+     - in, out, in, in, in, in, in
+     - 4, 4, 4 x 14, 4 x 5, 4 x 14, 4 x 8, 4 x 4
+     - one arm lane per builder
+   * - ``s_cancel_valid``, ``s_cancel_ready``, ``s_cancel_slot``
+     - in, out, in
+     - 1, 1, 14
+     - cancel from the allocator when it frees a slot
+   * - ``m_expire_valid``, ``m_expire_ready``, ``m_expire_slot``,
+       ``m_expire_dest``, ``m_expire_pos``, ``m_expire_epoch``
+     - out, in, out, out, out, out
+     - 1, 1, 14, 5, 14, 8
+     - expiry to the window (``s_expire_*``)
+   * - ``m_stat_late``
+     - out
+     - 1
+     - an expiry transferred more than one tick after its deadline, three
+       cycles after the transfer
+
+Each lane holds one arm with ``TIME_US`` of its acceptance, and its ready is
+high while the lane is empty or leaving. A round-robin arbiter moves one lane
+or the cancel into the deadline pipeline every other cycle at most. All ready
+outputs are low in reset and for ``NUM_SLOTS`` cycles after it, while the
+bucket RAM is cleared.
+
+bru_rtt
+-------
+
+Parameter ``NUM_DESTS`` (32). SRTT, RTTVAR and the RTO of every destination
+are in flops. A sample takes five cycles from ``s_sample_*`` to
+``m_dest_rto``: the age, its saturation, the update, the sum ``SRTT + 4
+RTTVAR`` and the clamp. The update reads and writes the state in one cycle,
+so a sample can arrive every cycle for any destination.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_time_us``
+     - in
+     - 32
+     - ``TIME_US``
+   * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
+       ``cfg_dest_rto_min``, ``cfg_dest_rto_max``
+     - in
+     - 1, 5, 1, 16, 16
+     - destination rows
+   * - ``s_sample_valid``, ``s_sample_dest``, ``s_sample_echo``
+     - in
+     - 1, 5, 32
+     - echo of an accepted ack (the window's ``m_rtt_*``)
+   * - ``s_session_valid``, ``s_session_dest``
+     - in
+     - 1, 5
+     - clear the destination's estimate (the loss monitor's ``m_session_*``)
+   * - ``m_dest_rto``
+     - out
+     - ``NUM_DESTS`` x 16
+     - RTO, to the wheel
+   * - ``m_dest_srtt``, ``m_dest_srtt_valid``
+     - out
+     - ``NUM_DESTS`` x (16, 1)
+     - SRTT and whether the session has had a sample, to the loss monitor
+
 bru_top
 -------
 
