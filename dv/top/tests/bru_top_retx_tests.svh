@@ -221,17 +221,18 @@
 
     // STALLED DESTINATION
     // Four destinations on port 0 with weights 2:1:1:1. Destination 1 stops
-    // acknowledging. Its streams share links with the healthy ones and stay
-    // backlogged. The healthy streams offer more than their share among all
-    // four and less than the port, so none of them may see XOFF.
+    // acknowledging and fills its quota. Its streams share links with the
+    // healthy ones and stay backlogged. Each healthy destination offers 105%
+    // of its weighted share among all four, which the port carries with room
+    // to spare once the stalled one is blocked, so none of them may see XOFF.
     longint xoff_cycles[64];
     bit measuring = 0;
     bit [31:0] hole;
 
     task t_stalled_dest();
       int w[4] = '{2, 1, 1, 1};
-      real offer_gbps[4] = '{10.5, 0.0, 5.5, 5.5};
       real cap = 25.0 * 8192.0 / (8192.0 + 6.0 * 98.0);
+      real offer_gbps[4];
       longint b0[4];
       longint f0[4];
       longint wire0;
@@ -239,12 +240,13 @@
       longint t0;
       longint t1;
       used.delete();
+      for (int d = 0; d < 4; d++) offer_gbps[d] = 1.05 * cap * real'(w[d]) / 5.0;
       for (int d = 0; d < 4; d++) begin
         env.cfg.dests[d].enable = 1;
         env.cfg.dests[d].port = 0;
         env.cfg.dests[d].inv_weight = 512 / w[d];
-        env.cfg.dests[d].window = 512;
-        env.cfg.dests[d].quota = 256;
+        env.cfg.dests[d].window = 128;
+        env.cfg.dests[d].quota = 64;
         set_rto(d, 50, 200);
         env.cfg.dests[d].retry_limit = 15;
         env.cfg.dests[d].loss_dead = 0;
@@ -277,7 +279,8 @@
       join_none
       repeat (30000) @(posedge env.ctl.clk);
       env.servers[stalled].silent_from = bru_cycle();
-      repeat (40000) @(posedge env.ctl.clk);
+      // the stalled destination fills its quota of 64 slots before the measurement
+      repeat (60000) @(posedge env.ctl.clk);
       foreach (b0[d]) b0[d] = env.sb.dest_bytes[d];
       foreach (f0[d]) f0[d] = env.sb.dest_tx[d];
       wire0 = env.sb.tx_data_bytes[0] + 24 * env.sb.tx_data[0];
@@ -300,6 +303,9 @@
                    d, env.sb.max_occupancy[d], env.cfg.dests[d].quota, env.sb.dest_retx[d]);
           if (env.sb.max_occupancy[d] > env.cfg.dests[d].quota)
             bru_log::error($sformatf("stalled destination held %0d slots, quota %0d",
+                                     env.sb.max_occupancy[d], env.cfg.dests[d].quota));
+          if (env.sb.max_occupancy[d] < env.cfg.dests[d].quota)
+            bru_log::error($sformatf("stalled destination never reached its quota (%0d of %0d slots)",
                                      env.sb.max_occupancy[d], env.cfg.dests[d].quota));
           continue;
         end
