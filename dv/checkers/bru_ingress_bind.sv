@@ -32,5 +32,6 @@ bind bru_ingress bru_ingress_chk #(
     .close_valid        (close_valid),
     .close_stream       (close_stream),
     .refuse_valid       (refuse_valid),
-    .refuse_stream      (refuse_stream)
+    .refuse_stream      (refuse_stream),
+    .refused_taken      (refused_taken)
 );

@@ -32,7 +32,8 @@ module bru_ingress_chk #(
     input logic                                          close_valid,
     input logic [                                   3:0] close_stream,
     input logic                                          refuse_valid,
-    input logic [                                   3:0] refuse_stream
+    input logic [                                   3:0] refuse_stream,
+    input logic [                                  15:0] refused_taken
 );
 
   localparam int STREAMS = 16;
@@ -199,6 +200,17 @@ module bru_ingress_chk #(
     $error(
         "bru_ingress_chk: stream %0d refused an event with room and none waiting", refuse_stream
     );
+
+  // The queue drops a refused run count a cycle after the event enters the head, so the
+  // next refused event of that stream must not enter in the cycle after it.
+  logic [STREAMS-1:0] taken_last;
+  always_ff @(posedge clk) begin
+    taken_last <= rst ? '0 : refused_taken;
+  end
+
+  refused_head_spacing :
+  assert property (@(posedge clk) disable iff (rst) (refused_taken & taken_last) == '0)
+  else $error("bru_ingress_chk: refused events enter a head in two cycles in a row");
 
   logic [STREAMS-1:0] closed_in_limit;
   always_comb begin

@@ -131,6 +131,10 @@ module bru_ingress #(
   wire [STREAMS*FULL_FLAGS-1:0] stream_full;
   wire [STREAMS-1:0] queue_room;
   wire [STREAMS-1:0] refused_waiting;
+  // Refused events entering a head, read by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [STREAMS-1:0] refused_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [STREAMS-1:0] open_flags;
   wire [STREAMS*LEN_W-1:0] open_length;
   wire [STREAMS*BRU_LEN_W-1:0] open_payload_size;
@@ -256,6 +260,7 @@ module bru_ingress #(
       .closed_count      (closed_count),
       .queue_room        (queue_room),
       .refused_waiting   (refused_waiting),
+      .refused_taken     (refused_taken),
       .head_valid        (head_valid),
       .head_load         (head_load),
       .head_length       (head_length),

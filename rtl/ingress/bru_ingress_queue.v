@@ -19,6 +19,7 @@ module bru_ingress_queue #(
     closed_count,
     queue_room,
     refused_waiting,
+    refused_taken,
     head_valid,
     head_load,
     head_length,
@@ -78,6 +79,7 @@ module bru_ingress_queue #(
   output wire [STREAMS*DESC_COUNT_W-1:0] closed_count;
   output wire [STREAMS-1:0] queue_room;
   output wire [STREAMS-1:0] refused_waiting;  // refused events not yet in the queue
+  output wire [STREAMS-1:0] refused_taken;  // a refused event enters the head
   output wire [STREAMS-1:0] head_valid;
   output wire [STREAMS-1:0] head_load;  // head flops take a queued event
   output wire [STREAMS*LEN_W-1:0] head_length;
@@ -434,6 +436,7 @@ module bru_ingress_queue #(
   endgenerate
 
   assign closed_count = closed_reg;
+  assign refused_taken = taken;
   assign head_valid = head_valid_reg;
   assign head_load = load_hit;
   assign head_length = head_length_reg;
