@@ -297,6 +297,8 @@ module bru_ingress_queue #(
   end
 
   // DESCRIPTOR RAM
+  // The RAM is read on every pop, so the cut request reaches its pins through the pop alone.
+  // The word is used only when the head refills from a closed event.
   wire close_to_ram = close_valid && !direct_ok[close_stream];
   wire refill_start = pop_valid && refill_start_hit[pop_stream];
   wire refill_read = refill_start && !front_refused[pop_stream];
@@ -314,7 +316,7 @@ module bru_ingress_queue #(
       .write_enable (close_to_ram),
       .write_address({close_stream, write_index_reg[close_stream*DESC_INDEX_W+:DESC_INDEX_W]}),
       .write_data   (close_desc),
-      .read_enable  (refill_read),
+      .read_enable  (pop_valid),
       .read_address ({pop_stream, read_index_reg[pop_stream*DESC_INDEX_W+:DESC_INDEX_W]}),
       .read_data    (refill_desc)
   );
