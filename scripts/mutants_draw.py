@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 """Draw mutant lines with shuf and append them to the mutant table.
 
-Usage: mutants_draw.py COUNT SEED FILE...
+Usage: mutants_draw.py COUNT SEED [--control N] FILE...
 
-Half of the rows are drawn from control lines, half from data lines, across
-all the files given. Each drawn line gets the first operator of its class
+Half of the rows (or N of them) are drawn from control lines and the rest
+from data lines, across all the files given. Each drawn line gets the first operator of its class
 that applies to it, and the unit test of its folder.
 """
 import re
@@ -22,6 +22,9 @@ UNIT_TEST = {
     "builder": "builder",
     "rxparse": "rx_parser",
     "ctrl": "ctrl",
+    "timer": "timer_wheel",
+    "loss": "loss_monitor",
+    "arp": "arp",
 }
 
 CONTROL = [
@@ -92,13 +95,15 @@ def draw(rows, count, seed):
 
 def main():
     count, seed, files = int(sys.argv[1]), sys.argv[2], sys.argv[3:]
+    control_count = (count + 1) // 2
+    if files[:1] == ["--control"]:
+        control_count, files = int(files[1]), files[2:]
     try:
         with open(TABLE) as handle:
             existing = [line for line in handle if line.strip() and not line.startswith("#")]
     except FileNotFoundError:
         existing = []
     next_id = len(existing) + 1
-    control_count = (count + 1) // 2
     picked = [(row, "control") for row in draw(candidates(files, True), control_count, seed)]
     picked += [(row, "data") for row in draw(candidates(files, False), count - control_count, seed)]
     with open(TABLE, "a") as handle:

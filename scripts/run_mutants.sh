@@ -20,9 +20,14 @@ mutant() { # <id> <file> <line> <kind> <operator> <test> <old> <new>
   cp -r rtl dv scripts Makefile "$copy/"
   current=$(sed -n "${line}p" "$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    echo "STALE $id $file:$line (line changed)" >"$work/$id.verdict"
-    rm -rf "$copy"
-    return
+    # Edits above the line move it: take the one line of the file with the same text.
+    moved=$(OLD="$old" awk '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) } text == ENVIRON["OLD"] { print NR }' "$file")
+    if [ "$(echo "$moved" | grep -c .)" -ne 1 ]; then
+      echo "STALE $id $file:$line (line changed)" >"$work/$id.verdict"
+      rm -rf "$copy"
+      return
+    fi
+    line=$moved
   fi
   OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
 import os, sys
