@@ -310,8 +310,11 @@ An event refused at its first beat (last row) is truncated before any of its
 bytes is staged. It waits, in order, until the stream has room for it, and
 then gives its empty frame as above. It enters the queue in the first cycle
 in which the stream has room, whatever the other streams of the link do in
-that cycle. Like any event, its frame goes to the destination bound at its
-first beat, also when the stream is remapped while it waits. A stream keeps
+that cycle. The queue of a stream keeps its events as at most four runs,
+each of closed or of refused events, and starts a new run of refused events
+only while it holds two runs or fewer, so a refused event can also wait for
+the oldest run to leave. Like any event, its frame goes to the destination
+bound at its first beat, also when the stream is remapped while it waits. A stream keeps
 the destinations of its refused events, waiting or queued, as at most two
 runs. An event refused while runs of two other destinations are held goes to
 the destination of the newer run. Every closed event counts once in
