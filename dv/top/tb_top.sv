@@ -156,6 +156,7 @@ module tb_top;
   bru_env       env;
   bru_top_tests tests;
   string        test_name;
+  string        pcap_prefix;  // one per test and seed, so parallel runs keep apart
   longint       max_cycles;
   longint       cycles = 0;
   bit           finished = 0;
@@ -168,9 +169,8 @@ module tb_top;
     env.pcap.close();
     if (reason == "") begin
       env.sb.final_check();
-      pcap_rc = $system($sformatf("scripts/pcap_check.sh build/top/%s", test_name));
-      if (pcap_rc != 0)
-        bru_log::error($sformatf("pcap check of build/top/%s_port*.pcap failed", test_name));
+      pcap_rc = $system($sformatf("scripts/pcap_check.sh %s", pcap_prefix));
+      if (pcap_rc != 0) bru_log::error($sformatf("pcap check of %s_port*.pcap failed", pcap_prefix));
     end
     // the earliest failure names the run, it is usually the cause of the rest
     if (bru_log::errors != 0 && (bru_chk_pkg::failures == 0 ||
@@ -210,7 +210,8 @@ module tb_top;
     max_cycles = tests.max_cycles(test_name);
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($system("mkdir -p build/top"));
-    env.build($sformatf("build/top/%s", test_name));
+    pcap_prefix = $sformatf("build/top/%s_seed%0d", test_name, seed);
+    env.build(pcap_prefix);
     env.start();
     tests.run(test_name);
     finish(tests.fail_reason);
