@@ -370,7 +370,8 @@ class bru_scoreboard extends bru_delivery_sink;
       bru_log::error($sformatf(
                      "%s: header length %0d, UDP payload %0d", who, h.length, p.payload_len));
     if (h.stream >= 64) bru_log::error($sformatf("%s: stream %0d", who, h.stream));
-    if ((h.seq - h.base) >= cfg.dests[d].window)
+    // a retransmission read before its ack arrived is still sent, behind base
+    if (!(h.flags[BRU_FLAG_RETX] && bru_seq_lt(h.seq, h.base)) && (h.seq - h.base) >= cfg.dests[d].window)
       bru_log::error($sformatf("%s: %s outside the window %0d", who, h.sprint(), cfg.dests[d].window
                      ));
     if (cum_valid[d] && bru_seq_lt(cum[d], h.base))

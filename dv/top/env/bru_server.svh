@@ -233,7 +233,8 @@ class bru_server;
       bru_log::error($sformatf(
                      "server %0d: retries %0d without RETX: %s", dest, h.retries, h.sprint()));
     // base is at most the server's cumulative point and within the window
-    if (bru_seq_lt(h.seq, h.base))
+    // only a retransmission may lag base, when its ack came during its read
+    if (bru_seq_lt(h.seq, h.base) && !h.flags[BRU_FLAG_RETX])
       bru_log::error($sformatf("server %0d: seq before base: %s", dest, h.sprint()));
     if (bru_seq_lt(cum, h.base)) begin
       bru_log::error($sformatf(
@@ -248,7 +249,7 @@ class bru_server;
       end
       release_ready();
     end
-    if (window_check && (h.seq - h.base) >= cfg.dests[dest].window)
+    if (window_check && !bru_seq_lt(h.seq, h.base) && (h.seq - h.base) >= cfg.dests[dest].window)
       bru_log::error($sformatf(
                      "server %0d: seq %0h base %0h exceeds the window %0d",
                      dest,
