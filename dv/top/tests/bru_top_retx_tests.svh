@@ -492,9 +492,13 @@
       $display("retx_seq_wrap: %0d frames lost, %0d retransmissions so far", env.net[0].lost + env.net[1].lost,
                env.sb.tx_retx[0] + env.sb.tx_retx[1]);
       drain(300000, "retx_seq_wrap");
-      for (int d = 0; d < 4; d++)
-        need(bru_seq_lt(env.servers[d].cum, env.cfg.dests[d].init_seq),
+      // each session starts below 2^32 or 2^31 and must pass it
+      for (int d = 0; d < 4; d++) begin
+        bit [31:0] init = env.cfg.dests[d].init_seq;
+        bit [31:0] edge_seq = init[31] ? 32'h0 : 32'h8000_0000;
+        need(env.servers[d].cum - init > edge_seq - init,
              $sformatf("retx_seq_wrap: destination %0d did not cross the wrap", d));
+      end
     endtask
 
     // PORT CHANGE WITH READS IN FLIGHT
