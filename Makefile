@@ -46,8 +46,8 @@ model:
 	$(MAKE) -C model RUMUR=$(RUMUR)
 
 # SYNTHESIS AND TIMING (ASAP7, outside CI; needs FLOW_HOME)
-SYN_UNITS := bru_ingress bru_splicer bru_slot_alloc bru_mem_if bru_window \
-  bru_egress_sched bru_pkt_builder bru_rx_parser bru_ctrl
+SYN_UNITS := bru_ingress bru_splicer bru_slot_alloc bru_mem_if bru_window bru_timer_wheel bru_rtt \
+  bru_egress_sched bru_pkt_builder bru_rx_parser bru_ctrl bru_loss_monitor bru_arp
 
 synth:
 	BUILD=$(BUILD) syn/synth_unit.sh bru_top

@@ -17,18 +17,6 @@ note disagree, this note decides which one is fixed. We take three ideas from
 of every frame for retransmission, and a timeout that starts when the frame
 leaves header insertion. The frame and acknowledgment formats are our own.
 
-The following features are specified here but not yet implemented, and
-``bru_top`` leaves them open:
-
-- the timer wheel and the RTT estimator. No expiry reaches the window
-  tracker, so a lost frame is not resent yet;
-- the retransmission read path (retransmit pumps, DRAM reads and the
-  retransmit queues);
-- the loss monitor and failover;
-- ARP resolution and the ARP responder. A destination uses the static server
-  MAC address of its row, and a destination whose server MAC address is zero
-  is never resolved and never scheduled.
-
 Parameters and ports
 --------------------
 
@@ -1014,15 +1002,19 @@ From a destination it takes the first due frame at or after ``base`` in
 sequence order. The pop clears the due bit, takes a read reference on the
 slot and issues the DRAM read at once, without waiting for a scheduler grant.
 Pops are held while ``CTRL.ENABLE`` is low, while the destination's port
-change is pending, and in the DEAD, HALTED, DRAINING and DISABLED states.
+change is pending, while the scheduler's pop gate of the destination is low,
+and in the DEAD, HALTED, DRAINING and DISABLED states.
 
 The builder sends retransmissions ahead of new frames while the port's
 retransmit share has credit. When a data frame, new or retransmitted, has
 left and its timer arm has been accepted, the builder drops its read
 reference. A retransmission whose epoch differs from the destination's
 current epoch at header insertion is discarded, and its read reference is
-dropped. The replay mark has already marked such a frame again. Its words are
-drained while the port goes on sending other frames. A new frame is always
+dropped. The replay mark has already marked such a frame again. A
+retransmission whose sequence number precedes the destination's ``base`` at
+header insertion, because an ack arrived while its read was in flight, is
+discarded the same way. Its words are drained while the port goes on sending
+other frames. A new frame is always
 sent, under the epoch that is current at its header insertion.
 
 A slot is freed when it is released by an acknowledgment and no DRAM write or
@@ -1143,9 +1135,45 @@ known-issues list carries it.
 
 The port bucket paces all frames to the port rate (3,125 bytes per µs at
 25 Gb/s, 1,250 at 10 Gb/s), counting wire bytes. A retransmission may take
-it one frame negative. The intake bucket of a destination fills at its
-effective intake rate up to ``INTAKE.BURST``. It is charged with the wire
-bytes of every frame of the destination, but only new frames wait on it.
+it one frame negative.
+
+Each destination has two buckets of its own, counted in wire bytes, filled
+every microsecond and full at session start:
+
+- the intake bucket fills at the effective intake rate (see the loss
+  monitor) up to ``INTAKE.BURST``. It is charged with every new frame of the
+  destination and every retransmission pop, and new frames wait while it is
+  negative;
+- the destination's retransmit bucket fills at ``RETX_RATE`` up to one frame
+  of the largest payload (9,038 wire bytes), and it is charged with every
+  pop.
+
+A destination's retransmissions are popped only while both its buckets are
+not negative and it owes no cut (pop gating). Cuts and pops take turns on the
+intake bucket. While a destination wants a cut (it meets every eligibility
+condition above apart from the intake bucket, with or without a cut in
+flight), each of its pops owes one cut, each grant to it pays one, and pops
+wait while a cut is owed. The count is cleared when the destination no longer
+wants a cut and never exceeds seven. The scheduler takes a ``RETX_RATE`` of
+zero as no retransmit limit, so pops then wait only for the intake bucket and
+the turns. Control refuses a zero ``RETX_RATE`` on commit (``ZERO_WEIGHT``),
+so every committed row has a limit.
+
+The gate closes in the cycle after a pop, and a pop that the window tracker
+has already taken is still sent and charged (at most four). The pop that
+empties a bucket can take it one frame negative. A test can therefore check
+the following, with ``t`` the length of an interval in µs and ``F`` the
+largest frame of the traffic in wire bytes:
+
+- a destination's pops over ``t`` come to at most
+  ``9,038 + RETX_RATE x (t + 1) + 5F`` wire bytes;
+- its new frames and pops together come to at most
+  ``INTAKE.BURST + rate x (t + 1) + 6F``, with the effective intake rate;
+- a destination whose buckets are empty, or which owes cuts, never delays the
+  pops of another destination, so a stalled server's retransmissions never
+  hold back another server's;
+- while a destination wants cuts and has due frames, its pops since it began
+  to want them never exceed its grants by more than five, so neither starves.
 
 The retransmit bucket of a port guarantees the retransmit share. It is empty
 after reset, earns ``RETX_SHARE / 256`` of the port rate in wire bytes every
@@ -2283,9 +2311,10 @@ While ``rst`` is high:
 - data outputs have no defined value.
 
 After ``rst`` falls, the slot free list is filled at eight slots per cycle,
-which takes ``NUM_SLOTS / 8`` cycles (2,048 at the default).
-``STATUS.FILL_DONE`` rises when it is done. Until then every slot request is
-refused, not stalled, so cuts are refused.
+which takes ``NUM_SLOTS / 8`` cycles (2,048 at the default), and the timer
+wheel clears its bucket RAM at one slot per cycle, which takes ``NUM_SLOTS``
+cycles (16,384). ``STATUS.FILL_DONE`` rises when both are done. Until then no
+cut is granted and every slot request is refused, not stalled.
 
 In the first cycle after ``rst`` falls the block accepts:
 

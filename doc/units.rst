@@ -737,11 +737,15 @@ builder's new-frame queue.
      - 1
      - this port's rate
    * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
-       ``cfg_dest_port``, ``cfg_dest_inv_weight``, ``cfg_dest_intake_rate``,
-       ``cfg_dest_intake_burst``
+       ``cfg_dest_port``, ``cfg_dest_inv_weight``, ``cfg_dest_intake_burst``,
+       ``cfg_dest_retx_rate``
      - in
      - 1, 5, 1, 2, 16, 16, 16
-     - destination rows
+     - destination rows (``INTAKE.RATE`` comes from the loss monitor)
+   * - ``s_dest_intake_rate``
+     - in
+     - ``NUM_DESTS`` x 16
+     - effective intake rate per destination (``bru_loss_monitor``)
    * - ``s_dest_ready``, ``s_dest_window_room``, ``s_dest_quota_room``,
        ``s_dest_resolved``, ``s_dest_halted``
      - in
@@ -765,6 +769,11 @@ builder's new-frame queue.
      - in
      - 1, 5, 14
      - a retransmission left the port
+   * - ``s_pop_valid``, ``s_pop_dest``, ``s_pop_length``
+     - in
+     - 1, 5, 14
+     - a retransmission pop (the window tracker's ``m_read`` handshake),
+       given to all four schedulers, and each charges only its own destinations
    * - ``s_tick``
      - in
      - 1
@@ -773,6 +782,17 @@ builder's new-frame queue.
      - out
      - ``NUM_DESTS``
      - the destination has a cut in flight on this port
+   * - ``m_dest_pop_allow``
+     - out
+     - ``NUM_DESTS``
+     - pops of the destination are allowed. It is low for other ports' and
+       disabled destinations, in reset, and in the two cycles after a pop of
+       the destination
+
+``m_dest_pop_allow`` follows a pop's charge from the third cycle after the
+handshake. A tick and a cut result reach it once the buckets have taken them,
+a tick within a few cycles and a cut result after the charge engine, and the
+unit test allows 64 cycles for both.
 
 bru_pkt_builder (one per port)
 ------------------------------
@@ -1329,12 +1349,29 @@ joins the units as follows:
 - ``s_dest_ready`` of every scheduler is the OR of the four ingress
   ``m_dest_ready`` vectors;
 - a scheduler's ``s_dest_halted`` is ``m_dest_halted`` of the window tracker
-  OR ``m_dest_port_pending`` of the control unit;
-- ``s_dest_busy`` of the control unit is the OR of the four schedulers'
-  ``m_dest_cut_busy``;
-- a destination is resolved when its last row write carried a nonzero server
-  MAC address;
-- the timer cancels of the allocator are always accepted, and the window
-  tracker's expiry and replay inputs, the builders' control frame inputs,
-  the parsers' ARP outputs and the control unit's failover inputs are tied
-  off until the units behind them are built.
+  OR ``m_dest_port_pending`` of the control unit, and every destination is
+  held while ``CTRL.ENABLE`` is low or the timer wheel is still clearing its
+  RAM after reset (``m_ready`` low);
+- the window tracker's ``s_dest_hold`` is ``m_dest_port_pending`` OR the
+  inverse of the OR of the four schedulers' ``m_dest_pop_allow``, and all
+  destinations are held while ``CTRL.ENABLE`` is low;
+- every scheduler sees the window tracker's ``m_read`` handshake as
+  ``s_pop_*`` and the loss monitor's ``m_dest_intake_rate``;
+- ``s_dest_busy`` of the control unit is the OR of the schedulers'
+  ``m_dest_cut_busy``, the builders' ``m_dest_queued`` and the memory
+  interface's ``m_dest_reading``;
+- ``s_fill_done`` of the control unit is the allocator's ``m_fill_done`` AND
+  the timer wheel's ``m_ready``;
+- the allocator's read-reference lane 0 is the window tracker's pop and lane 1
+  the splicer's record handshake; its drop lanes 0 to 3 are the builders and
+  lane 4 the memory interface's ``m_read_drop``, which also drives
+  ``s_err_read_fail`` of the control unit;
+- a destination is resolved when ``bru_arp`` says so, and the builders take
+  the server MAC address from ``bru_arp``'s updates;
+- the builders' arms go to the four lanes of the timer wheel, the allocator's
+  cancels to its cancel input and its expiries to the window tracker;
+- ``bru_rtt`` takes the tracker's RTT samples and the loss monitor's session
+  pulses and gives the wheel its RTO and the loss monitor its SRTT;
+- the loss monitor counts every data frame the builders send and every
+  expiry the tracker counts, takes the tracker's dead reports, and drives the
+  control unit's failover input and the tracker's replay and halt inputs.

@@ -8,10 +8,14 @@ rtl/lib/bru_rr_arbiter.v
 rtl/alloc/bru_slot_alloc.v
 rtl/alloc/bru_slot_alloc_free_list.v
 rtl/alloc/bru_slot_alloc_refs.v
+rtl/arp/bru_arp.v
+rtl/arp/bru_arp_sender.v
+rtl/arp/bru_arp_table.v
 rtl/builder/bru_pkt_builder.v
 rtl/builder/bru_pkt_builder_engine.v
 rtl/builder/bru_pkt_builder_header.v
 rtl/builder/bru_pkt_builder_inlet.v
+rtl/builder/bru_pkt_builder_queued.v
 rtl/builder/bru_pkt_builder_share.v
 rtl/ctrl/bru_ctrl.v
 rtl/ctrl/bru_ctrl_commit.v
@@ -24,7 +28,13 @@ rtl/ingress/bru_ingress_queue.v
 rtl/ingress/bru_ingress_read.v
 rtl/ingress/bru_ingress_write.v
 rtl/ingress/bru_ingress_xoff.v
+rtl/loss/bru_loss_monitor.v
+rtl/loss/bru_loss_monitor_dest.v
 rtl/memif/bru_mem_if.v
+rtl/memif/bru_mem_if_arbiter.v
+rtl/memif/bru_mem_if_read_issue.v
+rtl/memif/bru_mem_if_read_return.v
+rtl/memif/bru_mem_if_retx_queue.v
 rtl/memif/bru_mem_if_write_buffer.v
 rtl/memif/bru_mem_if_write_issue.v
 rtl/memif/bru_mem_if_write_response.v
@@ -42,6 +52,9 @@ rtl/splicer/bru_splicer_output.v
 rtl/splicer/bru_splicer_realign.v
 rtl/splicer/bru_splicer_reserve.v
 rtl/splicer/bru_splicer_tag.v
+rtl/timer/bru_rtt.v
+rtl/timer/bru_timer_wheel.v
+rtl/timer/bru_timer_wheel_lists.v
 rtl/window/bru_window.v
 rtl/window/bru_window_ack.v
 rtl/window/bru_window_intake.v

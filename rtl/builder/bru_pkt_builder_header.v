@@ -500,8 +500,11 @@ module bru_pkt_builder_header (
   wire [FIELD_W-1:0] udp_sum;
   wire [FIELD_W-1:0] ip_sum;
 
+  // A retransmission whose frame was acknowledged while its read was in flight is dropped too.
+  wire [BRU_SEQ_W-1:0] insert_distance = insert_seq_reg - insert_base_reg;
   wire take_job = m_job_ready && m_job_valid;
-  wire discard = insert_retx_reg && insert_desc_epoch_reg != insert_epoch_reg;
+  wire discard = insert_retx_reg &&
+      (insert_desc_epoch_reg != insert_epoch_reg || insert_distance[BRU_SEQ_W-1]);
 
   // A retransmission already of an old epoch is launched without waiting for the end of the
   // frame on the wire, so its discard passes while that frame is still being sent.

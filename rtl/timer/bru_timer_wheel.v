@@ -25,7 +25,8 @@ module bru_timer_wheel (
     m_expire_dest,
     m_expire_pos,
     m_expire_epoch,
-    m_stat_late
+    m_stat_late,
+    m_ready
 );
 
   // The shared definitions are included whole, and most of them are not used here.
@@ -89,6 +90,7 @@ module bru_timer_wheel (
   output wire [BRU_POS_W-1:0] m_expire_pos;
   output wire [BRU_EPOCH_W-1:0] m_expire_epoch;
   output wire m_stat_late;
+  output wire m_ready;  // bucket RAM cleared after reset
 
   wire clearing;
   wire run = !rst && !clearing;
@@ -508,5 +510,6 @@ module bru_timer_wheel (
   end
 
   assign m_stat_late = late_reg;
+  assign m_ready = run;
 
 endmodule

@@ -102,13 +102,13 @@ module bru_top #(
   localparam QUEUE_WORDS = 576;
   localparam QUEUE_FRAMES = 32;
   localparam CREDIT_W = 9;
+  localparam RTO_W = 16;
+  localparam ARP_FRAME_W = 512;
+  localparam ARP_LENGTH_W = 7;
   localparam [BRU_LEN_W-1:0] FRAME_HEADER_BYTES = 14'd74;
 
   genvar unit;
 
-  // The timer wheel, the RTT estimator, the loss monitor, failover, ARP and
-  // the read arbitration are not built yet. The outputs that would feed them
-  // stay open, and their settings are marked where they are declared.
   /* verilator lint_off PINCONNECTEMPTY */
 
   // CONFIGURATION
@@ -119,17 +119,16 @@ module bru_top #(
   wire [BRU_GLOBAL_SKID_BYTES_WIDTH-1:0] cfg_skid_bytes;
   wire [BRU_GLOBAL_XOFF_HYSTERESIS_BYTES_WIDTH-1:0] cfg_xoff_hysteresis;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [BRU_GLOBAL_TICK_PRESCALE_CYCLES_WIDTH-1:0] cfg_tick_prescale;
+  wire [BRU_GLOBAL_TICK_PRESCALE_CYCLES_WIDTH-1:0] cfg_tick_prescale;  // used inside bru_ctrl only
   /* verilator lint_on UNUSEDSIGNAL */
   wire [UDP_W-1:0] cfg_local_udp_port;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [BRU_GLOBAL_MEM_WEIGHT_WRITE_WIDTH-1:0] cfg_mem_write_weight;
   wire [BRU_GLOBAL_MEM_WEIGHT_READ_WIDTH-1:0] cfg_mem_read_weight;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [BRU_GLOBAL_RATE_LIMIT_JUNK_WIDTH-1:0] cfg_junk_rate;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [BRU_GLOBAL_RATE_LIMIT_ARP_WIDTH-1:0] cfg_arp_rate;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BRU_GLOBAL_ARP_TIMING_RETRY_US_WIDTH-1:0] cfg_arp_retry_us;
+  wire [BRU_GLOBAL_ARP_TIMING_REFRESH_MS_WIDTH-1:0] cfg_arp_refresh_ms;
+  wire [BRU_GLOBAL_ARP_ATTEMPTS_COUNT_WIDTH-1:0] cfg_arp_attempts;
   wire [PORTS-1:0] cfg_port_enable;
   wire [PORTS-1:0] cfg_port_rate_25g;
   wire [PORTS*BRU_PORT_CTRL_RETX_SHARE_WIDTH-1:0] cfg_port_retx_share;
@@ -147,31 +146,25 @@ module bru_top #(
   wire [IP_W-1:0] cfg_dest_server_ip;
   wire [MAC_W-1:0] cfg_dest_server_mac;
   wire [UDP_W-1:0] cfg_dest_server_udp;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [IP_W-1:0] cfg_dest_standby_ip;
   wire [MAC_W-1:0] cfg_dest_standby_mac;
   wire cfg_dest_standby_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [BRU_DEST_WEIGHT_INV_WEIGHT_WIDTH-1:0] cfg_dest_inv_weight;
   wire [BRU_DEST_WINDOW_QUOTA_WIDTH-1:0] cfg_dest_quota;
   wire [BRU_DEST_REGION_BASE_WIDTH-1:0] cfg_dest_region_base;
   wire [BRU_DEST_REGION_LOG2_WIDTH-1:0] cfg_dest_region_log2;
   wire [BRU_DEST_WINDOW_LIMIT_WIDTH-1:0] cfg_dest_window_limit;
   wire [BRU_SEQ_W-1:0] cfg_dest_start_seq;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [BRU_DEST_RTO_MIN_WIDTH-1:0] cfg_dest_rto_min;
   wire [BRU_DEST_RTO_MAX_WIDTH-1:0] cfg_dest_rto_max;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [BRU_DEST_CTRL_RETRY_LIMIT_WIDTH-1:0] cfg_dest_retry_limit;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [BRU_DEST_CTRL_BACKOFF_CAP_WIDTH-1:0] cfg_dest_backoff_cap;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [BRU_DEST_INTAKE_RATE_WIDTH-1:0] cfg_dest_intake_rate;
   wire [BRU_DEST_INTAKE_BURST_WIDTH-1:0] cfg_dest_intake_burst;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [BRU_DEST_WEIGHT_LOSS_BACKOFF_WIDTH-1:0] cfg_dest_loss_backoff;
   wire [BRU_DEST_WEIGHT_LOSS_DEAD_WIDTH-1:0] cfg_dest_loss_dead;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BRU_EPOCH_W-1:0] cfg_dest_epoch;
+  wire [BRU_DEST_STANDBY_MAC_HI_RETX_RATE_WIDTH-1:0] cfg_dest_retx_rate;
   wire tick;
   wire [BRU_TIME_W-1:0] time_us;
 
@@ -242,13 +235,12 @@ module bru_top #(
   wire [BRU_LEN_W-1:0] record_length;
   wire [NUM_DESTS-1:0] dest_quota_room;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_DESTS*BRU_DEST_WINDOW_QUOTA_WIDTH-1:0] dest_occupancy;
-  wire timer_cancel_valid;
+  wire [NUM_DESTS*BRU_DEST_WINDOW_QUOTA_WIDTH-1:0] dest_occupancy;  // read by the testbench
   /* verilator lint_on UNUSEDSIGNAL */
   wire fill_done;
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire timer_cancel_valid;
+  wire timer_cancel_ready;
   wire [BRU_SLOT_W-1:0] timer_cancel_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // NEW FRAMES
   wire frame_data_valid;
@@ -300,6 +292,13 @@ module bru_top #(
   wire [BRU_SLOT_W-1:0] read_ref_slot;
   wire [PORTS-1:0] read_drop_valid;
   wire [PORTS*BRU_SLOT_W-1:0] read_drop_slot;
+  wire read_giveup_valid;
+  wire [BRU_SLOT_W-1:0] read_giveup_slot;
+  wire [NUM_DESTS-1:0] dest_reading;
+  wire [PORTS*NUM_DESTS-1:0] dest_pop_allow;
+  wire [NUM_DESTS-1:0] dest_pop_hold = ~(dest_pop_allow[0*NUM_DESTS+:NUM_DESTS] |
+      dest_pop_allow[1*NUM_DESTS+:NUM_DESTS] | dest_pop_allow[2*NUM_DESTS+:NUM_DESTS] |
+      dest_pop_allow[3*NUM_DESTS+:NUM_DESTS]);
   wire [PORTS-1:0] retx_room;
   wire [PORTS-1:0] retx_desc_valid;
   wire [PORTS-1:0] retx_desc_ready;
@@ -337,14 +336,82 @@ module bru_top #(
   wire [BRU_DEST_W-1:0] stat_expiry_dest;
   wire [NUM_DESTS*BRU_DEST_STATE_W-1:0] dest_state;
   wire [NUM_DESTS*BRU_SEQ_W-1:0] dest_next;
+  wire rtt_valid;
+  wire [BRU_DEST_W-1:0] rtt_dest;
+  wire [BRU_TIME_W-1:0] rtt_echo;
+
+  // TIMERS
+  wire [PORTS-1:0] arm_valid;
+  wire [PORTS-1:0] arm_ready;
+  wire [PORTS*BRU_SLOT_W-1:0] arm_slot;
+  wire [PORTS*BRU_DEST_W-1:0] arm_dest;
+  wire [PORTS*BRU_POS_W-1:0] arm_pos;
+  wire [PORTS*BRU_EPOCH_W-1:0] arm_epoch;
+  wire [PORTS*BRU_RETRY_W-1:0] arm_retries;
+  wire expire_valid;
+  wire expire_ready;
+  wire [BRU_SLOT_W-1:0] expire_slot;
+  wire [BRU_DEST_W-1:0] expire_dest;
+  wire [BRU_POS_W-1:0] expire_pos;
+  wire [BRU_EPOCH_W-1:0] expire_epoch;
+  wire err_late_expiry;
+  wire timer_ready;
+  wire [NUM_DESTS*RTO_W-1:0] dest_rto;
+  wire [NUM_DESTS*RTO_W-1:0] dest_srtt;
+  wire [NUM_DESTS-1:0] dest_srtt_valid;
+
+  // LOSS AND FAILOVER
+  wire dead_valid;
+  wire [BRU_DEST_W-1:0] dead_dest;
+  wire [BRU_EPOCH_W-1:0] dead_epoch;
+  wire [NUM_DESTS*BRU_DEST_INTAKE_RATE_WIDTH-1:0] dest_intake_rate;
+  wire failover_valid;
+  wire [BRU_DEST_W-1:0] failover_dest;
+  wire replay_valid;
+  wire replay_ready;
+  wire [BRU_DEST_W-1:0] replay_dest;
+  wire halt_valid;
+  wire halt_ready;
+  wire [BRU_DEST_W-1:0] halt_dest;
+  wire [BRU_EPOCH_W-1:0] halt_epoch;
+  wire session_valid;
+  wire [BRU_DEST_W-1:0] session_dest;
+  wire event_failover;
+  wire event_halted;
+  wire stat_backoff;
+  wire [BRU_DEST_W-1:0] stat_backoff_dest;
+
+  // ARP
+  wire [PORTS-1:0] arp_valid;
+  wire [PORTS-1:0] arp_ready;
+  wire [PORTS*ARP_FRAME_W-1:0] arp_frame;
+  wire [PORTS*ARP_LENGTH_W-1:0] arp_length;
+  wire [PORTS-1:0] ctl_tvalid;
+  wire [PORTS-1:0] ctl_tready;
+  wire [PORTS*BRU_MAC_W-1:0] ctl_tdata;
+  wire [PORTS*BRU_MAC_BYTES-1:0] ctl_tkeep;
+  wire [PORTS-1:0] ctl_tlast;
+  wire mac_update_valid;
+  wire [BRU_DEST_W-1:0] mac_update_dest;
+  wire [MAC_W-1:0] mac_update_mac;
+  wire stat_arp_request;
+  wire stat_arp_reply;
+  wire stat_arp_answered;
+  wire stat_arp_limited;
+  wire err_arp_fail;
+  wire [BRU_DEST_W-1:0] err_arp_fail_dest;
 
   // PORT CHANGES
-  // A destination whose port change waits gets no new cut on either port.
+  // A destination whose port change waits gets no new cut or pop on either port. The change
+  // waits until no cut, read or queued frame of the destination is left on the old port.
   wire [NUM_DESTS-1:0] dest_port_pending;
   wire [PORTS*NUM_DESTS-1:0] dest_cut_busy;
+  wire [PORTS*NUM_DESTS-1:0] dest_queued;
   wire [NUM_DESTS-1:0] dest_busy = dest_cut_busy[0*NUM_DESTS+:NUM_DESTS] |
       dest_cut_busy[1*NUM_DESTS+:NUM_DESTS] | dest_cut_busy[2*NUM_DESTS+:NUM_DESTS] |
-      dest_cut_busy[3*NUM_DESTS+:NUM_DESTS];
+      dest_cut_busy[3*NUM_DESTS+:NUM_DESTS] | dest_queued[0*NUM_DESTS+:NUM_DESTS] |
+      dest_queued[1*NUM_DESTS+:NUM_DESTS] | dest_queued[2*NUM_DESTS+:NUM_DESTS] |
+      dest_queued[3*NUM_DESTS+:NUM_DESTS] | dest_reading;
 
   // PORT STATISTICS
   wire [PORTS-1:0] stat_port_frame;
@@ -397,6 +464,9 @@ module bru_top #(
       .cfg_mem_read_weight(cfg_mem_read_weight),
       .cfg_junk_rate(cfg_junk_rate),
       .cfg_arp_rate(cfg_arp_rate),
+      .cfg_arp_retry_us(cfg_arp_retry_us),
+      .cfg_arp_refresh_ms(cfg_arp_refresh_ms),
+      .cfg_arp_attempts(cfg_arp_attempts),
       .cfg_port_enable(cfg_port_enable),
       .cfg_port_rate_25g(cfg_port_rate_25g),
       .cfg_port_retx_share(cfg_port_retx_share),
@@ -431,20 +501,21 @@ module bru_top #(
       .cfg_dest_intake_burst(cfg_dest_intake_burst),
       .cfg_dest_loss_backoff(cfg_dest_loss_backoff),
       .cfg_dest_loss_dead(cfg_dest_loss_dead),
+      .cfg_dest_epoch(cfg_dest_epoch),
+      .cfg_dest_retx_rate(cfg_dest_retx_rate),
       .m_dest_port_pending(dest_port_pending),
       .s_dest_busy(dest_busy),
       .m_tick(tick),
       .m_time_us(time_us),
-      .s_fill_done(fill_done),
+      .s_fill_done(fill_done && timer_ready),
       .s_dest_state(dest_state),
       .s_dest_epoch(dest_epoch),
       .s_dest_base(dest_base),
       .s_dest_next(dest_next),
       .s_dest_resolved(dest_resolved),
       .s_dest_nocopy(dest_halted),
-      .s_failover_valid(1'b0),
-      .s_failover_ready(),
-      .s_failover_dest({BRU_DEST_W{1'b0}}),
+      .s_failover_valid(failover_valid),
+      .s_failover_dest(failover_dest),
       .s_stat_link_event(stat_link_event),
       .s_stat_link_truncated(stat_link_truncated),
       .s_stat_link_disabled_beat(stat_link_disabled_beat),
@@ -472,20 +543,65 @@ module bru_top #(
       .s_stat_read_error(err_read),
       .s_stat_expire_dropped(stat_expire_dropped),
       .s_err_write_fail(err_write),
-      .s_err_read_fail(err_read),
+      .s_err_read_fail(read_giveup_valid),
       .s_err_unexpected(err_unexpected),
-      .s_event_failover(1'b0),
-      .s_event_halted(1'b0)
+      .s_event_failover(event_failover),
+      .s_event_halted(event_halted),
+      .s_stat_dest_backoff(stat_backoff),
+      .s_stat_dest_backoff_index(stat_backoff_dest),
+      .s_stat_arp_request(stat_arp_request),
+      .s_stat_arp_reply(stat_arp_reply),
+      .s_stat_arp_answered(stat_arp_answered),
+      .s_stat_arp_limited(stat_arp_limited),
+      .s_err_arp_fail(err_arp_fail),
+      .s_err_arp_fail_index(err_arp_fail_dest),
+      .s_err_late_expiry(err_late_expiry)
   );
 
-  // RESOLVED SERVERS
-  // A destination with a static server MAC address is resolved at once.
-  reg [NUM_DESTS-1:0] dest_resolved_reg;
-  always @(posedge clk) begin
-    if (rst) dest_resolved_reg <= {NUM_DESTS{1'b0}};
-    else if (cfg_dest_we) dest_resolved_reg[cfg_dest_index] <= cfg_dest_server_mac != {MAC_W{1'b0}};
-  end
-  assign dest_resolved = dest_resolved_reg;
+  // ARP
+  bru_arp #(
+      .NUM_DESTS(NUM_DESTS)
+  ) u_arp (
+      .clk(clk),
+      .rst(rst),
+      .s_tick(tick),
+      .s_time_us(time_us),
+      .cfg_port_enable(cfg_port_enable),
+      .cfg_port_mac(cfg_port_mac),
+      .cfg_port_ip(cfg_port_ip),
+      .cfg_arp_rate(cfg_arp_rate),
+      .cfg_arp_retry_us(cfg_arp_retry_us),
+      .cfg_arp_refresh_ms(cfg_arp_refresh_ms),
+      .cfg_arp_attempts(cfg_arp_attempts),
+      .cfg_dest_we(cfg_dest_we),
+      .cfg_dest_index(cfg_dest_index),
+      .cfg_dest_enable(cfg_dest_enable),
+      .cfg_dest_port(cfg_dest_port),
+      .cfg_dest_server_ip(cfg_dest_server_ip),
+      .cfg_dest_server_mac(cfg_dest_server_mac),
+      .cfg_dest_standby_ip(cfg_dest_standby_ip),
+      .cfg_dest_standby_mac(cfg_dest_standby_mac),
+      .cfg_dest_standby_valid(cfg_dest_standby_valid),
+      .s_arp_valid(arp_valid),
+      .s_arp_ready(arp_ready),
+      .s_arp_frame(arp_frame),
+      .s_arp_length(arp_length),
+      .m_ctl_tvalid(ctl_tvalid),
+      .m_ctl_tready(ctl_tready),
+      .m_ctl_tdata(ctl_tdata),
+      .m_ctl_tkeep(ctl_tkeep),
+      .m_ctl_tlast(ctl_tlast),
+      .m_mac_update_valid(mac_update_valid),
+      .m_mac_update_dest(mac_update_dest),
+      .m_mac_update_mac(mac_update_mac),
+      .m_dest_resolved(dest_resolved),
+      .m_stat_request(stat_arp_request),
+      .m_stat_reply(stat_arp_reply),
+      .m_stat_answered(stat_arp_answered),
+      .m_stat_limited(stat_arp_limited),
+      .m_err_arp_fail(err_arp_fail),
+      .m_err_arp_fail_dest(err_arp_fail_dest)
+  );
 
   // INGRESS
   generate
@@ -665,12 +781,12 @@ module bru_top #(
       .s_release_valid(release_valid),
       .s_release_slot(release_slot),
       .s_release_dest(release_dest),
-      .s_read_ref_valid(read_ref_valid),
-      .s_read_ref_slot(read_ref_slot),
-      .s_read_drop_valid(read_drop_valid),
-      .s_read_drop_slot(read_drop_slot),
+      .s_read_ref_valid({record_valid && record_ready, read_ref_valid}),
+      .s_read_ref_slot({record_slot, read_ref_slot}),
+      .s_read_drop_valid({read_giveup_valid, read_drop_valid}),
+      .s_read_drop_slot({read_giveup_slot, read_drop_slot}),
       .m_cancel_valid(timer_cancel_valid),
-      .m_cancel_ready(1'b1),
+      .m_cancel_ready(timer_cancel_ready),
       .m_cancel_slot(timer_cancel_slot),
       .m_dest_room(dest_quota_room),
       .m_dest_occupancy(dest_occupancy),
@@ -683,6 +799,8 @@ module bru_top #(
       .rst(rst),
       .cfg_dram_base(cfg_dram_base),
       .cfg_slot_size_log2(cfg_slot_size_log2),
+      .cfg_mem_write_weight(cfg_mem_write_weight),
+      .cfg_mem_read_weight(cfg_mem_read_weight),
       .s_frame_data_valid(wbuf_data_valid),
       .s_frame_data_ready(wbuf_data_ready),
       .s_frame_data(wbuf_data[BRU_DATA_W-1:0]),
@@ -717,6 +835,9 @@ module bru_top #(
       .m_retx_data_ready(retx_data_ready),
       .m_retx_data(retx_data),
       .m_retx_data_last(retx_data_last),
+      .m_read_drop_valid(read_giveup_valid),
+      .m_read_drop_slot(read_giveup_slot),
+      .m_dest_reading(dest_reading),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),
@@ -766,6 +887,7 @@ module bru_top #(
       .cfg_dest_window_limit(cfg_dest_window_limit),
       .cfg_dest_start_seq(cfg_dest_start_seq),
       .cfg_dest_retry_limit(cfg_dest_retry_limit),
+      .cfg_dest_epoch(cfg_dest_epoch),
       .s_reserve_valid(reserve_valid),
       .s_reserve_ready(reserve_ready),
       .s_reserve_dest(reserve_dest),
@@ -788,22 +910,26 @@ module bru_top #(
       .s_ack_trigger(ack_trigger),
       .s_ack_bitmap(ack_bitmap),
       .s_ack_echo(ack_echo),
-      .s_expire_valid(1'b0),
-      .s_expire_ready(),
-      .s_expire_slot({BRU_SLOT_W{1'b0}}),
-      .s_expire_dest({BRU_DEST_W{1'b0}}),
-      .s_expire_pos({BRU_POS_W{1'b0}}),
-      .s_expire_epoch({BRU_EPOCH_W{1'b0}}),
+      .s_expire_valid(expire_valid),
+      .s_expire_ready(expire_ready),
+      .s_expire_slot(expire_slot),
+      .s_expire_dest(expire_dest),
+      .s_expire_pos(expire_pos),
+      .s_expire_epoch(expire_epoch),
       .s_nocopy_valid(nocopy_valid),
       .s_nocopy_ready(nocopy_ready),
       .s_nocopy_dest(nocopy_dest),
       .s_nocopy_pos(nocopy_pos),
       .s_nocopy_slot(nocopy_slot),
-      .s_replay_valid(1'b0),
-      .s_replay_ready(),
-      .s_replay_dest({BRU_DEST_W{1'b0}}),
+      .s_replay_valid(replay_valid),
+      .s_replay_ready(replay_ready),
+      .s_replay_dest(replay_dest),
+      .s_halt_valid(halt_valid),
+      .s_halt_ready(halt_ready),
+      .s_halt_dest(halt_dest),
+      .s_halt_epoch(halt_epoch),
       .s_pump_room(retx_room),
-      .s_dest_hold(dest_port_pending | {NUM_DESTS{!cfg_global_enable}}),
+      .s_dest_hold(dest_port_pending | dest_pop_hold | {NUM_DESTS{!cfg_global_enable}}),
       .m_read_valid(read_valid),
       .m_read_ready(read_ready),
       .m_read_port(read_port),
@@ -819,12 +945,12 @@ module bru_top #(
       .m_release_valid(release_valid),
       .m_release_slot(release_slot),
       .m_release_dest(release_dest),
-      .m_dead_valid(),
-      .m_dead_dest(),
-      .m_dead_epoch(),
-      .m_rtt_valid(),
-      .m_rtt_dest(),
-      .m_rtt_echo(),
+      .m_dead_valid(dead_valid),
+      .m_dead_dest(dead_dest),
+      .m_dead_epoch(dead_epoch),
+      .m_rtt_valid(rtt_valid),
+      .m_rtt_dest(rtt_dest),
+      .m_rtt_echo(rtt_echo),
       .m_dest_room(dest_window_room),
       .m_dest_base(dest_base),
       .m_dest_epoch(dest_epoch),
@@ -838,6 +964,107 @@ module bru_top #(
       .m_stat_expiry(stat_expiry),
       .m_stat_expiry_dest(stat_expiry_dest),
       .m_err_record()
+  );
+
+  // TIMERS
+  bru_timer_wheel #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_DESTS(NUM_DESTS),
+      .ARM_LANES(PORTS)
+  ) u_timer_wheel (
+      .clk(clk),
+      .rst(rst),
+      .s_tick(tick),
+      .s_time_us(time_us),
+      .cfg_dest_we(cfg_dest_we),
+      .cfg_dest_index(cfg_dest_index),
+      .cfg_dest_rto_max(cfg_dest_rto_max),
+      .cfg_dest_backoff_cap(cfg_dest_backoff_cap),
+      .s_dest_rto(dest_rto),
+      .s_arm_valid(arm_valid),
+      .s_arm_ready(arm_ready),
+      .s_arm_slot(arm_slot),
+      .s_arm_dest(arm_dest),
+      .s_arm_pos(arm_pos),
+      .s_arm_epoch(arm_epoch),
+      .s_arm_retries(arm_retries),
+      .s_cancel_valid(timer_cancel_valid),
+      .s_cancel_ready(timer_cancel_ready),
+      .s_cancel_slot(timer_cancel_slot),
+      .m_expire_valid(expire_valid),
+      .m_expire_ready(expire_ready),
+      .m_expire_slot(expire_slot),
+      .m_expire_dest(expire_dest),
+      .m_expire_pos(expire_pos),
+      .m_expire_epoch(expire_epoch),
+      .m_stat_late(err_late_expiry),
+      .m_ready(timer_ready)
+  );
+
+  bru_rtt #(
+      .NUM_DESTS(NUM_DESTS)
+  ) u_rtt (
+      .clk(clk),
+      .rst(rst),
+      .s_time_us(time_us),
+      .cfg_dest_we(cfg_dest_we),
+      .cfg_dest_index(cfg_dest_index),
+      .cfg_dest_enable(cfg_dest_enable),
+      .cfg_dest_rto_min(cfg_dest_rto_min),
+      .cfg_dest_rto_max(cfg_dest_rto_max),
+      .s_sample_valid(rtt_valid),
+      .s_sample_dest(rtt_dest),
+      .s_sample_echo(rtt_echo),
+      .s_session_valid(session_valid),
+      .s_session_dest(session_dest),
+      .m_dest_rto(dest_rto),
+      .m_dest_srtt(dest_srtt),
+      .m_dest_srtt_valid(dest_srtt_valid)
+  );
+
+  // LOSS MONITOR AND FAILOVER
+  bru_loss_monitor #(
+      .NUM_DESTS(NUM_DESTS)
+  ) u_loss_monitor (
+      .clk(clk),
+      .rst(rst),
+      .s_tick(tick),
+      .s_time_us(time_us),
+      .cfg_dest_we(cfg_dest_we),
+      .cfg_dest_index(cfg_dest_index),
+      .cfg_dest_enable(cfg_dest_enable),
+      .cfg_dest_standby_valid(cfg_dest_standby_valid),
+      .cfg_dest_intake_rate(cfg_dest_intake_rate),
+      .cfg_dest_loss_backoff(cfg_dest_loss_backoff),
+      .cfg_dest_loss_dead(cfg_dest_loss_dead),
+      .cfg_dest_rto_min(cfg_dest_rto_min),
+      .s_sent_valid(stat_port_frame),
+      .s_sent_dest(stat_port_dest),
+      .s_expiry_valid(stat_expiry),
+      .s_expiry_dest(stat_expiry_dest),
+      .s_dead_valid(dead_valid),
+      .s_dead_dest(dead_dest),
+      .s_dead_epoch(dead_epoch),
+      .s_dest_state(dest_state),
+      .s_dest_epoch(dest_epoch),
+      .s_dest_srtt(dest_srtt),
+      .s_dest_srtt_valid(dest_srtt_valid),
+      .m_dest_intake_rate(dest_intake_rate),
+      .m_failover_valid(failover_valid),
+      .m_failover_dest(failover_dest),
+      .m_replay_valid(replay_valid),
+      .m_replay_ready(replay_ready),
+      .m_replay_dest(replay_dest),
+      .m_halt_valid(halt_valid),
+      .m_halt_ready(halt_ready),
+      .m_halt_dest(halt_dest),
+      .m_halt_epoch(halt_epoch),
+      .m_session_valid(session_valid),
+      .m_session_dest(session_dest),
+      .m_event_failover(event_failover),
+      .m_event_halted(event_halted),
+      .m_stat_backoff(stat_backoff),
+      .m_stat_backoff_dest(stat_backoff_dest)
   );
 
   // PORTS
@@ -858,13 +1085,14 @@ module bru_top #(
           .cfg_dest_enable(cfg_dest_enable),
           .cfg_dest_port(cfg_dest_port),
           .cfg_dest_inv_weight(cfg_dest_inv_weight),
-          .cfg_dest_intake_rate(cfg_dest_intake_rate),
           .cfg_dest_intake_burst(cfg_dest_intake_burst),
+          .cfg_dest_retx_rate(cfg_dest_retx_rate),
+          .s_dest_intake_rate(dest_intake_rate),
           .s_dest_ready(dest_ready),
           .s_dest_window_room(dest_window_room),
           .s_dest_quota_room(dest_quota_room),
           .s_dest_resolved(dest_resolved),
-          .s_dest_halted(dest_halted | dest_port_pending | {NUM_DESTS{!cfg_global_enable}}),
+          .s_dest_halted(dest_halted | dest_port_pending | {NUM_DESTS{!cfg_global_enable || !timer_ready}}),
           .m_cut_valid(cut_valid[unit]),
           .m_cut_ready(cut_ready[unit]),
           .m_cut_dest(cut_dest[unit*BRU_DEST_W+:BRU_DEST_W]),
@@ -878,6 +1106,10 @@ module bru_top #(
           .s_retx_sent_dest(retx_sent_dest[unit*BRU_DEST_W+:BRU_DEST_W]),
           .s_retx_sent_length(retx_sent_length[unit*BRU_LEN_W+:BRU_LEN_W]),
           .s_tick(tick),
+          .s_pop_valid(read_valid && read_ready),
+          .s_pop_dest(read_dest),
+          .s_pop_length(read_length),
+          .m_dest_pop_allow(dest_pop_allow[unit*NUM_DESTS+:NUM_DESTS]),
           .m_dest_cut_busy(dest_cut_busy[unit*NUM_DESTS+:NUM_DESTS])
       );
 
@@ -897,8 +1129,10 @@ module bru_top #(
           .cfg_dest_we(cfg_dest_we),
           .cfg_dest_index(cfg_dest_index),
           .cfg_dest_server_ip(cfg_dest_server_ip),
-          .cfg_dest_server_mac(cfg_dest_server_mac),
           .cfg_dest_server_udp(cfg_dest_server_udp),
+          .s_mac_update_valid(mac_update_valid),
+          .s_mac_update_dest(mac_update_dest),
+          .s_mac_update_mac(mac_update_mac),
           .s_dest_base(dest_base),
           .s_dest_epoch(dest_epoch),
           .s_time_us(time_us),
@@ -916,11 +1150,11 @@ module bru_top #(
           .s_retx_data_ready(retx_data_ready[unit]),
           .s_retx_data(retx_data[unit*BRU_DATA_W+:BRU_DATA_W]),
           .s_retx_data_last(retx_data_last[unit]),
-          .s_ctl_tvalid(1'b0),
-          .s_ctl_tready(),
-          .s_ctl_tdata({BRU_MAC_W{1'b0}}),
-          .s_ctl_tkeep({BRU_MAC_BYTES{1'b0}}),
-          .s_ctl_tlast(1'b0),
+          .s_ctl_tvalid(ctl_tvalid[unit]),
+          .s_ctl_tready(ctl_tready[unit]),
+          .s_ctl_tdata(ctl_tdata[unit*BRU_MAC_W+:BRU_MAC_W]),
+          .s_ctl_tkeep(ctl_tkeep[unit*BRU_MAC_BYTES+:BRU_MAC_BYTES]),
+          .s_ctl_tlast(ctl_tlast[unit]),
           .m_mac_tx_tvalid(m_mac_tx_tvalid[unit]),
           .m_mac_tx_tready(m_mac_tx_tready[unit]),
           .m_mac_tx_tdata(m_mac_tx_tdata[unit*BRU_MAC_W+:BRU_MAC_W]),
@@ -928,13 +1162,13 @@ module bru_top #(
           .m_mac_tx_tlast(m_mac_tx_tlast[unit]),
           .m_queue_credit_valid(queue_credit_valid[unit]),
           .m_queue_credit_words(queue_credit_words[unit*CREDIT_W+:CREDIT_W]),
-          .m_arm_valid(),
-          .m_arm_ready(1'b1),
-          .m_arm_slot(),
-          .m_arm_dest(),
-          .m_arm_pos(),
-          .m_arm_epoch(),
-          .m_arm_retries(),
+          .m_arm_valid(arm_valid[unit]),
+          .m_arm_ready(arm_ready[unit]),
+          .m_arm_slot(arm_slot[unit*BRU_SLOT_W+:BRU_SLOT_W]),
+          .m_arm_dest(arm_dest[unit*BRU_DEST_W+:BRU_DEST_W]),
+          .m_arm_pos(arm_pos[unit*BRU_POS_W+:BRU_POS_W]),
+          .m_arm_epoch(arm_epoch[unit*BRU_EPOCH_W+:BRU_EPOCH_W]),
+          .m_arm_retries(arm_retries[unit*BRU_RETRY_W+:BRU_RETRY_W]),
           .m_read_drop_valid(read_drop_valid[unit]),
           .m_read_drop_slot(read_drop_slot[unit*BRU_SLOT_W+:BRU_SLOT_W]),
           .m_retx_sent_valid(retx_sent_valid[unit]),
@@ -943,7 +1177,8 @@ module bru_top #(
           .m_stat_frame(stat_port_frame[unit]),
           .m_stat_retx(stat_port_retx[unit]),
           .m_stat_bytes(stat_port_bytes[unit*BRU_LEN_W+:BRU_LEN_W]),
-          .m_stat_dest(stat_port_dest[unit*BRU_DEST_W+:BRU_DEST_W])
+          .m_stat_dest(stat_port_dest[unit*BRU_DEST_W+:BRU_DEST_W]),
+          .m_dest_queued(dest_queued[unit*NUM_DESTS+:NUM_DESTS])
       );
 
       // Frame bytes on the MAC stream: payload plus the 74 header bytes.
@@ -981,10 +1216,10 @@ module bru_top #(
           .m_ack_trigger(ack_trigger[unit*BRU_SEQ_W+:BRU_SEQ_W]),
           .m_ack_bitmap(ack_bitmap[unit*BRU_BITMAP_W+:BRU_BITMAP_W]),
           .m_ack_echo(ack_echo[unit*BRU_TIME_W+:BRU_TIME_W]),
-          .m_arp_valid(),
-          .m_arp_ready(1'b1),
-          .m_arp_frame(),
-          .m_arp_length(),
+          .m_arp_valid(arp_valid[unit]),
+          .m_arp_ready(arp_ready[unit]),
+          .m_arp_frame(arp_frame[unit*ARP_FRAME_W+:ARP_FRAME_W]),
+          .m_arp_length(arp_length[unit*ARP_LENGTH_W+:ARP_LENGTH_W]),
           .m_stat_ack(stat_port_ack[unit]),
           .m_stat_ack_dropped(stat_port_ack_dropped[unit]),
           .m_stat_junk(stat_port_junk[unit]),

@@ -258,6 +258,7 @@ module tb_builder;
   longint arm_lead_min = -1;
   longint arm_lead_max = 0;
   bit measure_rate = 0;
+  bit rate_phase = 0;  // no retransmission behind base, whose drain idles the wire and the share
   longint rate_first = -1;
   longint rate_last = 0;
   longint rate_beats = 0;
@@ -302,6 +303,18 @@ module tb_builder;
   endfunction
 
   // True when the destination's epoch differed from `epoch` at some edge in [from, to].
+  // True when seq precedes base at some time in [from, to].
+  function automatic bit base_passed(int dest, longint from, longint to, logic [31:0] seq);
+    logic [31:0] distance = seq - value_at(base_history[dest], from);
+    if (distance[31]) return 1;
+    for (int i = base_history[dest].size() - 1; i >= 0 && base_history[dest][i].cycle > from; i--)
+    if (base_history[dest][i].cycle <= to) begin
+      distance = seq - base_history[dest][i].value;
+      if (distance[31]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit epoch_differed(int dest, longint from, longint to, logic [7:0] epoch);
     if (value_at(epoch_history[dest], from) [7:0] != epoch) return 1;
     for (int i = epoch_history[dest].size() - 1; i >= 0 && epoch_history[dest][i].cycle > from; i--)
@@ -384,9 +397,11 @@ module tb_builder;
     builder_frame f = new();
     f.id = next_id++;
     f.retx = retx;
-    f.seq = rand32();
-    f.epoch = 8'(rand32());
     f.dest = rand_range(0, NUM_DESTS - 1);
+    // most retransmissions lie in the window, some behind base (acknowledged during the read)
+    f.seq = !retx ? rand32() : !rate_phase && rand_range(0, 9) == 0 ? base_now[f.dest] - 32'(rand_range(1, 64)) :
+        base_now[f.dest] + 32'(rand_range(0, 4095));
+    f.epoch = 8'(rand32());
     f.stream = rand_range(0, 63);
     f.flags = 4'(rand32());
     f.event_number = rand32();
@@ -753,9 +768,10 @@ module tb_builder;
             if (cycle <= f.arm_cycle || cycle <= f.end_cycle)
               fail($sformatf("read drop of frame %0d before its arm or its last beat", f.id));
           end else begin
-            if (!epoch_differed(f.dest, f.offer_cycle, cycle, f.epoch))
-              fail($sformatf("retransmission %0d of the current epoch %0d discarded", f.id, f.epoch
-                   ));
+            if (!epoch_differed(f.dest, f.offer_cycle, cycle, f.epoch) &&
+                !base_passed(f.dest, f.offer_cycle, cycle, f.seq))
+              fail($sformatf("retransmission %0d of the current epoch %0d at or after base discarded",
+                             f.id, f.epoch));
             discards++;
           end
         end
@@ -1010,6 +1026,7 @@ module tb_builder;
     real ratio;
     phase = name;
     calm();
+    rate_phase = 1;
     cfg_port_retx_share = 8'd64;
     mac_ready_percent   = 0;
     queue_new(150, mode);
@@ -1029,6 +1046,7 @@ module tb_builder;
     arm_lead_max = 0;
     while (!idle()) @(posedge clk);
     measure_rate = 0;
+    rate_phase = 0;
     drain();
     ratio = real'(rate_beats) / real'(rate_last - rate_first + 1);
     $display(
@@ -1075,6 +1093,7 @@ module tb_builder;
     real expected, measured, tolerance;
     phase = $sformatf("share %0d at %s", share, rate_25g ? "25G" : "10G");
     calm();
+    rate_phase = 1;
     time_period = CYCLES_PER_US;
     cfg_port_retx_share = 8'(share);
     cfg_port_rate_25g = rate_25g;
@@ -1169,6 +1188,7 @@ module tb_builder;
     share_case(64, 1, 100);
     share_case(128, 0, 100);
     share_case(0, 1, 60);
+    rate_phase = 0;
     cfg_port_retx_share = 8'd64;
     cfg_port_rate_25g = 1'b1;
 
