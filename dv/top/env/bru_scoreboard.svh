@@ -222,6 +222,8 @@ class bru_scoreboard extends bru_delivery_sink;
       dest_frames[d]--;
     end
     rel_log[d].delete();
+    // events taken back are open again, so the order scan starts over
+    foreach (open_scan[s]) open_scan[s] = 0;
     if (!cum_valid[d] || bru_seq_lt(base, cum[d])) cum[d] = base;
     cum_valid[d] = 1;
     sacked[d].delete();
