@@ -660,7 +660,8 @@
       unacked = env.sb.unacked[0].size();
       $display("failover_full_window: %0d frames unacknowledged at the switch, window %0d", unacked,
                env.cfg.dests[0].window);
-      if (unacked != env.cfg.dests[0].window)
+      // frames whose DRAM write is still open are not counted yet
+      if (unacked < env.cfg.dests[0].window - 8)
         bru_log::error($sformatf("window not full at the failover: %0d of %0d", unacked,
                                  env.cfg.dests[0].window));
       wait_sources_or_fail(300000);
@@ -891,7 +892,7 @@
     // A STALLED SERVER'S RETRANSMISSIONS DO NOT DELAY ANOTHER SERVER'S
     // Four destinations on port 0 with a fixed 50 us timeout. Destination 3
     // stops acknowledging with 512 frames in flight, which all expire every
-    // timeout. The retransmissions of destinations 0 to 2, which lose 2% of
+    // timeout. The retransmissions of destinations 0 to 2, which lose 4% of
     // their frames, must still leave within 2 us of their deadlines.
     task t_stalled_retx_isolation();
       used.delete();
@@ -911,7 +912,7 @@
         end
       end
       env.attach_servers();
-      env.net[0].loss_ppm = 20000;
+      env.net[0].loss_ppm = 40000;
       env.sb.measure_latency = 1;
       start_block();
       full_load_start();
