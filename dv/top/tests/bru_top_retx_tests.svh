@@ -472,7 +472,7 @@
     // ACKS ACROSS THE SEQUENCE WRAP WITH FRAMES BEING RESENT
     task t_retx_seq_wrap();
       map_streams(8, 4, 2);
-      env.cfg.dests[0].init_seq = 32'hffff_ff00;
+      env.cfg.dests[0].init_seq = 32'hffff_ffe8;
       env.cfg.dests[1].init_seq = 32'hffff_ffc0;
       env.cfg.dests[2].init_seq = 32'hffff_fff0;
       env.cfg.dests[3].init_seq = 32'h7fff_ffe0;
