@@ -234,3 +234,67 @@ model that ``make model`` turns off to confirm the model still finds the case.
        32-bit sequence numbers, and the specification states it.
      - Message model runs within the limit. Not yet covered: the server model
        case at the wrap, ``model_stale_duplicate_lag.txt``.
+
+A second reading of the plan against the requirements, before the
+retransmission units were built, found four more faults. Each was checked
+against the plan and the plan was changed.
+
+.. list-table:: Faults found in the second review of the plan
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 19
+     - Frame 100 is lost and the old server selectively acknowledges 101 to
+       110 before it dies. If the replay covered only frames in flight and
+       ``base`` moved only to the cumulative point, the standby would never
+       get 101 to 110, its cumulative point would stay at 101, and the
+       destination would fill its window and hang with no error.
+     - high, hang
+     - ``base`` moves on over contiguous selectively acknowledged entries,
+       selective bits apply when the ack's cumulative point lies below
+       ``base``, the replay resends acknowledged entries too, and a receiver
+       takes every sequence number below the header's ``base`` as received.
+     - Window unit cases ``ack_below_base`` and ``replay_resends_acked``.
+       The top-level test ``sack_hole_failover`` fails (see the README).
+   * - 20
+     - The block is reset in mid-traffic while the servers keep running. New
+       data starts at the same epoch and sequence 0, the server discards it as
+       duplicates and acknowledges it, and the tracker frees frames that were
+       never delivered.
+     - high, corruption
+     - A session start loads the epoch from the row's ``EPOCH`` field, and
+       control refuses an enable whose ``EPOCH`` equals the destination's
+       current epoch. After a block reset software writes an epoch that
+       differs from the last session's, and a server starts a new session
+       whenever the epoch changes.
+     - Control unit test (epoch rule), window unit case
+       ``session_start_epoch``, and the top-level tests
+       ``reset_keep_state`` and ``epoch_reused``.
+   * - 21
+     - Quotas count bytes but staging is used in 64-bit words and 256-byte
+       pages. A stalled stream of 1-byte events fills 120 pages against a
+       16-page quota before XOFF, zero-length events are never charged, and
+       the link runs out of pages and loses data of streams within quota.
+     - high, corruption
+     - Occupancy, quota and the XOFF threshold are counted in allocated
+       pages, a partly used page in full, and a zero-length event is stored
+       as one word.
+     - Ingress unit case ``stalled_tiny_events``, a stalled stream of 1-byte
+       and zero-length events beside streams within quota.
+   * - 22
+     - A stalled server's expired frames fill the port's shared retransmit
+       queue, which drains at the retransmit share once the share's bucket is
+       empty, so another server's expired frame waits about 67 µs behind
+       seven of them. A failover replay would also reach a slow standby at
+       port rate.
+     - high, target
+     - Each destination's pops are gated by its own retransmit bucket
+       (``RETX_RATE``) and its intake bucket, so no frame waits for credit in
+       the shared queue.
+     - Scheduler unit test (pop gating per destination, pops and cuts sharing
+       the intake bucket) and the top-level test ``stalled_retx_isolation``.

@@ -11,42 +11,51 @@ selective-repeat retransmission. The block is Verilog-2005 on one clock
             +-----------+    +----------+    +----------------+    +-----------+
 links[4] -->| ingress[4]|--->| splicer  |-+->| new-frame queue|--->| builder[4]|--> MAC TX[4]
    XOFF <---| staging   |    +----------+ |  +----------------+    +-----------+
-            +-----------+      ^   ^      |                              ^
-                      slot alloc   window |  +--------------+  AXI4     | (retransmit
-                                   tracker+->| memory iface |<--------> DRAM  queues, not
-                                     ^       +--------------+             built yet)
-MAC RX[4] --> rx parser[4] --acks----+
+            +-----------+     ^    ^      |                         ^  ^   |arm
+                      slot alloc   window |  +--------------+  AXI4 |  |   v
+                           ^       tracker+->| memory iface |<----> DRAM | timer wheel
+                           |cancel ^  |pop   | retx queues  |-------+  |   | expiry
+                           +-------|--+----->+--------------+          |   v
+MAC RX[4] --> rx parser[4] --acks--+  ^ replay, halt                  ARP  window tracker
+                  \--ARP--> bru_arp   +---- loss monitor <-- RTT estimator
 AXI4-Lite --> control (registers, shadow rows, counters, interrupt) --> every unit
 ```
 
 ## Features
 
-What is built and tested:
-
 - Four input links, 16 streams each, interleaved beat by beat, with framing
-  checks, 64 KB staging per link in 256-byte pages, per-stream quota, XOFF
-  with skid allowance and hysteresis, truncation and counting of overruns.
+  checks, 64 KB staging per link in 256-byte pages, per-stream quota counted
+  in pages, XOFF with skid allowance and hysteresis, truncation and counting
+  of overruns.
 - One splicer for all four ports: run-time payload size up to 8,940 bytes,
   realignment of fragments at any byte, event numbers and fragment tags, the
   payload one's-complement sum, back-to-back 1,400-byte frames in 45 cycles.
-- 16,384 DRAM slots at a run-time slot size with per-destination quotas, a
-  write path that retries error responses and marks a frame that keeps
-  failing as having no copy.
+- 16,384 DRAM slots at a run-time slot size with per-destination quotas. A
+  slot is freed only when it is acknowledged and no DRAM write, read or
+  queued first copy still references it, and after its timer is cancelled.
+- Memory interface: write path with retries of error responses, read path
+  with 16 outstanding reads, out-of-order and interleaved R data, reorder
+  space reserved at issue, metadata check and read retries, and AW/AR
+  arbitration by `MEM_WEIGHT`.
 - Window tracker with 16,384 frame-state entries, cumulative and anchored
-  selective acks four frames per cycle, and the expiry, pop and replay-mark
-  operations (tested in its own testbench; nothing drives them at the top
-  level yet).
-- Per-port scheduler ordering grants by virtual finish time, with port and
-  intake token buckets; per-port packet builder with Ethernet, IPv4 and UDP
-  headers and both checksums at one 64-bit beat per cycle; per-port receive
-  parser with ack decode, source filter and a junk rate limit.
+  selective acks four frames per cycle, expiry, per-port retransmit pumps
+  and the failover replay mark.
+- Timer wheel with one timer per slot (three levels, about 1 s of range,
+  cascades ahead of the boundary) and a per-destination RTT estimator with
+  exponential backoff and a retry limit.
+- Per-port scheduler ordering grants by virtual finish time, with port,
+  intake and per-destination retransmit token buckets; pops of each
+  destination are gated by its own buckets.
+- Per-port packet builder with Ethernet, IPv4 and UDP headers and both
+  checksums at one 64-bit beat per cycle; per-port receive parser with ack
+  decode, source filter and a junk rate limit.
+- Loss monitor with intake backoff, dead detection, failover to a standby
+  server with an in-order replay of the unacknowledged window, and halt
+  without a standby.
+- ARP resolution of every server and standby address (retry, refresh,
+  failure interrupt) and a rate-limited responder for the port addresses.
 - AXI4-Lite control with shadowed rows committed per destination, refusal of
   invalid settings, 64-bit statistics counters and interrupts.
-
-Not built yet: the timer wheel and RTT estimator, the retransmission read
-path, the loss monitor and failover, and ARP. Lost frames are therefore not
-resent, the DRAM read channel stays idle, and a destination needs a static
-server MAC address.
 
 ## Documents
 
@@ -57,6 +66,8 @@ server MAC address.
 | doc/units.rst | ports between the units |
 | doc/design_review.rst | faults found in the plan, their fixes and the tests that cover them |
 | model/README.rst | the two Murphi models, their sizes and what they leave out |
+| syn/README.rst | synthesis and timing on ASAP7 |
+| dv/top/README.rst | the top-level testbench and its tests |
 | sw/bru_regs.h | register header for software (generated from regs/bru_regs.txt) |
 
 ## Build and test
@@ -65,81 +76,84 @@ The test command is
 
     make lint test elab mutants
 
-which `.ci/run` runs after installing tshark. `make model` runs the two
-Murphi protocol models with rumur (outside CI).
+which `.ci/run` runs after installing tshark and ccache. Each testbench is
+built once, seeds and tests run in parallel (`JOBS`, the core count in CI),
+and the mutant copies share a compiler cache. `make model` runs the two
+Murphi protocol models with rumur, and `make synth` and `make synth-units`
+run synthesis on ASAP7; none of these three is part of CI.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/bru_top.f`, the one shipped build |
 | `make test` | unit tests (`dv/unit/*`) and top-level tests (`dv/top/tests.txt`) on fixed seeds, assertions on, random initial state |
+| `make test-<name>` | one unit test, or `test-top` for the top-level tests |
 | `make elab` | Yosys `read_slang`, fails on any latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the planted faults of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
+| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test |
 | `make model` | rumur on `model/bru_messages.m` and `model/bru_pipeline.m` |
+| `make synth-units`, `make synth` | ASAP7 synthesis and timing before placement, per unit and for `bru_top` |
 
 ## Measured results
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
+| payload goodput, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s, 1% loss of frames and acks | 22.5 Gb/s per port | see known issues | `make test-top` (`goodput_loss`) |
+| same load without loss | 22.5 Gb/s per port | 23.27, 23.35, 23.31, 23.27 Gb/s | `make test-top` (`throughput`) |
+| deadline to retransmission, 25 Gb/s ports, 3% loss | 2 µs | worst 1,795 ns (median 1,150 ns) | `make test-top` (`retx_latency`) |
+| deadline to retransmission, one port at 10 Gb/s | 2 µs | worst 2,371 ns (median 1,959 ns) | `make test-top` (`retx_latency_10g`) |
+| one of four destinations stalled: share of the other three | at least 95% of their weighted share | 108.0%, 110.0%, 109.9%, no XOFF on their streams, stalled one at 40 of 64 slots | `make test-top` (`stalled_dest`) |
+| fairness, 8 destinations, any 64 frames, weights 3:1:1:1:1:1:1:1 | within 1,498 wire bytes | 1,469 at the top level, 2,523 in the unit test | `make test-top` (`fairness`), `make test-sched_fairness` |
+| fairness, weights 8:4:2:1:1:1:1:1 | within 1,498 wire bytes | 2,054 at the top level | `make test-top` (`fairness`) |
 | splicer, cycles per 1,400-byte frame | 45 | 45.0 | `make test-splicer` |
 | builder, 64-bit beats per cycle, back to back | 1.0 | 1.0 | `make test-builder` |
-| scheduler pacing at 25 and 10 Gb/s | port rate | within 0.03% | `make test-sched` |
-| fairness, 8 destinations, any 64 frames | within 1,498 wire bytes of the weighted share | 2,523 bytes worst | `make test-sched_fairness` |
-| main path, lossless, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s | 25 Gb/s line rate (23.33 Gb/s of payload) | 23.27, 23.35, 23.31, 23.43 Gb/s payload per port | `make test` (top-level `throughput`) |
-| payload goodput at 1% loss | 22.5 Gb/s per port | not measured (no retransmission yet) | |
-| unit timing, slow corner, before placement | 1,876 ps period | 7 units met, `bru_ingress` -2,524 ps, `bru_splicer` refused | `make synth-units` |
-
-The per-port goodput of the lossless run can read slightly above the
-line-rate bound because of where the measurement window falls.
+| timer wheel, expiries later than one tick at the real tick | none | none | `make test-timer_wheel` |
+| unit timing, slow corner, before placement | 1,876 ps period | every unit run meets; see syn/README.rst | `make synth-units` |
 
 ## Known issues
 
-Each line is a failing test, a missed target, a feature not built or a
-weakness found by review, with its reason.
+Each line is a failing test, a missed target, a feature not finished or a
+weakness found by review, with its reason. `dv/known_failures.txt` lists the
+failing tests that CI reports as known.
 
-- `sched_fairness` fails: with eight backlogged destinations and weights
-  3:1:1:1:1:1:1:1 or 8:4:2:1:1:1:1:1, the worst 64-frame window is 2,523 wire
-  bytes off the weighted share against the required one maximum frame (1,498
-  bytes). Two attempts were made: the built WF2Q+ scheduler, and a second pass
-  that modelled exact WF2Q+, smooth weighted round robin and staggered start
-  tags, none of which met the bound. The one rule that met it in a model (pick
-  the destination whose excess over the last 63 grants would be smallest)
-  needs a grant history and per-destination share products, and is not built.
-- Lost frames are not resent: the timer wheel, the RTT estimator, the
-  retransmission read path, the loss monitor, failover and ARP are not built.
-  The goodput target under 1% loss, the stalled-destination target and the
-  2 µs retransmit target are therefore not measured, and design review
-  findings 2, 4, 6, 7, 10 and 11 have no top-level test yet.
-- A frame's first copy in the new-frame queue does not hold a slot reference
-  (a rule from the protocol models); it matters once the timer wheel arms
-  timers.
-- The control unit does not refuse a stream quota below the payload size plus
-  16 plus `SKID` plus `XOFF_HYSTERESIS`, with which a stream can sit in XOFF
-  with an open event that is never frame-ready.
-- A destination port change waits only for a cut in flight; frames already in
-  the old port's queue still leave on the old port.
-- `INT_STATUS.HALTED` is not raised when a needed frame has no copy, and
-  `MEM_WEIGHT` has no effect while the read path is missing.
-- Ingress: events refused on a full event queue after a stream remap, while
-  earlier refused events still wait, go to the old destination; refused
-  events enter the queue only in cycles in which no other event of the link
-  closes.
-- The staging RAM of a link is 2,176 words per bank (one spare page per
-  stream), which needs a matching macro for layout; no macro wrapper is in the
-  tree yet.
-- The new-frame queue holds two maximum frames (576 words), so with large
-  payloads a port stays busy only while cut results return within about 500
-  cycles, and a maximum frame queued behind another waits for it to leave.
-  A discarded old-epoch retransmission idles the port while it drains.
-- Timing before placement (`make synth-units`, slow corner, 1,876 ps):
-  `bru_ingress` misses by 2,524 ps at 3,172 endpoints, mostly the write
-  select of its page-link flop array driving 71 loads; `bru_splicer` is
-  refused by the flow because a 16 x 257 flop FIFO in its realign stage is
-  over the 4,096-bit limit for flops; `bru_mem_if` and `bru_slot_alloc` meet
-  only by a small margin set by the macro tiling. The whole block (`make
-  synth`) has not been synthesized, and no unit has been placed.
+- Fairness target missed. The built WF2Q+ order misses the bound
+  (`sched_fairness`: 2,523 wire bytes against 1,498; top-level `fairness`:
+  2,054 at 8:4:2:1:1:1:1:1). After two attempts in earlier work, a third
+  rule (grant the destination whose excess over the last 63 grants would be
+  smallest) was modelled cycle by cycle and missed too (`sched_rule`: 2,230
+  to 2,554 bytes), because refused cuts leave empty history entries, bytes
+  from before a destination rejoins stay counted and a weight commit applies
+  to the whole history. It is not built.
+- Goodput under 1% loss (`goodput_loss`) is below the 22.5 Gb/s target on
+  some ports; see the test's printed figures. The reason is not yet found.
+- Retransmit latency on a 10 Gb/s port misses 2 µs (`retx_latency_10g`,
+  worst 2,371 ns): the frame in progress on the slower port takes 1.2 µs of
+  the budget, and the read path adds up to about 1 µs under load.
+- Failover tests (`failover_twice`, `sack_hole_failover`, `silent_standby`,
+  `failover_full_window`) fail. The epoch and the server address of a
+  failover change a few cycles apart, not in one cycle as the protocol model
+  requires, so a frame that reaches header insertion in between goes to the
+  old server under the new epoch, and a server that is still alive can
+  deliver it a second time. The builders would have to hold a destination's
+  frames until the swapped row has arrived.
+- `ack_at_expiry` does not reach its case (no expiry won against its ack in
+  the runs), and `retx_seq_wrap` does not carry a destination across the
+  wrap with resends; both tests stay in.
+- `stalled_dest`: the stalled destination stays within its quota but backs
+  off before it fills it (40 of 64 slots).
+- A failover does not refill the scheduler's intake bucket, although the
+  specification says so; a replay starts from the bucket as it was.
+- The loss monitor's pulse that clears the RTT estimate comes a few cycles
+  after the replay starts, not in the same cycle.
+- A read popped before its frame's write descriptor has reached the write
+  buffer (possible during a replay) is not held behind that write.
+- `m_dest_queued` of a builder counts a new frame from its descriptor, so a
+  port change can be reported done while the frame's payload words are still
+  on their way to the old port's queue.
+- Timing: the whole block (`make synth`) has not been synthesized; one run
+  did not finish its ABC step in 75 minutes. The timer wheel's RAM-to-address
+  path and its 704-way head/tail select are not timed, and no unit has been
+  placed.
+- Area: `bru_arp` (about 70,000 cells) and `bru_loss_monitor` (about 51,000)
+  were synthesized alone from their files and are larger than their function
+  needs; the timer wheel holds about 1.6 Mbit of RAM and 20,000 flip-flops of
+  bucket heads and tails.
 - Coverage, formal proofs and layout are not run yet.
-- `.ci/run` took 35 minutes on 8 cores (79 checks), against an aim of ten,
-  because every unit test and every mutant builds its own Verilator model.
-- `dv/unit/sched_fairness/tb_sched_fairness.sv` repeats about 250 lines of
-  the cycle model in `dv/unit/sched/tb_sched.sv`; the model belongs in the
-  shared `sched_models.svh`.
