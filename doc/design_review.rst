@@ -38,10 +38,9 @@ known-issues list until the named test lands.
      - The ack carries the trigger and a bitmap for it and the 63 frames
        before it, besides the cumulative point. The window is sized for the
        rate times RTO plus RTT plus the retransmit latency.
-     - Message model checks the anchored bitmap (window 2, bitmap 2).
-       Not yet covered: the goodput target, by the top-level throughput test
-       with an RTT well above 64 frame times and 1% loss, which also reports
-       spurious retransmissions.
+     - Message model checks the anchored bitmap (window 2, bitmap 2). The
+       top-level test ``goodput_loss`` (50 µs round trip, 1% loss) reports no
+       spurious retransmission, but misses the goodput target (README).
    * - 3
      - Deficit round robin with weights 3:1:1:1:1:1:1:1 sends A, A, A, B to H.
        The 64 frames from an A hold 21 of A's frames against a share of 19.2,
@@ -64,10 +63,11 @@ known-issues list until the named test lands.
        drops its reference only after the arm is taken, and the tracker drops
        an expiry whose slot, state or epoch does not match.
      - Message model: acks cross retransmission reads, and a freed slot never
-       has a timer or a read reference. Not yet covered: the directed test of
-       an ack during the frame's retransmission read (window unit test and top
-       level) with the allocator assertion that no slot is freed with a linked
-       timer.
+       has a timer or a read reference. Window unit case
+       ``ack_while_read_in_flight``, allocator case
+       ``case_ack_while_read_held`` with the assertion that no slot is handed
+       out before its timer cancel is accepted, and the top-level test
+       ``ack_during_read``.
    * - 5
      - A stream is moved from D1 to D2 in the middle of an event. The
        scheduler stops counting it for D1 while the splicer keeps it on D1
@@ -86,8 +86,7 @@ known-issues list until the named test lands.
      - high, hang
      - The read tag carries the issuing port, and a port change waits until
        the destination has no cut, read or queued frame left.
-     - Not yet covered: the top-level test changing a destination's port
-       during loss recovery.
+     - Top-level test ``port_change_reads``.
    * - 7
      - Two frames of a dead server expire in adjacent cycles at the retry
        limit. The first fails over, the second's dead report is charged to the
@@ -98,9 +97,8 @@ known-issues list until the named test lands.
        old epoch are dropped. Pops and dead reports wait for the replay mark,
        and the builder discards retransmissions popped under an old epoch.
      - Message model: failover with epochs, with late acks, frames, expiries
-       and reads of the old epoch and a second dead report. Not yet covered:
-       failover with a full window at the top level, every frame at the retry
-       limit at once.
+       and reads of the old epoch and a second dead report. Top-level tests
+       ``failover_full_window`` and ``failover_twice``.
    * - 8
      - The payload size is raised from 1,400 to 8,000 bytes while a stream
        holds 1,400 bytes of an unfinished event. The splicer starts an
@@ -123,8 +121,8 @@ known-issues list until the named test lands.
        (destination, epoch, sequence number) is checked on every read return.
      - Memory interface unit test, ``write_error_retry``, and the top-level
        test ``dram_errors`` with write errors and the scoreboard on delivered
-       bytes. Not yet covered: read errors and the metadata check, which come
-       with the read path.
+       bytes. Read errors, retries and the metadata check in the memory
+       interface unit test.
    * - 10
      - At a 256 µs boundary the next level-2 bucket, up to about 2,200 timers,
        must be relinked before any of its timers can fire, which delays
@@ -132,9 +130,9 @@ known-issues list until the named test lands.
      - high, target
      - Each higher-level bucket is cascaded during the period before it falls
        due.
-     - Not yet covered: the timer wheel unit test with dense buckets at level
-       boundaries, and the retransmit latency target test across several
-       level-1 and level-2 boundaries.
+     - Timer wheel unit test, dense buckets at three level-1 and one level-2
+       boundary, and the real tick across both. The top-level test
+       ``retx_latency`` crosses level-1 boundaries only.
    * - 11
      - Pops and DRAM reads wait for a paced scheduler grant. At 10 Gb/s the
        chain is 0.1 + 1.2 (credit) + 0.58 + 1.2 (frame in progress) = 3.1 µs
@@ -143,8 +141,8 @@ known-issues list until the named test lands.
      - A retransmit pump per port pops and reads at expiry into reserved
        queue space, and the port bucket may go one frame negative for a
        retransmission.
-     - Not yet covered: the retransmit latency target test at 25 Gb/s and at
-       10 Gb/s, reporting the worst deadline-to-wire time.
+     - Top-level tests ``retx_latency`` (met at 25 Gb/s) and
+       ``retx_latency_10g``, which misses 2 µs on the 10 Gb/s port (README).
    * - 12
      - A front end that sends whole events cannot honour XOFF in the middle
        of an event and overruns its quota by up to an event, and the plan then
@@ -154,9 +152,8 @@ known-issues list until the named test lands.
        event within the stated reaction time. TREADY is never held for one
        stream, and an overrunning event is truncated and counted.
      - Ingress unit test, ``xoff_mid_event``, and the top-level test
-       ``ignore_xoff`` with a source that ignores XOFF. Not yet covered: the
-       stalled-destination target test with stalled and healthy streams on one
-       link, which needs acks withheld and so the timer wheel.
+       ``ignore_xoff`` with a source that ignores XOFF, and the top-level
+       test ``stalled_dest``.
 
 The two Murphi models were then run on the plan as fixed above. They found
 the following, and the architecture was changed again. Each failing case is
@@ -182,9 +179,8 @@ model that ``make model`` turns off to confirm the model still finds the case.
      - A selective ack ends retransmission but keeps the slot until the
        cumulative point passes it. The replay mark resends acknowledged
        entries as well as those in flight.
-     - Message model (``SELECTIVE_RELEASE``). Not yet covered: the directed
-       case ``model_selective_ack_failover.txt``, by the top-level failover
-       test.
+     - Message model (``SELECTIVE_RELEASE``) and the top-level test
+       ``sack_hole_failover`` from ``model_selective_ack_failover.txt``.
    * - 14
      - A frame's first copy is still in the new-frame queue at a failover.
        The replay resends it, the standby acknowledges it and the slot is
@@ -203,7 +199,8 @@ model that ``make model`` turns off to confirm the model still finds the case.
        standby delivers a frame twice.
      - high, duplicate delivery
      - The address and the epoch change in the same cycle, when the tracker
-       accepts the replay.
+       accepts the replay. The built block changes them a few cycles apart,
+       which the README lists as a known issue.
      - Message model (``SWITCH_WITH_EPOCH``). Not yet covered: the directed
        case ``model_switch_before_epoch.txt``, by the top-level failover test
        checking the epoch of every frame to the standby in the pcap.
@@ -260,7 +257,7 @@ against the plan and the plan was changed.
        ``base``, the replay resends acknowledged entries too, and a receiver
        takes every sequence number below the header's ``base`` as received.
      - Window unit cases ``ack_below_base`` and ``replay_resends_acked``.
-       The top-level test ``sack_hole_failover`` fails (see the README).
+       The top-level test ``sack_hole_failover`` passes.
    * - 20
      - The block is reset in mid-traffic while the servers keep running. New
        data starts at the same epoch and sequence 0, the server discards it as
@@ -281,9 +278,12 @@ against the plan and the plan was changed.
        16-page quota before XOFF, zero-length events are never charged, and
        the link runs out of pages and loses data of streams within quota.
      - high, corruption
-     - Occupancy, quota and the XOFF threshold are counted in allocated
-       pages, a partly used page in full, and a zero-length event is stored
-       as one word.
+     - Occupancy is counted in staged 64-bit words, every event starts on a
+       fresh word and a zero-length event takes one, a stream also holds at
+       most 65 closed events with a second XOFF condition at 40, and the sum
+       of a link's quotas plus two pages per stream must fit its staging,
+       which control checks on commit. A stream can then never hold more
+       pages than its quota and two part-filled pages.
      - Ingress unit case ``stalled_tiny_events``, a stalled stream of 1-byte
        and zero-length events beside streams within quota.
    * - 22
@@ -297,4 +297,5 @@ against the plan and the plan was changed.
        (``RETX_RATE``) and its intake bucket, so no frame waits for credit in
        the shared queue.
      - Scheduler unit test (pop gating per destination, pops and cuts sharing
-       the intake bucket) and the top-level test ``stalled_retx_isolation``.
+       the intake bucket). The top-level test ``stalled_retx_isolation``
+       misses 2 µs for one of 22 retransmissions (README).

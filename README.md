@@ -24,9 +24,9 @@ AXI4-Lite --> control (registers, shadow rows, counters, interrupt) --> every un
 ## Features
 
 - Four input links, 16 streams each, interleaved beat by beat, with framing
-  checks, 64 KB staging per link in 256-byte pages, per-stream quota counted
-  in pages, XOFF with skid allowance and hysteresis, truncation and counting
-  of overruns.
+  checks, 64 KB staging per link in 256-byte pages, per-stream quota in
+  staged words and a limit of closed events, XOFF with skid allowance and
+  hysteresis, truncation and counting of overruns.
 - One splicer for all four ports: run-time payload size up to 8,940 bytes,
   realignment of fragments at any byte, event numbers and fragment tags, the
   payload one's-complement sum, back-to-back 1,400-byte frames in 45 cycles.
@@ -96,11 +96,12 @@ run synthesis on ASAP7; none of these three is part of CI.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| payload goodput, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s, 1% loss of frames and acks | 22.5 Gb/s per port | see known issues | `make test-top` (`goodput_loss`) |
+| payload goodput, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s, 1% loss of frames and acks | 22.5 Gb/s per port | 15.93, 29.43, 13.09, 18.07 Gb/s in a 281 µs window, no spurious retransmission | `make test-top` (`goodput_loss`) |
 | same load without loss | 22.5 Gb/s per port | 23.27, 23.35, 23.31, 23.27 Gb/s | `make test-top` (`throughput`) |
 | deadline to retransmission, 25 Gb/s ports, 3% loss | 2 µs | worst 1,795 ns (median 1,150 ns) | `make test-top` (`retx_latency`) |
 | deadline to retransmission, one port at 10 Gb/s | 2 µs | worst 2,371 ns (median 1,959 ns) | `make test-top` (`retx_latency_10g`) |
 | one of four destinations stalled: share of the other three | at least 95% of their weighted share | 108.0%, 110.0%, 109.9%, no XOFF on their streams, stalled one at 40 of 64 slots | `make test-top` (`stalled_dest`) |
+| deadline to retransmission of healthy destinations beside a stalled one | 2 µs | worst 2,655 ns (median 1,116 ns) | `make test-top` (`stalled_retx_isolation`) |
 | fairness, 8 destinations, any 64 frames, weights 3:1:1:1:1:1:1:1 | within 1,498 wire bytes | 1,469 at the top level, 2,523 in the unit test | `make test-top` (`fairness`), `make test-sched_fairness` |
 | fairness, weights 8:4:2:1:1:1:1:1 | within 1,498 wire bytes | 2,054 at the top level | `make test-top` (`fairness`) |
 | splicer, cycles per 1,400-byte frame | 45 | 45.0 | `make test-splicer` |
@@ -122,23 +123,29 @@ failing tests that CI reports as known.
   to 2,554 bytes), because refused cuts leave empty history entries, bytes
   from before a destination rejoins stay counted and a weight commit applies
   to the whole history. It is not built.
-- Goodput under 1% loss (`goodput_loss`) is below the 22.5 Gb/s target on
-  some ports; see the test's printed figures. The reason is not yet found.
-- Retransmit latency on a 10 Gb/s port misses 2 µs (`retx_latency_10g`,
-  worst 2,371 ns): the frame in progress on the slower port takes 1.2 µs of
-  the budget, and the read path adds up to about 1 µs under load.
-- Failover tests (`failover_twice`, `sack_hole_failover`, `silent_standby`,
-  `failover_full_window`) fail. The epoch and the server address of a
-  failover change a few cycles apart, not in one cycle as the protocol model
-  requires, so a frame that reaches header insertion in between goes to the
-  old server under the new epoch, and a server that is still alive can
-  deliver it a second time. The builders would have to hold a destination's
-  frames until the swapped row has arrived.
-- `ack_at_expiry` does not reach its case (no expiry won against its ack in
-  the runs), and `retx_seq_wrap` does not carry a destination across the
-  wrap with resends; both tests stay in.
-- `stalled_dest`: the stalled destination stays within its quota but backs
-  off before it fills it (40 of 64 slots).
+- Goodput under 1% loss misses the target on three ports (`goodput_loss`:
+  15.93, 29.43, 13.09 and 18.07 Gb/s against 22.5). Port 1 reads above the
+  line rate, so the 281 µs measuring window is too short against timeouts of
+  100 to 200 µs, but a real shortfall is not ruled out. One attempt so far.
+- Retransmit latency misses 2 µs on a 10 Gb/s port (`retx_latency_10g`,
+  worst 2,371 ns: the frame in progress on the slower port takes 1.2 µs of the
+  budget) and beside a stalled destination (`stalled_retx_isolation`, worst
+  2,655 ns for one of 22 retransmissions).
+- `loss_backoff`: at 25% loss the intake rate falls as specified, but new data
+  does not resume after the loss stops. The cause is not found.
+- `silent_standby`: after a halt with no standby left, software restarts the
+  destination on a third server and nothing is sent to it. The cause is not
+  found.
+- `ack_at_expiry` does not reach its case: in every run the ack wins against
+  its frame's expiry, so an ack and an expiry meeting in one cycle is covered
+  only by the window tracker's unit test (`ack_and_expiry_same_cycle`).
+- The epoch and the server address of a failover change a few cycles apart,
+  not in one cycle as the protocol model requires. A frame that reaches
+  header insertion in between goes to the old server under the new epoch,
+  and a server that is still alive can deliver it a second time. The
+  builders would have to hold a destination's frames until the swapped row
+  has arrived. The failover tests pass because their dead servers are
+  silent.
 - A failover does not refill the scheduler's intake bucket, although the
   specification says so; a replay starts from the bucket as it was.
 - The loss monitor's pulse that clears the RTT estimate comes a few cycles
@@ -148,12 +155,12 @@ failing tests that CI reports as known.
 - `m_dest_queued` of a builder counts a new frame from its descriptor, so a
   port change can be reported done while the frame's payload words are still
   on their way to the old port's queue.
-- Timing: the whole block (`make synth`) has not been synthesized; one run
-  did not finish its ABC step in 75 minutes. The timer wheel's RAM-to-address
+- Timing: the whole block (`make synth`) has not been synthesized. Two runs
+  were stopped still in their ABC step, after 75 and 105 minutes. The timer wheel's RAM-to-address
   path and its 704-way head/tail select are not timed, and no unit has been
   placed.
-- Area: `bru_arp` (about 70,000 cells) and `bru_loss_monitor` (about 51,000)
-  were synthesized alone from their files and are larger than their function
-  needs; the timer wheel holds about 1.6 Mbit of RAM and 20,000 flip-flops of
-  bucket heads and tails.
+- Area: `bru_arp` (about 70,000 cells) and `bru_loss_monitor` (about 51,000
+  cells), each synthesized alone with `syn/synth_unit.sh` on a reduced file
+  list, are larger than their function needs. The timer wheel holds about
+  1.6 Mbit of RAM and 20,000 flip-flops of bucket heads and tails.
 - Coverage, formal proofs and layout are not run yet.
