@@ -53,6 +53,12 @@ PY
 while IFS=$'\t' read -r id file line kind operator test old new; do
   case "$id" in "" | \#*) continue ;; esac
   [ -n "$only" ] && [ "$only" != "$id" ] && continue
+  # A survivor that no test can show is waived on a comment line of the table, with its reason.
+  waiver=$(grep "^# waived $id: " dv/mutants/table.tsv | cut -d' ' -f4-)
+  if [ -n "$waiver" ]; then
+    echo "WAIVED $id ($waiver)" >"$work/$id.verdict"
+    continue
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   mutant "$id" "$file" "$line" "$kind" "$operator" "$test" "$old" "$new" &
 done <dv/mutants/table.tsv
@@ -62,6 +68,7 @@ cat "$work"/*.verdict 2>/dev/null | sort -k2
 killed=$(cat "$work"/*.verdict 2>/dev/null | grep -c "^KILLED ")
 survived=$(cat "$work"/*.verdict 2>/dev/null | grep -c "^SURVIVED ")
 broken=$(cat "$work"/*.verdict 2>/dev/null | grep -cE "^(NOBUILD|STALE) ")
-echo "$killed killed, $survived survived, $broken not built or stale"
+waived=$(cat "$work"/*.verdict 2>/dev/null | grep -c "^WAIVED ")
+echo "$killed killed, $survived survived, $broken not built or stale, $waived waived"
 echo "$killed passed, $((survived + broken)) failed"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

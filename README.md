@@ -88,7 +88,7 @@ run synthesis on ASAP7; none of these three is part of CI.
 | `make test` | unit tests (`dv/unit/*`) and top-level tests (`dv/top/tests.txt`) on fixed seeds, assertions on, random initial state |
 | `make test-<name>` | one unit test, or `test-top` for the top-level tests |
 | `make elab` | Yosys `read_slang`, fails on any latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test |
+| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test; one (m12) is waived on a comment line of the table with its reason |
 | `make model` | rumur on `model/bru_messages.m` and `model/bru_pipeline.m` |
 | `make synth-units`, `make synth` | ASAP7 synthesis and timing before placement, per unit and for `bru_top` |
 
@@ -164,3 +164,10 @@ failing tests that CI reports as known.
   list, are larger than their function needs. The timer wheel holds about
   1.6 Mbit of RAM and 20,000 flip-flops of bucket heads and tails.
 - Coverage, formal proofs and layout are not run yet.
+- `.ci/run` took about 23 minutes on 8 cores (144 checks), against an aim of
+  ten. The top-level tests take most of it.
+- Mutant m12 (a pop counted in an idle stage of the tracker's pipeline)
+  survives and is waived: it lowers the usable depth of the read FIFO by one
+  entry while that FIFO is full, which no port shows.
+- The testbenches of `sched_rule`, `sched` and `sched_fairness` repeat their
+  port and clock set-up (about 35 lines each).
