@@ -132,10 +132,15 @@ failing tests that CI reports as known.
   budget) and beside a stalled destination (`stalled_retx_isolation`, worst
   2,655 ns for one of 22 retransmissions).
 - `loss_backoff`: at 25% loss the intake rate falls as specified, but new data
-  does not resume after the loss stops. The cause is not found.
-- `silent_standby`: after a halt with no standby left, software restarts the
-  destination on a third server and nothing is sent to it. The cause is not
-  found.
+  does not resume within 281 µs after the loss stops. At the end of the run a
+  frame lost under the loss still holds `base` with its retransmission backed
+  off, and the window is full behind it. Whether the test's window and
+  timeouts or the loss monitor's recovery are at fault is not settled.
+- Restart of a HALTED destination by a commit with `ENABLE` set is not built:
+  the window tracker starts a session only on a disabled destination, so
+  `silent_standby`, which restarts a halted destination on a third server,
+  sees nothing sent to it. Software can disable and enable the destination
+  instead, which drains its window.
 - `ack_at_expiry` does not reach its case: in every run the ack wins against
   its frame's expiry, so an ack and an expiry meeting in one cycle is covered
   only by the window tracker's unit test (`ack_and_expiry_same_cycle`).
