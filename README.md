@@ -169,8 +169,9 @@ failing tests that CI reports as known.
   list, are larger than their function needs. The timer wheel holds about
   1.6 Mbit of RAM and 20,000 flip-flops of bucket heads and tails.
 - Coverage, formal proofs and layout are not run yet.
-- `.ci/run` took about 23 minutes on 8 cores (144 checks), against an aim of
-  ten. The top-level tests take most of it.
+- `.ci/run` took about 25 minutes on 8 cores (135 checks passed, 14 known
+  failures, one waived mutant), against an aim of ten. The top-level tests
+  take most of it.
 - Mutant m12 (a pop counted in an idle stage of the tracker's pipeline)
   survives and is waived: it lowers the usable depth of the read FIFO by one
   entry while that FIFO is full, which no port shows.
