@@ -725,16 +725,64 @@ wait in pending bits and go out one per cycle in round-robin order.
 
 When the tracker accepts the replay, it increments the epoch and holds cuts
 and pops until the mark ends. In the same cycle the monitor clears the loss
-rate and the intake rate and pulses the failover to ``bru_ctrl``, which swaps
-the standby address into the row a few cycles later and writes the row to
-the units. The address must not change before the epoch, because a frame sent
-to the standby under the old epoch would start a session there that the new
-epoch then restarts, and the standby would deliver some frames twice. The
-gap the other way round is not closed yet: a frame that leaves between the
-epoch change and the address change reaches the old server under the new
-epoch. Closing it needs the builders to hold a destination's frames from the
-epoch change until the swapped row arrives. The RTT estimate is cleared by a
-pulse to ``bru_rtt`` shortly after.
+rate and the RTT estimate (a pulse to ``bru_rtt``), returns the intake rate to
+the row's rate, tells the schedulers to fill the destination's intake bucket,
+and pulses the failover to ``bru_ctrl``. That unit swaps the standby address
+into the row a few cycles later and writes the row to the units.
+
+Address switch
+~~~~~~~~~~~~~~
+
+The epoch comes to the builders from the tracker and the server address from
+the row writes of ``bru_ctrl``, so the two change a few cycles apart. Every
+frame must leave with both of the old session or both of the new one. A frame
+that takes the new epoch to the old server restarts the session there, and
+one that takes the old epoch to the new server starts a session that the new
+epoch then restarts, and in either case a live server can deliver frames
+twice. We close the gap with a switch bit per destination in the loss monitor
+rather than by ordering the two updates.
+
+- The bit is set when the monitor accepts a dead report of a destination with
+  a standby, and when software restarts a HALTED destination (below).
+- It is cleared when the tracker has taken the replay and the row with the
+  new server address has been written to the units. For a failover the second
+  event is a pulse from ``bru_ctrl`` once the swapped row is out, and for a
+  restart it is the committing row write itself.
+- While it is set, the tracker pops no frame of the destination (the bit is
+  ORed into its pop hold) and the schedulers grant it nothing (it is DEAD or
+  HALTED). A builder discards every first copy of the destination that
+  reaches header insertion, in the same way as a retransmission of an old
+  epoch: no timer is armed, the slot reference is dropped and the port is not
+  idled.
+
+Nothing is lost by the discard, because the frame lies in ``[base, next)``
+when the replay is taken and the replay mark resends it. Queues are never
+held, so a switch never stops another destination on the same port. The
+builder samples the switch bit, the epoch and the server IP address in one
+pipeline stage. The bit is set at that stage no later than the first of the
+two changes and cleared no earlier than the later one, with the fixed delays
+of the paths counted, so each frame that leaves carries a matching pair.
+
+The server MAC comes from ``bru_arp`` and is not part of the pair. A frame
+that carries the new IP address to the old MAC is dropped by the old server's
+IP layer, so it is lost and sent again, but never delivered twice. While the
+new address is unresolved the destination gets no grant.
+
+Restart of a halted destination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit with ``ENABLE`` set on a HALTED destination restarts it at the
+row's SERVER address. ``bru_ctrl`` writes the row to the units as for any
+commit, and the loss monitor takes the same row write as a restart request.
+It sets the switch bit, which reaches the builders before they can use the new
+address, and queues a replay mark for the destination in the same pending
+bits as a failover. When the tracker takes the mark, it increments the epoch
+and clears the halt, and the monitor resets the loss rate, the RTT estimate
+and the intake rate and bucket, as for a failover. The mark then resends the
+whole window from ``base`` to the new server, and the destination becomes
+ACTIVE when it ends. A restart is not counted as a failover and uses no
+standby. A destination that halted because a frame has no copy halts again
+when the mark reaches that frame.
 
 The replay mark walks ``[base, next)`` as latched when it was accepted, four
 entries per cycle, and turns every entry in flight or acknowledged into one in
@@ -744,9 +792,9 @@ sequence order. The header's ``base`` tells the standby where its session
 starts. Acks of the old server are dropped by the source filter and by the
 epoch check, and expiries of the old epoch by the tracker. A frame whose first
 copy was still queued at the failover is marked like any other, and its
-first-copy reference keeps the slot until that copy has left. A destination
-with no standby left halts, keeps its frames and raises an interrupt until
-software gives it a new server.
+first-copy reference keeps the slot until that copy has left or has been
+discarded. A destination with no standby left halts, keeps its frames and
+raises an interrupt until software restarts it with a new server.
 
 Control
 -------

@@ -1082,14 +1082,13 @@ in one cycle. An accepted report sets ``INT_STATUS.FAILOVER`` and counts in
    later the STANDBY address becomes the server address (the UDP port stays
    the same) and ``STANDBY_VALID`` is cleared, in the active row, which is
    written to the units like a commit, and in the shadow row, so the row
-   reads back the address in use. The address never changes before the
-   epoch, because a frame sent to the standby under the old epoch would start
-   a session there that the new epoch restarts. The two should change in one
-   cycle. The built design changes the address a few cycles after the epoch,
-   so a new frame that a builder sends in between, or a retransmission popped
-   after a short mark, goes to the old server under the new epoch. An old
-   server that is still alive then starts a new session and can deliver some
-   frames a second time. This is an open issue.
+   reads back the address in use. From the accepted report until both the
+   epoch and the address have changed, no frame of the destination leaves:
+   its pops wait and a first copy that reaches a builder is discarded
+   (``m_mac_tx`` never shows it, and the replay below resends it). So every
+   frame carries either the old epoch and the old server's IP address or the
+   new epoch and the new one. A frame may still leave with the new IP address
+   and the old server's MAC while the new MAC is on its way to the builders.
 #. The replay mark walks ``[base, next)``, as latched when the mark starts,
    four entries per cycle. Each entry in flight or selectively acknowledged
    becomes in flight with its due bit set and its retry count cleared,
@@ -1101,8 +1100,13 @@ in one cycle. An accepted report sets ``INT_STATUS.FAILOVER`` and counts in
 
 A HALTED destination restarts when software commits its row with ``ENABLE``
 set. The row's SERVER address becomes the server address, and steps 3 to 5
-run as for a failover. Clearing ``ENABLE`` drains it like any other session,
-and a replay or halt that still waits in the loss monitor is dropped.
+run as for a failover, with three differences: the restart counts in neither
+``FAILOVERS`` nor ``DEAD_REPORTS``, ``STANDBY_VALID`` and the standby address
+stay as committed, and the destination becomes ACTIVE when the mark is done.
+From the commit until the epoch has changed no frame of the destination
+leaves, as in step 3. Clearing ``ENABLE`` drains a HALTED destination like
+any other session, and a replay or halt that still waits in the loss monitor
+is dropped.
 
 Scheduling and pacing
 ~~~~~~~~~~~~~~~~~~~~~

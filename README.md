@@ -136,21 +136,20 @@ failing tests that CI reports as known.
   frame lost under the loss still holds `base` with its retransmission backed
   off, and the window is full behind it. Whether the test's window and
   timeouts or the loss monitor's recovery are at fault is not settled.
-- Restart of a HALTED destination by a commit with `ENABLE` set is not built:
-  the window tracker starts a session only on a disabled destination, so
-  `silent_standby`, which restarts a halted destination on a third server,
-  sees nothing sent to it. Software can disable and enable the destination
-  instead, which drains its window.
+- Restart of a HALTED destination by a commit with `ENABLE` set is specified
+  (doc/interface.rst, Failover) but not built: the window tracker starts a
+  session only on a disabled destination, so `silent_standby`, which restarts
+  a halted destination on a third server, sees nothing sent to it. Software
+  can disable and enable the destination instead, which drains its window.
 - `ack_at_expiry` does not reach its case: in every run the ack wins against
   its frame's expiry, so an ack and an expiry meeting in one cycle is covered
   only by the window tracker's unit test (`ack_and_expiry_same_cycle`).
-- The epoch and the server address of a failover change a few cycles apart,
-  not in one cycle as the protocol model requires. A frame that reaches
-  header insertion in between goes to the old server under the new epoch,
-  and a server that is still alive can deliver it a second time. The
-  builders would have to hold a destination's frames until the swapped row
-  has arrived. The failover tests pass because their dead servers are
-  silent.
+- The switch bit that keeps the epoch and the server address of a failover
+  paired (doc/architecture.rst, Address switch) is specified but not built.
+  The built design changes the address a few cycles after the epoch, and a
+  frame that reaches header insertion in between goes to the old server under
+  the new epoch, so a server that is still alive can deliver it a second
+  time. The failover tests pass because their dead servers are silent.
 - A failover does not refill the scheduler's intake bucket, although the
   specification says so; a replay starts from the bucket as it was.
 - The loss monitor's pulse that clears the RTT estimate comes a few cycles
