@@ -734,55 +734,57 @@ Address switch
 ~~~~~~~~~~~~~~
 
 The epoch comes to the builders from the tracker and the server address from
-the row writes of ``bru_ctrl``, so the two change a few cycles apart. Every
-frame must leave with both of the old session or both of the new one. A frame
-that takes the new epoch to the old server restarts the session there, and
-one that takes the old epoch to the new server starts a session that the new
-epoch then restarts, and in either case a live server can deliver frames
-twice. We close the gap with a switch bit per destination in the loss monitor
-rather than by ordering the two updates.
+the row writes of ``bru_ctrl``, so the two would change a few cycles apart.
+Every frame must leave with both of the old session or both of the new one. A
+frame that takes the new epoch to the old server restarts the session there,
+and one that takes the old epoch to the new server starts a session that the
+new epoch then restarts, and in either case a live server can deliver frames
+twice. We make the pairing structural instead of ordering the two updates.
 
-- The bit is set when the monitor accepts a dead report of a destination with
-  a standby, and when software restarts a HALTED destination (below).
-- It is cleared when the tracker has taken the replay and the row with the
-  new server address has been written to the units. For a failover the second
-  event is a pulse from ``bru_ctrl`` once the swapped row is out, and for a
-  restart it is the committing row write itself.
-- While it is set, the tracker pops no frame of the destination (the bit is
-  ORed into its pop hold) and the schedulers grant it nothing (it is DEAD or
-  HALTED). A builder discards every first copy of the destination that
-  reaches header insertion, in the same way as a retransmission of an old
-  epoch: no timer is armed, the slot reference is dropped and the port is not
-  idled.
+- Each builder holds two address entries per destination (IP address and
+  MAC), and a frame uses the entry selected by the low bit of the epoch it is
+  sent under. The builder reads the epoch and the entry in one pipeline stage
+  (issue), so each frame carries the epoch and the address of one entry.
+- A row write loads the entry of the current epoch with the SERVER address
+  and the other entry with the STANDBY address (when ``STANDBY_VALID`` is
+  set). A session start takes the parity of the row's ``EPOCH``.
+- ``bru_arp`` sends a MAC with the IP address it belongs to, for server and
+  standby addresses alike, and the builder writes it into the entry of the
+  destination that holds that IP address.
+- A failover takes effect in the builders in the cycle the epoch changes,
+  because the new parity selects the entry that already holds the standby
+  address. The later swapped row leaves it unchanged.
+- ``bru_ctrl`` gives a waiting swap priority over a waiting commit, and every
+  row of the destination that it writes to the units after the tracker has
+  taken the replay carries the swapped address, also one whose commit started
+  before. So no row write can put the old server back under the new epoch.
 
-Nothing is lost by the discard, because the frame lies in ``[base, next)``
-when the replay is taken and the replay mark resends it. Queues are never
-held, so a switch never stops another destination on the same port. The
-builder samples the switch bit, the epoch and the server IP address in one
-pipeline stage. The bit is set at that stage no later than the first of the
-two changes and cleared no earlier than the later one, with the fixed delays
-of the paths counted, so each frame that leaves carries a matching pair.
-
-The server MAC comes from ``bru_arp`` and is not part of the pair. A frame
-that carries the new IP address to the old MAC is dropped by the old server's
-IP layer, so it is lost and sent again, but never delivered twice. While the
-new address is unresolved the destination gets no grant.
+A retransmission popped before the take still leaves under the old epoch to
+the old server, and the builder discards it when it finds its epoch old. The
+tracker holds the pops of an unresolved destination, as the schedulers hold
+its grants, so a replay never goes to a MAC that is not known. When the
+standby's MAC is not known at the take, first copies still queued leave to
+the entry's stale MAC and are lost. Their timers are armed as usual, so they
+are resent once the MAC is known.
 
 Restart of a halted destination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A commit with ``ENABLE`` set on a HALTED destination restarts it at the
-row's SERVER address. ``bru_ctrl`` writes the row to the units as for any
-commit, and the loss monitor takes the same row write as a restart request.
-It sets the switch bit, which reaches the builders before they can use the new
-address, and queues a replay mark for the destination in the same pending
-bits as a failover. When the tracker takes the mark, it increments the epoch
-and clears the halt, and the monitor resets the loss rate, the RTT estimate
-and the intake rate and bucket, as for a failover. The mark then resends the
-whole window from ``base`` to the new server, and the destination becomes
-ACTIVE when it ends. A restart is not counted as a failover and uses no
-standby. A destination that halted because a frame has no copy halts again
-when the mark reaches that frame.
+row's SERVER address. ``bru_ctrl`` flags that row write as a restart. The
+builders load the new address into the entry of the next epoch and keep the
+current entry, so frames of the old epoch still go to the old server. The
+loss monitor takes the flagged write as a restart request and queues a replay
+mark, and a restart replaces a failover still waiting for the same
+destination. When the tracker takes the mark, it increments the epoch and
+clears the halt, the builders switch entries with the epoch, and the monitor
+resets the loss rate, the RTT estimate and the intake rate and bucket, as for
+a failover. The mark resends the whole window from ``base`` to the new server,
+and the destination becomes ACTIVE when it ends. A restart is not counted as
+a failover, sends no swap to ``bru_ctrl`` and leaves the standby as committed.
+A destination that halted because a frame has no copy halts again when the
+mark reaches that frame. Clearing ``ENABLE`` drops a waiting restart or
+failover, as it drops a waiting halt.
 
 The replay mark walks ``[base, next)`` as latched when it was accepted, four
 entries per cycle, and turns every entry in flight or acknowledged into one in
@@ -792,8 +794,7 @@ sequence order. The header's ``base`` tells the standby where its session
 starts. Acks of the old server are dropped by the source filter and by the
 epoch check, and expiries of the old epoch by the tracker. A frame whose first
 copy was still queued at the failover is marked like any other, and its
-first-copy reference keeps the slot until that copy has left or has been
-discarded. A destination with no standby left halts, keeps its frames and
+first-copy reference keeps the slot until that copy has left. A destination with no standby left halts, keeps its frames and
 raises an interrupt until software restarts it with a new server.
 
 Control

@@ -1082,13 +1082,11 @@ in one cycle. An accepted report sets ``INT_STATUS.FAILOVER`` and counts in
    later the STANDBY address becomes the server address (the UDP port stays
    the same) and ``STANDBY_VALID`` is cleared, in the active row, which is
    written to the units like a commit, and in the shadow row, so the row
-   reads back the address in use. From the accepted report until both the
-   epoch and the address have changed, no frame of the destination leaves:
-   its pops wait and a first copy that reaches a builder is discarded
-   (``m_mac_tx`` never shows it, and the replay below resends it). So every
-   frame carries either the old epoch and the old server's IP address or the
-   new epoch and the new one. A frame may still leave with the new IP address
-   and the old server's MAC while the new MAC is on its way to the builders.
+   reads back the address in use. Every frame carries either the old epoch
+   and the old server's address or the new epoch and the standby's. A frame
+   of the old epoch can still leave after the epoch has changed, to the old
+   server (a first copy queued before the change, or a retransmission popped
+   before it).
 #. The replay mark walks ``[base, next)``, as latched when the mark starts,
    four entries per cycle. Each entry in flight or selectively acknowledged
    becomes in flight with its due bit set and its retry count cleared,
@@ -1103,8 +1101,10 @@ set. The row's SERVER address becomes the server address, and steps 3 to 5
 run as for a failover, with three differences: the restart counts in neither
 ``FAILOVERS`` nor ``DEAD_REPORTS``, ``STANDBY_VALID`` and the standby address
 stay as committed, and the destination becomes ACTIVE when the mark is done.
-From the commit until the epoch has changed no frame of the destination
-leaves, as in step 3. Clearing ``ENABLE`` drains a HALTED destination like
+Until the epoch has changed, frames of the destination still leave with the old
+epoch and the old server's address. A restart waiting in the loss monitor
+replaces a failover of the same destination that is still waiting.
+Clearing ``ENABLE`` drains a HALTED destination like
 any other session, and a replay or halt that still waits in the loss monitor
 is dropped.
 
