@@ -144,8 +144,9 @@ failing tests that CI reports as known.
 - `ack_at_expiry` does not reach its case: in every run the ack wins against
   its frame's expiry, so an ack and an expiry meeting in one cycle is covered
   only by the window tracker's unit test (`ack_and_expiry_same_cycle`).
-- The switch bit that keeps the epoch and the server address of a failover
-  paired (doc/architecture.rst, Address switch) is specified but not built.
+- The two address entries per destination that keep the epoch and the server
+  address of a failover paired (doc/architecture.rst, Address switch) are
+  specified but not built.
   The built design changes the address a few cycles after the epoch, and a
   frame that reaches header insertion in between goes to the old server under
   the new epoch, so a server that is still alive can deliver it a second
