@@ -9,8 +9,13 @@ module bru_pkt_builder_header (
     cfg_dest_index,
     cfg_dest_server_ip,
     cfg_dest_server_udp,
+    cfg_dest_standby_ip,
+    cfg_dest_standby_valid,
+    cfg_dest_restart,
+    cfg_dest_server_parity,
     s_mac_update_valid,
     s_mac_update_dest,
+    s_mac_update_ip,
     s_mac_update_mac,
     s_dest_base,
     s_dest_epoch,
@@ -62,7 +67,7 @@ module bru_pkt_builder_header (
   localparam MAC_ADDRESS_W = 48;
   localparam IP_ADDRESS_W = 32;
   localparam UDP_PORT_W = 16;
-  localparam ROW_W = IP_ADDRESS_W + UDP_PORT_W;
+  localparam ENTRIES = 2;  // address entries per destination, one per epoch parity
   localparam FIELD_W = 16;
   localparam HEADER_BYTES = 74;
   localparam HEADER_W = 8 * HEADER_BYTES;
@@ -123,8 +128,13 @@ module bru_pkt_builder_header (
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
   input wire [IP_ADDRESS_W-1:0] cfg_dest_server_ip;
   input wire [UDP_PORT_W-1:0] cfg_dest_server_udp;
+  input wire [IP_ADDRESS_W-1:0] cfg_dest_standby_ip;
+  input wire cfg_dest_standby_valid;
+  input wire cfg_dest_restart;
+  input wire cfg_dest_server_parity;
   input wire s_mac_update_valid;
   input wire [BRU_DEST_W-1:0] s_mac_update_dest;
+  input wire [IP_ADDRESS_W-1:0] s_mac_update_ip;
   input wire [MAC_ADDRESS_W-1:0] s_mac_update_mac;
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] s_dest_base;
   input wire [NUM_DESTS*BRU_EPOCH_W-1:0] s_dest_epoch;
@@ -264,42 +274,141 @@ module bru_pkt_builder_header (
   assign m_charge_valid = issue && take_retx && s_retx_credit;
   assign m_charge_length = desc_length;
 
-  // DESTINATION ROWS
-  // The server MAC comes only from the address updates (static or resolved), the server IP
-  // and UDP port from the row.
-  wire [ROW_W-1:0] row;
-  wire [MAC_ADDRESS_W-1:0] row_mac;
+  // EPOCH AT ISSUE
+  wire [BRU_EPOCH_W-1:0] epoch_row[0:NUM_DESTS-1];
+
+  genvar dest;
+  generate
+    for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin : epoch_rows_split
+      assign epoch_row[dest] = s_dest_epoch[dest*BRU_EPOCH_W+:BRU_EPOCH_W];
+    end
+  endgenerate
+
+  wire [BRU_EPOCH_W-1:0] issue_epoch = epoch_row[desc_dest[DEST_INDEX_W-1:0]];
+
+  // ADDRESS ENTRIES
+  // A frame takes the entry of its epoch's low bit. A row write loads the server address into
+  // the entry of its parity and, unless it restarts the destination, the standby address into
+  // the other entry.
+  wire [ENTRIES-1:0] entry_write;
+  wire [ENTRIES*IP_ADDRESS_W-1:0] entry_write_ip;
+  wire [ENTRIES-1:0] entry_match;
+  wire [ENTRIES*IP_ADDRESS_W-1:0] entry_ip;
+  wire [ENTRIES*IP_ADDRESS_W-1:0] match_ip;
+  wire [ENTRIES*MAC_ADDRESS_W-1:0] entry_mac;
+  wire standby_write = cfg_dest_we && cfg_dest_standby_valid && !cfg_dest_restart;
+
+  // MAC UPDATES
+  // An update is compared with both entries of its destination one cycle after it arrives and
+  // written into those that hold its IP address. The entries it reads are those after the
+  // row writes up to its own cycle, so a row write of that cycle is forwarded around the RAM.
+  reg update_valid_reg;
+  reg [DEST_INDEX_W-1:0] update_dest_reg;
+  reg [IP_ADDRESS_W-1:0] update_ip_reg;
+  reg [MAC_ADDRESS_W-1:0] update_mac_reg;
+  reg [ENTRIES-1:0] forward_write_reg;
+  reg [DEST_INDEX_W-1:0] forward_dest_reg;
+  reg [ENTRIES*IP_ADDRESS_W-1:0] forward_ip_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      update_valid_reg  <= 1'b0;
+      forward_write_reg <= {ENTRIES{1'b0}};
+    end else begin
+      update_valid_reg  <= s_mac_update_valid;
+      forward_write_reg <= entry_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_mac_update_valid) begin
+      update_dest_reg <= s_mac_update_dest[DEST_INDEX_W-1:0];
+      update_ip_reg   <= s_mac_update_ip;
+      update_mac_reg  <= s_mac_update_mac;
+    end
+    forward_dest_reg <= cfg_dest_index[DEST_INDEX_W-1:0];
+    forward_ip_reg   <= entry_write_ip;
+  end
+
+  wire forward_here = forward_dest_reg == update_dest_reg;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : entry_tables
+      localparam [0:0] PARITY = entry;
+
+      wire server_here = cfg_dest_server_parity == PARITY;
+      wire [IP_ADDRESS_W-1:0] known_ip = (forward_write_reg[entry] && forward_here) ?
+          forward_ip_reg[entry*IP_ADDRESS_W+:IP_ADDRESS_W] :
+          match_ip[entry*IP_ADDRESS_W+:IP_ADDRESS_W];
+
+      assign entry_write[entry] = (cfg_dest_we && server_here) || (standby_write && !server_here);
+      assign entry_write_ip[entry*IP_ADDRESS_W+:IP_ADDRESS_W] = server_here ?
+          cfg_dest_server_ip : cfg_dest_standby_ip;
+      assign entry_match[entry] = update_valid_reg && known_ip == update_ip_reg;
+
+      bru_ram_1r1w #(
+          .WIDTH(IP_ADDRESS_W),
+          .DEPTH(NUM_DESTS)
+      ) ips (
+          .clk          (clk),
+          .rst          (rst),
+          .write_enable (entry_write[entry]),
+          .write_address(cfg_dest_index[DEST_INDEX_W-1:0]),
+          .write_data   (entry_write_ip[entry*IP_ADDRESS_W+:IP_ADDRESS_W]),
+          .read_enable  (issue),
+          .read_address (desc_dest[DEST_INDEX_W-1:0]),
+          .read_data    (entry_ip[entry*IP_ADDRESS_W+:IP_ADDRESS_W])
+      );
+
+      // A copy of the IP addresses serves the MAC updates, whose pulses cannot wait for the
+      // issue read.
+      bru_ram_1r1w #(
+          .WIDTH(IP_ADDRESS_W),
+          .DEPTH(NUM_DESTS)
+      ) match_ips (
+          .clk          (clk),
+          .rst          (rst),
+          .write_enable (entry_write[entry]),
+          .write_address(cfg_dest_index[DEST_INDEX_W-1:0]),
+          .write_data   (entry_write_ip[entry*IP_ADDRESS_W+:IP_ADDRESS_W]),
+          .read_enable  (s_mac_update_valid),
+          .read_address (s_mac_update_dest[DEST_INDEX_W-1:0]),
+          .read_data    (match_ip[entry*IP_ADDRESS_W+:IP_ADDRESS_W])
+      );
+
+      bru_ram_1r1w #(
+          .WIDTH(MAC_ADDRESS_W),
+          .DEPTH(NUM_DESTS)
+      ) macs (
+          .clk          (clk),
+          .rst          (rst),
+          .write_enable (entry_match[entry]),
+          .write_address(update_dest_reg),
+          .write_data   (update_mac_reg),
+          .read_enable  (issue),
+          .read_address (desc_dest[DEST_INDEX_W-1:0]),
+          .read_data    (entry_mac[entry*MAC_ADDRESS_W+:MAC_ADDRESS_W])
+      );
+    end
+  endgenerate
+
+  // The UDP port is one per destination.
+  wire [UDP_PORT_W-1:0] row_udp;
 
   bru_ram_1r1w #(
-      .WIDTH(MAC_ADDRESS_W),
+      .WIDTH(UDP_PORT_W),
       .DEPTH(NUM_DESTS)
-  ) dest_macs (
-      .clk          (clk),
-      .rst          (rst),
-      .write_enable (s_mac_update_valid),
-      .write_address(s_mac_update_dest[DEST_INDEX_W-1:0]),
-      .write_data   (s_mac_update_mac),
-      .read_enable  (issue),
-      .read_address (desc_dest[DEST_INDEX_W-1:0]),
-      .read_data    (row_mac)
-  );
-
-  bru_ram_1r1w #(
-      .WIDTH(ROW_W),
-      .DEPTH(NUM_DESTS)
-  ) dest_rows (
+  ) udp_ports (
       .clk          (clk),
       .rst          (rst),
       .write_enable (cfg_dest_we),
       .write_address(cfg_dest_index[DEST_INDEX_W-1:0]),
-      .write_data   ({cfg_dest_server_ip, cfg_dest_server_udp}),
+      .write_data   (cfg_dest_server_udp),
       .read_enable  (issue),
       .read_address (desc_dest[DEST_INDEX_W-1:0]),
-      .read_data    (row)
+      .read_data    (row_udp)
   );
-
-  wire [IP_ADDRESS_W-1:0] row_ip = row[UDP_PORT_W+:IP_ADDRESS_W];
-  wire [UDP_PORT_W-1:0] row_udp = row[0+:UDP_PORT_W];
 
   // BEFORE INSERTION
   reg chosen_lookup_reg;
@@ -307,6 +416,7 @@ module bru_pkt_builder_header (
   reg chosen_retx_reg;
   reg [BRU_SEQ_W-1:0] chosen_seq_reg;
   reg [BRU_EPOCH_W-1:0] chosen_epoch_reg;
+  reg [BRU_EPOCH_W-1:0] chosen_send_epoch_reg;  // the destination's epoch at issue
   reg [BRU_DEST_W-1:0] chosen_dest_reg;
   reg [BRU_STREAM_W-1:0] chosen_stream_reg;
   reg [FRAGMENT_FLAGS_W-1:0] chosen_flags_reg;
@@ -324,13 +434,32 @@ module bru_pkt_builder_header (
   reg [BEATS_W-1:0] chosen_beats_reg;
   reg [KEEP_W-1:0] chosen_last_keep_reg;
   reg chosen_carry_only_reg;
-  reg [ROW_W-1:0] chosen_row_reg;
+  reg [IP_ADDRESS_W-1:0] chosen_ip_reg;
+  reg [UDP_PORT_W-1:0] chosen_udp_reg;
   reg [MAC_ADDRESS_W-1:0] chosen_mac_reg;
+  reg chosen_stale_reg;
   wire launch;
   wire static_udp_valid;
   wire static_ip_valid;
   wire [FIELD_W-1:0] static_udp_sum;
   wire [FIELD_W-1:0] static_ip_sum;
+
+  // The entry of the epoch sampled at issue is chosen when the RAMs return.
+  wire chosen_parity = chosen_send_epoch_reg[0];
+  wire [IP_ADDRESS_W-1:0] row_ip = chosen_parity ? entry_ip[IP_ADDRESS_W+:IP_ADDRESS_W] :
+      entry_ip[0+:IP_ADDRESS_W];
+  wire [MAC_ADDRESS_W-1:0] row_mac = chosen_parity ? entry_mac[MAC_ADDRESS_W+:MAC_ADDRESS_W] :
+      entry_mac[0+:MAC_ADDRESS_W];
+
+  // A retransmission popped under an older epoch is launched without waiting for the end of
+  // the frame on the wire, so its discard passes while that frame is still being sent.
+  always @(posedge clk) begin
+    if (rst) begin
+      chosen_stale_reg <= 1'b0;
+    end else if (chosen_lookup_reg) begin
+      chosen_stale_reg <= chosen_retx_reg && chosen_epoch_reg != chosen_send_epoch_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -357,6 +486,7 @@ module bru_pkt_builder_header (
       chosen_retx_reg       <= take_retx;
       chosen_seq_reg        <= desc_seq;
       chosen_epoch_reg      <= desc_epoch;
+      chosen_send_epoch_reg <= issue_epoch;
       chosen_dest_reg       <= desc_dest;
       chosen_stream_reg     <= desc_stream;
       chosen_flags_reg      <= desc_flags;
@@ -375,7 +505,8 @@ module bru_pkt_builder_header (
     // The last beat holds the two header bytes carried into the tail plus the payload bytes
     // past the last whole beat; one or two bytes means the carry alone.
     if (chosen_lookup_reg) begin
-      chosen_row_reg <= row;
+      chosen_ip_reg <= row_ip;
+      chosen_udp_reg <= row_udp;
       chosen_mac_reg <= row_mac;
       chosen_beats_reg <= chosen_tail_beats_reg + HEADER_BEATS_COUNT;
       chosen_last_keep_reg <= (chosen_length_reg[LANE_W-1:0] + LANE_SHIFT == LANE_ZERO) ?
@@ -449,16 +580,14 @@ module bru_pkt_builder_header (
   );
 
   // INSERTION
-  // Base, epoch and time are sampled when the frame is launched, a few beats before the
-  // current frame ends, so the time stamp is close to the start of the frame on the wire.
-  wire [  BRU_SEQ_W-1:0] base_row [0:NUM_DESTS-1];
-  wire [BRU_EPOCH_W-1:0] epoch_row[0:NUM_DESTS-1];
+  // Base and time are sampled when the frame is launched, a few beats before the current frame
+  // ends, so the time stamp is close to the start of the frame on the wire. The epoch was
+  // sampled at issue with the address entry.
+  wire [BRU_SEQ_W-1:0] base_row[0:NUM_DESTS-1];
 
-  genvar dest;
   generate
-    for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin : dest_rows_split
-      assign base_row[dest]  = s_dest_base[dest*BRU_SEQ_W+:BRU_SEQ_W];
-      assign epoch_row[dest] = s_dest_epoch[dest*BRU_EPOCH_W+:BRU_EPOCH_W];
+    for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin : base_rows_split
+      assign base_row[dest] = s_dest_base[dest*BRU_SEQ_W+:BRU_SEQ_W];
     end
   endgenerate
 
@@ -485,7 +614,8 @@ module bru_pkt_builder_header (
   reg [BEATS_W-1:0] insert_beats_reg;
   reg [KEEP_W-1:0] insert_last_keep_reg;
   reg insert_carry_only_reg;
-  reg [ROW_W-1:0] insert_row_reg;
+  reg [IP_ADDRESS_W-1:0] insert_ip_reg;
+  reg [UDP_PORT_W-1:0] insert_udp_reg;
   reg [MAC_ADDRESS_W-1:0] insert_mac_reg;
   reg [FIELD_W-1:0] insert_static_udp_reg;
   reg [FIELD_W-1:0] insert_static_ip_reg;
@@ -505,19 +635,6 @@ module bru_pkt_builder_header (
   wire take_job = m_job_ready && m_job_valid;
   wire discard = insert_retx_reg &&
       (insert_desc_epoch_reg != insert_epoch_reg || insert_distance[BRU_SEQ_W-1]);
-
-  // A retransmission already of an old epoch is launched without waiting for the end of the
-  // frame on the wire, so its discard passes while that frame is still being sent.
-  reg chosen_stale_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      chosen_stale_reg <= 1'b0;
-    end else begin
-      chosen_stale_reg <= chosen_valid_reg && chosen_retx_reg &&
-          chosen_epoch_reg != epoch_row[chosen_dest_reg[DEST_INDEX_W-1:0]];
-    end
-  end
 
   assign launch = chosen_ready_reg && !insert_valid_reg && (s_launch_allowed || chosen_stale_reg);
 
@@ -574,12 +691,13 @@ module bru_pkt_builder_header (
       insert_beats_reg      <= chosen_beats_reg;
       insert_last_keep_reg  <= chosen_last_keep_reg;
       insert_carry_only_reg <= chosen_carry_only_reg;
-      insert_row_reg        <= chosen_row_reg;
+      insert_ip_reg         <= chosen_ip_reg;
+      insert_udp_reg        <= chosen_udp_reg;
       insert_mac_reg        <= chosen_mac_reg;
       insert_static_udp_reg <= static_udp_sum;
       insert_static_ip_reg  <= static_ip_sum;
       insert_base_reg       <= base_row[chosen_dest_reg[DEST_INDEX_W-1:0]];
-      insert_epoch_reg      <= epoch_row[chosen_dest_reg[DEST_INDEX_W-1:0]];
+      insert_epoch_reg      <= chosen_send_epoch_reg;
       insert_time_reg       <= s_time_us;
     end
     if (insert_start_reg) begin
@@ -624,8 +742,8 @@ module bru_pkt_builder_header (
   wire [FIELD_W-1:0] udp_check = (udp_sum == {FIELD_W{1'b1}}) ? {FIELD_W{1'b1}} : ~udp_sum;
   wire [FIELD_W-1:0] ip_check = ~ip_sum;
   wire [MAC_ADDRESS_W-1:0] insert_mac = insert_mac_reg;
-  wire [IP_ADDRESS_W-1:0] insert_ip = insert_row_reg[UDP_PORT_W+:IP_ADDRESS_W];
-  wire [UDP_PORT_W-1:0] insert_udp = insert_row_reg[0+:UDP_PORT_W];
+  wire [IP_ADDRESS_W-1:0] insert_ip = insert_ip_reg;
+  wire [UDP_PORT_W-1:0] insert_udp = insert_udp_reg;
   wire [HEADER_W-1:0] header;
 
   assign header[8*ETH_DEST_BYTE+:MAC_ADDRESS_W] = swap48(insert_mac);

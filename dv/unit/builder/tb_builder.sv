@@ -37,6 +37,29 @@ module tb_builder;
     bit last;
   } word_t;
 
+  typedef struct {
+    int dest;
+    logic [31:0] server_ip;
+    logic [31:0] standby_ip;
+    bit standby_valid;
+    bit restart;
+    bit parity;
+  } row_write_t;
+
+  typedef struct {
+    int dest;
+    logic [31:0] ip;
+    logic [31:0] mac_low;
+  } mac_write_t;
+
+  typedef struct {
+    int dest;
+    longint offer_cycle;
+    logic [7:0] epoch;
+    logic [31:0] ip;
+    logic [47:0] mac;
+  } sent_t;
+
   // CLOCK AND RESET
   bit clk = 0;
   bit rst = 1;
@@ -52,8 +75,13 @@ module tb_builder;
   logic [4:0] cfg_dest_index = 0;
   logic [31:0] cfg_dest_server_ip = 0;
   logic [15:0] cfg_dest_server_udp = 0;
+  logic [31:0] cfg_dest_standby_ip = 0;
+  logic cfg_dest_standby_valid = 0;
+  logic cfg_dest_restart = 0;
+  logic cfg_dest_server_parity = 0;
   logic s_mac_update_valid = 0;
   logic [4:0] s_mac_update_dest = 0;
+  logic [31:0] s_mac_update_ip = 0;
   logic [47:0] s_mac_update_mac = 0;
   logic [NUM_DESTS*32-1:0] s_dest_base = '0;
   logic [NUM_DESTS*8-1:0] s_dest_epoch = '0;
@@ -108,66 +136,71 @@ module tb_builder;
       .QUEUE_WORDS (QUEUE_WORDS),
       .QUEUE_FRAMES(QUEUE_FRAMES)
   ) dut (
-      .clk                 (clk),
-      .rst                 (rst),
-      .cfg_port_mac        (cfg_port_mac),
-      .cfg_port_ip         (cfg_port_ip),
-      .cfg_local_udp_port  (cfg_local_udp_port),
-      .cfg_port_retx_share (cfg_port_retx_share),
-      .cfg_port_rate_25g   (cfg_port_rate_25g),
-      .cfg_dest_we         (cfg_dest_we),
-      .cfg_dest_index      (cfg_dest_index),
-      .cfg_dest_server_ip  (cfg_dest_server_ip),
-      .cfg_dest_server_udp (cfg_dest_server_udp),
-      .s_mac_update_valid  (s_mac_update_valid),
-      .s_mac_update_dest   (s_mac_update_dest),
-      .s_mac_update_mac    (s_mac_update_mac),
-      .s_dest_base         (s_dest_base),
-      .s_dest_epoch        (s_dest_epoch),
-      .s_time_us           (s_time_us),
-      .s_new_data_valid    (s_new_data_valid),
-      .s_new_data_ready    (s_new_data_ready),
-      .s_new_data          (s_new_data),
-      .s_new_data_last     (s_new_data_last),
-      .s_new_desc_valid    (s_new_desc_valid),
-      .s_new_desc_ready    (s_new_desc_ready),
-      .s_new_desc          (s_new_desc),
-      .s_retx_desc_valid   (s_retx_desc_valid),
-      .s_retx_desc_ready   (s_retx_desc_ready),
-      .s_retx_desc         (s_retx_desc),
-      .s_retx_data_valid   (s_retx_data_valid),
-      .s_retx_data_ready   (s_retx_data_ready),
-      .s_retx_data         (s_retx_data),
-      .s_retx_data_last    (s_retx_data_last),
-      .s_ctl_tvalid        (s_ctl_tvalid),
-      .s_ctl_tready        (s_ctl_tready),
-      .s_ctl_tdata         (s_ctl_tdata),
-      .s_ctl_tkeep         (s_ctl_tkeep),
-      .s_ctl_tlast         (s_ctl_tlast),
-      .m_mac_tx_tvalid     (m_mac_tx_tvalid),
-      .m_mac_tx_tready     (m_mac_tx_tready),
-      .m_mac_tx_tdata      (m_mac_tx_tdata),
-      .m_mac_tx_tkeep      (m_mac_tx_tkeep),
-      .m_mac_tx_tlast      (m_mac_tx_tlast),
-      .m_queue_credit_valid(m_queue_credit_valid),
-      .m_queue_credit_words(m_queue_credit_words),
-      .m_arm_valid         (m_arm_valid),
-      .m_arm_ready         (m_arm_ready),
-      .m_arm_slot          (m_arm_slot),
-      .m_arm_dest          (m_arm_dest),
-      .m_arm_pos           (m_arm_pos),
-      .m_arm_epoch         (m_arm_epoch),
-      .m_arm_retries       (m_arm_retries),
-      .m_read_drop_valid   (m_read_drop_valid),
-      .m_read_drop_slot    (m_read_drop_slot),
-      .m_dest_queued       (m_dest_queued),
-      .m_retx_sent_valid   (m_retx_sent_valid),
-      .m_retx_sent_dest    (m_retx_sent_dest),
-      .m_retx_sent_length  (m_retx_sent_length),
-      .m_stat_frame        (m_stat_frame),
-      .m_stat_retx         (m_stat_retx),
-      .m_stat_bytes        (m_stat_bytes),
-      .m_stat_dest         (m_stat_dest)
+      .clk                   (clk),
+      .rst                   (rst),
+      .cfg_port_mac          (cfg_port_mac),
+      .cfg_port_ip           (cfg_port_ip),
+      .cfg_local_udp_port    (cfg_local_udp_port),
+      .cfg_port_retx_share   (cfg_port_retx_share),
+      .cfg_port_rate_25g     (cfg_port_rate_25g),
+      .cfg_dest_we           (cfg_dest_we),
+      .cfg_dest_index        (cfg_dest_index),
+      .cfg_dest_server_ip    (cfg_dest_server_ip),
+      .cfg_dest_server_udp   (cfg_dest_server_udp),
+      .cfg_dest_standby_ip   (cfg_dest_standby_ip),
+      .cfg_dest_standby_valid(cfg_dest_standby_valid),
+      .cfg_dest_restart      (cfg_dest_restart),
+      .cfg_dest_server_parity(cfg_dest_server_parity),
+      .s_mac_update_valid    (s_mac_update_valid),
+      .s_mac_update_dest     (s_mac_update_dest),
+      .s_mac_update_ip       (s_mac_update_ip),
+      .s_mac_update_mac      (s_mac_update_mac),
+      .s_dest_base           (s_dest_base),
+      .s_dest_epoch          (s_dest_epoch),
+      .s_time_us             (s_time_us),
+      .s_new_data_valid      (s_new_data_valid),
+      .s_new_data_ready      (s_new_data_ready),
+      .s_new_data            (s_new_data),
+      .s_new_data_last       (s_new_data_last),
+      .s_new_desc_valid      (s_new_desc_valid),
+      .s_new_desc_ready      (s_new_desc_ready),
+      .s_new_desc            (s_new_desc),
+      .s_retx_desc_valid     (s_retx_desc_valid),
+      .s_retx_desc_ready     (s_retx_desc_ready),
+      .s_retx_desc           (s_retx_desc),
+      .s_retx_data_valid     (s_retx_data_valid),
+      .s_retx_data_ready     (s_retx_data_ready),
+      .s_retx_data           (s_retx_data),
+      .s_retx_data_last      (s_retx_data_last),
+      .s_ctl_tvalid          (s_ctl_tvalid),
+      .s_ctl_tready          (s_ctl_tready),
+      .s_ctl_tdata           (s_ctl_tdata),
+      .s_ctl_tkeep           (s_ctl_tkeep),
+      .s_ctl_tlast           (s_ctl_tlast),
+      .m_mac_tx_tvalid       (m_mac_tx_tvalid),
+      .m_mac_tx_tready       (m_mac_tx_tready),
+      .m_mac_tx_tdata        (m_mac_tx_tdata),
+      .m_mac_tx_tkeep        (m_mac_tx_tkeep),
+      .m_mac_tx_tlast        (m_mac_tx_tlast),
+      .m_queue_credit_valid  (m_queue_credit_valid),
+      .m_queue_credit_words  (m_queue_credit_words),
+      .m_arm_valid           (m_arm_valid),
+      .m_arm_ready           (m_arm_ready),
+      .m_arm_slot            (m_arm_slot),
+      .m_arm_dest            (m_arm_dest),
+      .m_arm_pos             (m_arm_pos),
+      .m_arm_epoch           (m_arm_epoch),
+      .m_arm_retries         (m_arm_retries),
+      .m_read_drop_valid     (m_read_drop_valid),
+      .m_read_drop_slot      (m_read_drop_slot),
+      .m_dest_queued         (m_dest_queued),
+      .m_retx_sent_valid     (m_retx_sent_valid),
+      .m_retx_sent_dest      (m_retx_sent_dest),
+      .m_retx_sent_length    (m_retx_sent_length),
+      .m_stat_frame          (m_stat_frame),
+      .m_stat_retx           (m_stat_retx),
+      .m_stat_bytes          (m_stat_bytes),
+      .m_stat_dest           (m_stat_dest)
   );
 
   // TEST STATE
@@ -184,7 +217,6 @@ module tb_builder;
   endtask
 
   // Destination rows and window state as the model sees them
-  logic [47:0] row_mac[NUM_DESTS];
   logic [31:0] row_ip[NUM_DESTS];
   logic [15:0] row_udp[NUM_DESTS];
   logic [31:0] base_now[NUM_DESTS];
@@ -192,9 +224,21 @@ module tb_builder;
   change_t time_history[$];
   change_t base_history[NUM_DESTS][$];
   change_t epoch_history[NUM_DESTS][$];
-  change_t mac_low_history[NUM_DESTS][$];  // low 32 bits of the server MAC; the high 16 stay
-  int row_writes[$];
-  int mac_writes[$];
+  // Two address entries per destination, selected by the low bit of the epoch a frame is sent
+  // under. A row write driven at edge n is used by frames issued from edge n + 2 and a MAC
+  // update from edge n + 3 (the unit's timing), so their histories start there. MACs keep
+  // {02, dest} in their high 16 bits and the histories hold the low 32.
+  logic [31:0] entry_ip_now[NUM_DESTS][2];
+  logic [31:0] entry_mac_now[NUM_DESTS][2];
+  change_t ip_history[NUM_DESTS][2][$];
+  change_t mac_history[NUM_DESTS][2][$];
+  row_write_t row_writes[$];
+  mac_write_t mac_writes[$];
+  int epoch_bumps[$];
+  sent_t sent_log[$];
+  logic [7:0] last_epoch_sent[NUM_DESTS];
+  bit epoch_seen[NUM_DESTS];
+  int force_dest = -1;  // destination of generated frames when not negative
   int queued_count[NUM_DESTS];  // frames between descriptor and read drop, per destination
   builder_frame new_sent[$];  // new frames sent, read drop not yet seen
 
@@ -278,25 +322,44 @@ module tb_builder;
     return 0;
   endfunction
 
-  // True when time, base and epoch had the given values together at one edge in [from, to].
-  function automatic bit sampled_together(int dest, longint from, longint to, logic [31:0] time_us,
-                                          logic [31:0] base, logic [7:0] epoch);
+  // Change points of a history in (from, to], added to a list of edges.
+  function automatic void add_points(ref longint points[$], const ref change_t history[$],
+                                     input longint from, input longint to);
+    for (int i = history.size() - 1; i >= 0 && history[i].cycle > from; i--)
+    if (history[i].cycle <= to) points.push_back(history[i].cycle);
+  endfunction
+
+  // True when, at one edge e in [from, to], the destination's epoch was `epoch` and the entry of
+  // its low bit held `ip` and `mac_low`, and time and base had the given values together at one
+  // edge in [e, to]. Epoch and entry are read together at issue, base and time at launch.
+  function automatic bit sampled_paired(int dest, longint from, longint to, logic [7:0] epoch,
+                                        logic [31:0] ip, logic [31:0] mac_low, logic [31:0] time_us,
+                                        logic [31:0] base);
     longint points[$];
+    int parity = epoch[0];
     points.push_back(from);
-    for (int i = time_history.size() - 1; i >= 0 && time_history[i].cycle > from; i--)
-    if (time_history[i].cycle <= to) points.push_back(time_history[i].cycle);
-    for (int i = base_history[dest].size() - 1; i >= 0 && base_history[dest][i].cycle > from; i--)
-    if (base_history[dest][i].cycle <= to) points.push_back(base_history[dest][i].cycle);
-    for (int i = epoch_history[dest].size() - 1; i >= 0 && epoch_history[dest][i].cycle > from; i--)
-    if (epoch_history[dest][i].cycle <= to) points.push_back(epoch_history[dest][i].cycle);
+    add_points(points, epoch_history[dest], from, to);
+    add_points(points, ip_history[dest][parity], from, to);
+    add_points(points, mac_history[dest][parity], from, to);
     foreach (points[p]) begin
+      longint later[$];
       if (value_at(
-              time_history, points[p]
-          ) == time_us && value_at(
-              base_history[dest], points[p]
-          ) == base && value_at(
               epoch_history[dest], points[p]
-          ) [7:0] == epoch)
+          ) [7:0] != epoch || value_at(
+              ip_history[dest][parity], points[p]
+          ) != ip || value_at(
+              mac_history[dest][parity], points[p]
+          ) != mac_low)
+        continue;
+      later.push_back(points[p]);
+      add_points(later, time_history, points[p], to);
+      add_points(later, base_history[dest], points[p], to);
+      foreach (later[q])
+      if (value_at(
+              time_history, later[q]
+          ) == time_us && value_at(
+              base_history[dest], later[q]
+          ) == base)
         return 1;
     end
     return 0;
@@ -397,10 +460,10 @@ module tb_builder;
     builder_frame f = new();
     f.id = next_id++;
     f.retx = retx;
-    f.dest = rand_range(0, NUM_DESTS - 1);
+    f.dest = (force_dest >= 0) ? force_dest : rand_range(0, NUM_DESTS - 1);
     // most retransmissions lie in the window, some behind base (acknowledged during the read)
-    f.seq = !retx ? rand32() : !rate_phase && rand_range(0, 9) == 0 ? base_now[f.dest] - 32'(rand_range(1, 64)) :
-        base_now[f.dest] + 32'(rand_range(0, 4095));
+    f.seq = !retx ? rand32() : !rate_phase && rand_range(0, 9) == 0 ?
+        base_now[f.dest] - 32'(rand_range(1, 64)) : base_now[f.dest] + 32'(rand_range(0, 4095));
     f.epoch = 8'(rand32());
     f.stream = rand_range(0, 63);
     f.flags = 4'(rand32());
@@ -485,6 +548,7 @@ module tb_builder;
     logic [31:0] time_us, base;
     logic [7:0] epoch;
     logic [47:0] server_mac;
+    logic [31:0] server_ip;
     bit retx;
     int index = -1;
     if (frame.size() < HEADER_BYTES) begin
@@ -528,32 +592,44 @@ module tb_builder;
            arm.retries,
            arm.epoch
            ));
-    if (!sampled_together(f.dest, f.offer_cycle, arm.cycle, time_us, base, epoch))
-      fail($sformatf(
-           "frame %0d time %0d base %h epoch %0d not seen together in [%0d, %0d]",
-           f.id,
-           time_us,
-           base,
-           epoch,
-           f.offer_cycle,
-           arm.cycle
-           ));
     begin
       logic [47:0] mac;
-      bit mac_seen = 0;
+      sent_t record;
       for (int i = 0; i < 6; i++) mac[47-8*i-:8] = frame[i];
-      if (mac[47:32] != row_mac[f.dest][47:32])
-        fail($sformatf("frame %0d server MAC %h", f.id, mac));
-      if (value_at(mac_low_history[f.dest], f.offer_cycle) == mac[31:0]) mac_seen = 1;
-      foreach (mac_low_history[f.dest][i]) begin
-        if (mac_low_history[f.dest][i].cycle > f.offer_cycle &&
-            mac_low_history[f.dest][i].cycle <= arm.cycle &&
-            mac_low_history[f.dest][i].value == mac[31:0])
-          mac_seen = 1;
-      end
-      if (!mac_seen)
-        fail($sformatf("frame %0d server MAC %h not in use between offer and arm", f.id, mac));
+      server_ip = get32(frame, 30);
+      if (mac[47:32] != {8'h02, 8'(f.dest)}) fail($sformatf("frame %0d server MAC %h", f.id, mac));
+      if (!sampled_paired(
+              f.dest, f.offer_cycle, arm.cycle, epoch, server_ip, mac[31:0], time_us, base
+          ))
+        fail($sformatf(
+             "frame %0d epoch %0d with IP %h MAC %h, time %0d base %h not seen in [%0d, %0d]",
+             f.id,
+             epoch,
+             server_ip,
+             mac,
+             time_us,
+             base,
+             f.offer_cycle,
+             arm.cycle
+             ));
       server_mac = mac;
+      // Frames leave in issue order, so a destination's epochs never step back.
+      if (epoch_seen[f.dest] && epoch - last_epoch_sent[f.dest] >= 8'd128)
+        fail($sformatf(
+             "frame %0d of destination %0d sent under epoch %0d after epoch %0d",
+             f.id,
+             f.dest,
+             epoch,
+             last_epoch_sent[f.dest]
+             ));
+      epoch_seen[f.dest] = 1;
+      last_epoch_sent[f.dest] = epoch;
+      record.dest = f.dest;
+      record.offer_cycle = f.offer_cycle;
+      record.epoch = epoch;
+      record.ip = server_ip;
+      record.mac = mac;
+      sent_log.push_back(record);
     end
     if (retx && epoch != f.epoch)
       fail($sformatf(
@@ -566,7 +642,7 @@ module tb_builder;
         cfg_port_ip,
         cfg_local_udp_port,
         server_mac,
-        row_ip[f.dest],
+        server_ip,
         row_udp[f.dest],
         time_us,
         base,
@@ -768,10 +844,16 @@ module tb_builder;
             if (cycle <= f.arm_cycle || cycle <= f.end_cycle)
               fail($sformatf("read drop of frame %0d before its arm or its last beat", f.id));
           end else begin
-            if (!epoch_differed(f.dest, f.offer_cycle, cycle, f.epoch) &&
-                !base_passed(f.dest, f.offer_cycle, cycle, f.seq))
-              fail($sformatf("retransmission %0d of the current epoch %0d at or after base discarded",
-                             f.id, f.epoch));
+            if (!epoch_differed(
+                    f.dest, f.offer_cycle, cycle, f.epoch
+                ) && !base_passed(
+                    f.dest, f.offer_cycle, cycle, f.seq
+                ))
+              fail($sformatf(
+                   "retransmission %0d of the current epoch %0d at or after base discarded",
+                   f.id,
+                   f.epoch
+                   ));
             discards++;
           end
         end
@@ -920,8 +1002,10 @@ module tb_builder;
       change.value = base_now[dest];
       base_history[dest].push_back(change);
     end
-    if (rand_range(0, 9999) < epoch_change_per_10k) begin
-      int dest = rand_range(0, NUM_DESTS - 1);
+    if (rand_range(0, 9999) < epoch_change_per_10k)
+      epoch_bumps.push_back(rand_range(0, NUM_DESTS - 1));
+    if (epoch_bumps.size() > 0) begin
+      int dest = epoch_bumps.pop_front();
       epoch_now[dest] = epoch_now[dest] + 8'd1;
       epoch_vector[8*dest+:8] = epoch_now[dest];
       change.value = {24'd0, epoch_now[dest]};
@@ -931,32 +1015,58 @@ module tb_builder;
     s_dest_base <= base_vector;
     s_dest_epoch <= epoch_vector;
 
-    // server MAC updates, one at a time
+    // Row writes, at most one per cycle: the SERVER address goes to the entry of the row's
+    // parity and, unless the write restarts the destination, a valid STANDBY to the other.
+    if (row_writes.size() > 0) begin
+      row_write_t row = row_writes.pop_front();
+      change_t entry_change;
+      entry_change.cycle = cycle + 2;
+      cfg_dest_we <= 1;
+      cfg_dest_index <= 5'(row.dest);
+      cfg_dest_server_ip <= row.server_ip;
+      cfg_dest_server_udp <= row_udp[row.dest];
+      cfg_dest_standby_ip <= row.standby_ip;
+      cfg_dest_standby_valid <= row.standby_valid;
+      cfg_dest_restart <= row.restart;
+      cfg_dest_server_parity <= row.parity;
+      entry_ip_now[row.dest][row.parity] = row.server_ip;
+      entry_change.value = row.server_ip;
+      ip_history[row.dest][row.parity].push_back(entry_change);
+      if (!row.restart && row.standby_valid) begin
+        entry_ip_now[row.dest][!row.parity] = row.standby_ip;
+        entry_change.value = row.standby_ip;
+        ip_history[row.dest][!row.parity].push_back(entry_change);
+      end
+    end else begin
+      cfg_dest_we <= 0;
+    end
+
+    // MAC updates, one at a time, matched by IP against the entries as written so far
     if (rand_range(0, 999) < mac_change_per_mille) begin
-      int dest = rand_range(0, NUM_DESTS - 1);
-      row_mac[dest][31:0] = rand32();
-      mac_writes.push_back(dest);
+      mac_write_t update;
+      update.dest = rand_range(0, NUM_DESTS - 1);
+      update.ip = row_ip[update.dest];
+      update.mac_low = rand32();
+      mac_writes.push_back(update);
       mac_changes++;
     end
     if (mac_writes.size() > 0) begin
-      int dest = mac_writes.pop_front();
+      mac_write_t update = mac_writes.pop_front();
+      change_t entry_change;
+      entry_change.cycle = cycle + 3;
+      entry_change.value = update.mac_low;
       s_mac_update_valid <= 1;
-      s_mac_update_dest  <= 5'(dest);
-      s_mac_update_mac   <= row_mac[dest];
-      change.value = row_mac[dest][31:0];
-      mac_low_history[dest].push_back(change);
+      s_mac_update_dest  <= 5'(update.dest);
+      s_mac_update_ip    <= update.ip;
+      s_mac_update_mac   <= {8'h02, 8'(update.dest), update.mac_low};
+      for (int e = 0; e < 2; e++) begin
+        if (entry_ip_now[update.dest][e] == update.ip) begin
+          entry_mac_now[update.dest][e] = update.mac_low;
+          mac_history[update.dest][e].push_back(entry_change);
+        end
+      end
     end else begin
       s_mac_update_valid <= 0;
-    end
-
-    if (row_writes.size() > 0) begin
-      int dest = row_writes.pop_front();
-      cfg_dest_we <= 1;
-      cfg_dest_index <= 5'(dest);
-      cfg_dest_server_ip <= row_ip[dest];
-      cfg_dest_server_udp <= row_udp[dest];
-    end else begin
-      cfg_dest_we <= 0;
     end
   endtask
 
@@ -1028,7 +1138,7 @@ module tb_builder;
     calm();
     rate_phase = 1;
     cfg_port_retx_share = 8'd64;
-    mac_ready_percent   = 0;
+    mac_ready_percent = 0;
     queue_new(150, mode);
     queue_retx(40, mode);
     repeat (3) gen_ctl.push_back(make_control());
@@ -1046,7 +1156,7 @@ module tb_builder;
     arm_lead_max = 0;
     while (!idle()) @(posedge clk);
     measure_rate = 0;
-    rate_phase = 0;
+    rate_phase   = 0;
     drain();
     ratio = real'(rate_beats) / real'(rate_last - rate_first + 1);
     $display(
@@ -1123,6 +1233,275 @@ module tb_builder;
     drain();
   endtask
 
+  // ADDRESS HELPERS
+  task automatic write_row(int dest, logic [31:0] server_ip, logic [31:0] standby_ip,
+                           bit standby_valid, bit restart, bit parity);
+    row_write_t row;
+    row.dest = dest;
+    row.server_ip = server_ip;
+    row.standby_ip = standby_ip;
+    row.standby_valid = standby_valid;
+    row.restart = restart;
+    row.parity = parity;
+    row_writes.push_back(row);
+  endtask
+
+  function automatic logic [31:0] update_mac(int dest, logic [31:0] ip);
+    mac_write_t update;
+    update.dest = dest;
+    update.ip = ip;
+    update.mac_low = rand32();
+    mac_writes.push_back(update);
+    return update.mac_low;
+  endfunction
+
+  task automatic settle();
+    while (row_writes.size() > 0 || mac_writes.size() > 0 || epoch_bumps.size() > 0) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  task automatic bump_epoch(int dest);
+    epoch_bumps.push_back(dest);
+    settle();
+  endtask
+
+  task automatic send_to(int dest, int count);
+    force_dest = dest;
+    queue_new(count, 2);
+    force_dest = -1;
+  endtask
+
+  // Frames of the destination offered from `since` and sent under `epoch` must carry the
+  // address pair given; `count` tells how many there were.
+  task automatic check_pair(int dest, longint since, logic [7:0] epoch, logic [31:0] ip,
+                            logic [31:0] mac_low, output int count);
+    count = 0;
+    foreach (sent_log[i]) begin
+      if (sent_log[i].dest != dest || sent_log[i].offer_cycle < since || sent_log[i].epoch != epoch)
+        continue;
+      count++;
+      if (sent_log[i].ip != ip || sent_log[i].mac[31:0] != mac_low)
+        fail($sformatf(
+             "destination %0d epoch %0d sent to IP %h MAC %h, expected %h and %h",
+             dest,
+             epoch,
+             sent_log[i].ip,
+             sent_log[i].mac,
+             ip,
+             mac_low
+             ));
+    end
+  endtask
+
+  // Every frame of the destination offered from `since` is sent under `epoch` to the pair given.
+  task automatic expect_all(int dest, longint since, logic [7:0] epoch, logic [31:0] ip,
+                            logic [31:0] mac_low, int count);
+    int total = 0;
+    int paired;
+    foreach (sent_log[i]) if (sent_log[i].dest == dest && sent_log[i].offer_cycle >= since) total++;
+    check_pair(dest, since, epoch, ip, mac_low, paired);
+    if (paired != count || total != count)
+      fail($sformatf(
+           "destination %0d: %0d frames since cycle %0d, %0d expected under epoch %0d",
+           dest,
+           total,
+           since,
+           count,
+           epoch
+           ));
+  endtask
+
+  // Puts both entries of a destination back to its server address.
+  task automatic restore_rows(int dest);
+    write_row(dest, row_ip[dest], row_ip[dest], 1, 0, epoch_now[dest][0]);
+    void'(update_mac(dest, row_ip[dest]));
+    settle();
+  endtask
+
+  // ADDRESS ENTRIES
+  // A failover switches every later frame to the other entry in one step, rows load the
+  // entries by their parity, a restart loads only the next entry, and MAC updates find their
+  // entries by IP address.
+  task automatic address_phase();
+    localparam int FAILOVER_DEST = 5;
+    localparam int PARITY_DEST = 6;
+    localparam int RESTART_DEST = 7;
+    localparam int MATCH_DEST = 8;
+    logic [31:0] server, standby, other, next_server;
+    logic [31:0] server_mac, standby_mac, other_mac, next_mac;
+    logic [7:0] epoch;
+    longint since, bump_at;
+    int old_count, new_count, total;
+    calm();
+
+    phase   = "address: failover";
+    server  = {8'd10, 8'd2, 8'(FAILOVER_DEST), 8'd1};
+    standby = {8'd10, 8'd3, 8'(FAILOVER_DEST), 8'd1};
+    other   = {8'd10, 8'd4, 8'(FAILOVER_DEST), 8'd1};
+    epoch   = epoch_now[FAILOVER_DEST];
+    write_row(FAILOVER_DEST, server, standby, 1, 0, epoch[0]);
+    server_mac  = update_mac(FAILOVER_DEST, server);
+    standby_mac = update_mac(FAILOVER_DEST, standby);
+    other_mac   = update_mac(FAILOVER_DEST, other);
+    settle();
+    since = cycle;
+    mac_ready_percent = 0;
+    send_to(FAILOVER_DEST, 6);
+    wait_cycles(400);
+    bump_epoch(FAILOVER_DEST);
+    bump_at = epoch_history[FAILOVER_DEST][$].cycle;
+    send_to(FAILOVER_DEST, 6);
+    wait_cycles(50);
+    mac_ready_percent = 100;
+    drain();
+    check_pair(FAILOVER_DEST, since, epoch, server, server_mac, old_count);
+    check_pair(FAILOVER_DEST, since, epoch + 8'd1, standby, standby_mac, new_count);
+    total = 0;
+    foreach (sent_log[i]) begin
+      if (sent_log[i].dest != FAILOVER_DEST || sent_log[i].offer_cycle < since) continue;
+      total++;
+      if (sent_log[i].offer_cycle >= bump_at && sent_log[i].epoch != epoch + 8'd1)
+        fail($sformatf("frame offered after the failover sent under epoch %0d", sent_log[i].epoch));
+      if (sent_log[i].mac[31:0] == other_mac) fail("MAC of an address in neither entry used");
+    end
+    $display("INFO %s: %0d frames to the old server, %0d to the standby", phase, old_count,
+             new_count);
+    if (old_count < 1) fail("no frame already started kept the old address");
+    if (new_count < 6 || total != 12)
+      fail($sformatf("%0d of 12 frames sent, %0d to the standby", total, new_count));
+    restore_rows(FAILOVER_DEST);
+
+    phase   = "address: row parity";
+    server  = {8'd10, 8'd2, 8'(PARITY_DEST), 8'd1};
+    standby = {8'd10, 8'd3, 8'(PARITY_DEST), 8'd1};
+    epoch   = epoch_now[PARITY_DEST];
+    write_row(PARITY_DEST, server, standby, 1, 0, !epoch[0]);
+    server_mac  = update_mac(PARITY_DEST, server);
+    standby_mac = update_mac(PARITY_DEST, standby);
+    settle();
+    since = cycle;
+    send_to(PARITY_DEST, 3);
+    drain();
+    expect_all(PARITY_DEST, since, epoch, standby, standby_mac, 3);
+    bump_epoch(PARITY_DEST);
+    since = cycle;
+    send_to(PARITY_DEST, 3);
+    drain();
+    expect_all(PARITY_DEST, since, epoch + 8'd1, server, server_mac, 3);
+    // a row of the current parity without a standby leaves the other entry as it was
+    next_server = {8'd10, 8'd2, 8'(PARITY_DEST), 8'd2};
+    write_row(PARITY_DEST, next_server, other, 0, 0, epoch_now[PARITY_DEST][0]);
+    next_mac = update_mac(PARITY_DEST, next_server);
+    settle();
+    since = cycle;
+    send_to(PARITY_DEST, 3);
+    drain();
+    expect_all(PARITY_DEST, since, epoch + 8'd1, next_server, next_mac, 3);
+    bump_epoch(PARITY_DEST);
+    since = cycle;
+    send_to(PARITY_DEST, 3);
+    drain();
+    expect_all(PARITY_DEST, since, epoch + 8'd2, standby, standby_mac, 3);
+    restore_rows(PARITY_DEST);
+
+    phase = "address: restart";
+    server = {8'd10, 8'd2, 8'(RESTART_DEST), 8'd1};
+    standby = {8'd10, 8'd3, 8'(RESTART_DEST), 8'd1};
+    next_server = {8'd10, 8'd5, 8'(RESTART_DEST), 8'd1};
+    other = {8'd10, 8'd6, 8'(RESTART_DEST), 8'd1};
+    epoch = epoch_now[RESTART_DEST];
+    write_row(RESTART_DEST, server, standby, 1, 0, epoch[0]);
+    server_mac  = update_mac(RESTART_DEST, server);
+    standby_mac = update_mac(RESTART_DEST, standby);
+    settle();
+    write_row(RESTART_DEST, next_server, other, 1, 1, !epoch[0]);
+    next_mac  = update_mac(RESTART_DEST, next_server);
+    other_mac = update_mac(RESTART_DEST, other);
+    settle();
+    since = cycle;
+    send_to(RESTART_DEST, 3);
+    drain();
+    expect_all(RESTART_DEST, since, epoch, server, server_mac, 3);
+    bump_epoch(RESTART_DEST);
+    since = cycle;
+    send_to(RESTART_DEST, 3);
+    drain();
+    expect_all(RESTART_DEST, since, epoch + 8'd1, next_server, next_mac, 3);
+    restore_rows(RESTART_DEST);
+
+    phase   = "address: MAC by IP";
+    server  = {8'd10, 8'd2, 8'(MATCH_DEST), 8'd1};
+    standby = {8'd10, 8'd3, 8'(MATCH_DEST), 8'd1};
+    other   = {8'd10, 8'd4, 8'(MATCH_DEST), 8'd1};
+    epoch   = epoch_now[MATCH_DEST];
+    write_row(MATCH_DEST, server, standby, 1, 0, epoch[0]);
+    server_mac = update_mac(MATCH_DEST, server);
+    settle();
+    standby_mac = update_mac(MATCH_DEST, standby);
+    settle();
+    other_mac = update_mac(MATCH_DEST, other);
+    settle();
+    since = cycle;
+    send_to(MATCH_DEST, 3);
+    drain();
+    expect_all(MATCH_DEST, since, epoch, server, server_mac, 3);
+    bump_epoch(MATCH_DEST);
+    since = cycle;
+    send_to(MATCH_DEST, 3);
+    drain();
+    expect_all(MATCH_DEST, since, epoch + 8'd1, standby, standby_mac, 3);
+    // a row write and an update in one cycle: the update finds the new address
+    next_server = {8'd10, 8'd2, 8'(MATCH_DEST), 8'd2};
+    write_row(MATCH_DEST, next_server, standby, 1, 0, epoch_now[MATCH_DEST][0]);
+    next_mac = update_mac(MATCH_DEST, next_server);
+    settle();
+    since = cycle;
+    send_to(MATCH_DEST, 3);
+    drain();
+    expect_all(MATCH_DEST, since, epoch + 8'd1, next_server, next_mac, 3);
+    // one address in both entries: an update writes both
+    write_row(MATCH_DEST, next_server, next_server, 1, 0, epoch_now[MATCH_DEST][0]);
+    settle();
+    next_mac = update_mac(MATCH_DEST, next_server);
+    settle();
+    bump_epoch(MATCH_DEST);
+    since = cycle;
+    send_to(MATCH_DEST, 3);
+    drain();
+    expect_all(MATCH_DEST, since, epoch + 8'd2, next_server, next_mac, 3);
+    restore_rows(MATCH_DEST);
+  endtask
+
+  // QUEUED BIT
+  // Two frames of one destination, the second behind the first on a stalled MAC: the bit is
+  // low until the first descriptor is in, and high until the second frame has left. It is
+  // sampled between edges, after the design and the frame count have both taken the edge.
+  task automatic queued_phase();
+    localparam int QUEUED_DEST = 9;
+    int high_cycles = 0;
+    phase = "queued bit across a frame";
+    calm();
+    mac_ready_percent = 0;
+    send_to(QUEUED_DEST, 2);
+    @(negedge clk);
+    while (queued_count[QUEUED_DEST] == 0) begin
+      if (m_dest_queued[QUEUED_DEST]) fail("queued before the descriptor was taken");
+      @(negedge clk);
+    end
+    repeat (300) begin
+      if (m_dest_queued[QUEUED_DEST]) high_cycles++;
+      @(negedge clk);
+    end
+    mac_ready_percent = 100;
+    while (queued_count[QUEUED_DEST] != 0) begin
+      if (!m_dest_queued[QUEUED_DEST]) fail("queued bit low while a frame was in the builder");
+      @(negedge clk);
+    end
+    if (m_dest_queued[QUEUED_DEST]) fail("queued bit high after both frames left");
+    drain();
+    if (high_cycles != 300) fail($sformatf("queued bit high %0d of 300 cycles", high_cycles));
+  endtask
+
   // SEQUENCE
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -1133,7 +1512,6 @@ module tb_builder;
 
     for (int d = 0; d < NUM_DESTS; d++) begin
       change_t change;
-      row_mac[d] = {8'h02, 8'(d), rand32()};
       row_ip[d] = {8'd10, 8'd1, 8'(d), 8'(rand_range(1, 254))};
       row_udp[d] = 16'(rand_range(1024, 65535));
       base_now[d] = rand32();
@@ -1144,9 +1522,9 @@ module tb_builder;
       change.value = {24'd0, epoch_now[d]};
       epoch_history[d].push_back(change);
       s_dest_base[32*d+:32] = base_now[d];
-      s_dest_epoch[8*d+:8]  = epoch_now[d];
-      row_writes.push_back(d);
-      mac_writes.push_back(d);
+      s_dest_epoch[8*d+:8] = epoch_now[d];
+      entry_ip_now[d][0] = 0;
+      entry_ip_now[d][1] = 0;
     end
     begin
       change_t change;
@@ -1156,10 +1534,22 @@ module tb_builder;
     end
     calm();
 
-    // Rows are written while the first reset is held; the queues offer a frame in the first
-    // cycle after it.
+    // Rows and MACs are written after a first reset, as the ARP unit sends its updates only
+    // outside reset. Both entries of a destination hold its server address until the address
+    // phase, so random epoch changes keep the address.
+    phase = "rows";
+    reset_cycles_left = 8;
+    wait_cycles(10);
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      write_row(d, row_ip[d], row_ip[d], 1, 0, epoch_now[d][0]);
+      update_mac(d, row_ip[d]);
+    end
+    while (row_writes.size() > 0 || mac_writes.size() > 0) @(posedge clk);
+    wait_cycles(10);
+
+    // The queues offer a frame in the first cycle after a reset.
     phase = "first cycle after reset";
-    reset_cycles_left = NUM_DESTS + 8;
+    reset_cycles_left = 8;
     queue_new(1, 3);
     queue_retx(1, 1);
     gen_ctl.push_back(make_control());
@@ -1175,6 +1565,9 @@ module tb_builder;
     queue_new(20, 3);
     queue_retx(20, 3);
     drain();
+
+    address_phase();
+    queued_phase();
 
     // Frames of up to 1,500 bytes keep the new-frame queue ahead of the wire, so every cycle
     // from the first to the last beat must carry a beat.
