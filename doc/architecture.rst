@@ -252,8 +252,8 @@ cycle of a take, and the read entries hold up to three reads of one slot.
 The memory interface writes every new frame with one AWID, so two writes to a
 reused slot complete in order. A frame stays in the write buffer until its
 response is OKAY, and a write that ends in an error is retried from there. A
-read waits while the write buffer holds an unfinished write of its slot.
-Reads use 16 AXI IDs, one burst each, never crossing 4 KB, and an ID is
+read waits for every write of its slot that the memory interface began to
+take before the read (see Reads behind writes below). Reads use 16 AXI IDs, one burst each, never crossing 4 KB, and an ID is
 reused only after its RLAST. Each port's retransmit queue is also the reorder
 buffer of the reads issued for that port. A read takes a queue entry and the
 payload words of its frame when the pop is accepted, so RREADY stays high and
@@ -328,6 +328,49 @@ while a read was waiting.
    * - write share, quanta 2,048 and 8,192
      - 0.20 ± 0.05
      - 0.192 to 0.215
+
+Reads behind writes
+~~~~~~~~~~~~~~~~~~~
+
+The memory interface learns a frame's slot only from its metadata word,
+which the splicer sends after the payload. The splicer loads the tracker's
+record in the same cycle as that word, so a pop can reach the memory
+interface while the word is still offered, and, after a replay mark or a
+short timeout, while the write is still on AW, W or B. A read that went
+ahead would return the slot's earlier frame, fail the metadata check and
+could end as no copy. We therefore hold every read behind the writes of its
+slot that began before it:
+
+- The write buffer keeps a record of each frame from its metadata word until
+  its write ends, with OKAY or given up. The staged read compares its slot
+  with the slots of the records that have not ended (32 compares of 14 bits).
+- A read taken while a frame is entering, with payload words taken or its
+  metadata word offered but not yet taken, gets a flag on its context. Only
+  one frame enters at a time, so the next metadata word taken is that
+  frame's. The flag is cleared then, and from the next cycle the frame's
+  record takes part in the compare.
+- A staged read that meets a record or still has its flag goes to a park
+  queue of 16 contexts, and the next read is staged behind it. Each event
+  that can end a wait (a metadata word taken, a frame ended) lets every
+  parked read be staged once more, in turns with new reads.
+
+A parked read waits as long as its write takes and no longer, and reads of
+other slots pass it. A read taken during any frame's payload still waits for
+that frame's metadata word, because the slot is not known before it. That
+adds up to one frame's entry time, 44 cycles for a 1,400-byte frame and 281
+for a jumbo frame, to the retransmission path.
+
+A write that is given up also ends the wait. Its frame is reported as having
+no copy, but a read taken before the report is still issued and gets the
+slot's earlier contents. These fail the metadata check, unless a burst with
+the metadata word had been written with OKAY in an attempt that failed later.
+
+The memory interface checker asserts that no AR addresses a slot while a
+write of it that began before the slot's latest read has not ended. The
+``read_while_entering`` case of ``make test-mem_if`` holds a write at each of
+six places (payload words, metadata word, no free record, AW, W and B) with
+random DRAM latency, and checks that the read returns the new frame on its
+first attempt and that reads of other slots pass a parked one.
 
 Window tracker and frame state
 ------------------------------

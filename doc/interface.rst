@@ -783,8 +783,11 @@ A retransmission reads the frame's ``ceil((32 + length) / 32)`` beats back,
 split at 4 KB boundaries like the write. Each burst has its own ARID, and at
 most 16 bursts are outstanding, one per ID. An ID is reused only after the
 RLAST of its burst. Read data may return out of order between IDs, and
-``m_axi_rready`` is high outside reset. The block never reads a slot whose
-write has not yet completed with OKAY. A read waits for that write instead.
+``m_axi_rready`` is high outside reset. The block never reads a slot while a
+write of it that began before the retransmission was decided has not yet
+completed with OKAY. A read waits for that write instead, and reads of other
+slots do not wait behind it. A write that is given up (see DRAM errors) ends
+the wait as well.
 
 The returned metadata word must match the request in ``SEQ``, ``DEST`` and
 ``SLOT``. A frame that does not match is never sent and is handled as a read

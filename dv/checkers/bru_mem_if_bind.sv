@@ -6,8 +6,15 @@ bind bru_mem_if bru_mem_if_chk #(
 ) mem_if_chk (
     .clk               (clk),
     .rst               (rst),
+    .cfg_dram_base     (cfg_dram_base),
+    .cfg_slot_size_log2(cfg_slot_size_log2),
+    .s_frame_data_valid(s_frame_data_valid),
     .s_frame_data_ready(s_frame_data_ready),
+    .s_frame_desc_valid(s_frame_desc_valid),
     .s_frame_desc_ready(s_frame_desc_ready),
+    .s_frame_desc_slot (s_frame_desc[173:160]),
+    .s_read_valid      (s_read_valid),
+    .s_read_slot       (s_read_slot),
     .m_axi_awid        (m_axi_awid),
     .m_axi_awaddr      (m_axi_awaddr),
     .m_axi_awlen       (m_axi_awlen),
@@ -45,6 +52,7 @@ bind bru_mem_if bru_mem_if_chk #(
     .m_nocopy_ready    (m_nocopy_ready),
     .m_nocopy_fields   ({m_nocopy_dest, m_nocopy_pos, m_nocopy_slot}),
     .m_write_done_valid(m_write_done_valid),
+    .m_write_done_slot (m_write_done_slot),
     .write_pointer     (write_buffer.write_pointer_reg),
     .free_pointer      (write_buffer.free_pointer_reg),
     .frame_head        (write_buffer.frame_head_reg),
@@ -61,5 +69,7 @@ bind bru_mem_if bru_mem_if_chk #(
     .fresh_push        (read_issue.add_valid_reg),
     .fresh_space       (read_issue.fresh_queue.s_ready),
     .again_push        (read_issue.retry_valid),
-    .again_space       (read_issue.again_queue.s_ready)
+    .again_space       (read_issue.again_queue.s_ready),
+    .park_push         (read_issue.staged_park),
+    .park_space        (read_issue.park_queue.s_ready)
 );

@@ -1,4 +1,4 @@
-// AXI4 channel, burst, arbitration, queue and buffer assertions for bru_mem_if.
+// AXI4 channel, burst, arbitration, queue, buffer and read-after-write assertions for bru_mem_if.
 module bru_mem_if_chk #(
     parameter int WBUF_WORDS = 1024,
     parameter int WBUF_FRAMES = 32,
@@ -6,8 +6,15 @@ module bru_mem_if_chk #(
 ) (
     input logic                         clk,
     input logic                         rst,
+    input logic [                 39:0] cfg_dram_base,
+    input logic [                  3:0] cfg_slot_size_log2,
+    input logic                         s_frame_data_valid,
     input logic                         s_frame_data_ready,
+    input logic                         s_frame_desc_valid,
     input logic                         s_frame_desc_ready,
+    input logic [                 13:0] s_frame_desc_slot,
+    input logic                         s_read_valid,
+    input logic [                 13:0] s_read_slot,
     input logic [         AXI_ID_W-1:0] m_axi_awid,
     input logic [                 39:0] m_axi_awaddr,
     input logic [                  7:0] m_axi_awlen,
@@ -45,6 +52,7 @@ module bru_mem_if_chk #(
     input logic                         m_nocopy_ready,
     input logic [          5+14+14-1:0] m_nocopy_fields,
     input logic                         m_write_done_valid,
+    input logic [                 13:0] m_write_done_slot,
     // write buffer
     input logic [ $clog2(WBUF_WORDS):0] write_pointer,
     input logic [ $clog2(WBUF_WORDS):0] free_pointer,
@@ -64,7 +72,9 @@ module bru_mem_if_chk #(
     input logic                         fresh_push,
     input logic                         fresh_space,
     input logic                         again_push,
-    input logic                         again_space
+    input logic                         again_space,
+    input logic                         park_push,
+    input logic                         park_space
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -286,5 +296,96 @@ module bru_mem_if_chk #(
   again_queue_space :
   assert property (@(posedge clk) disable iff (rst) again_push |-> again_space)
   else $error("read retry queue overflow");
+
+  park_queue_space :
+  assert property (@(posedge clk) disable iff (rst) park_push |-> park_space)
+  else $error("parked read queue overflow");
+
+  // READS BEHIND WRITES
+  // A write of a slot starts with its first payload word taken, or with its metadata word
+  // offered when it has no payload, and ends with its write-done report (OKAY or given up).
+  // No AR may address a slot while a write of it that started before the slot's latest read
+  // was taken has not ended. A frame whose slot is not yet known is checked when its
+  // metadata word is taken, against the ARs issued for that slot since the frame started.
+  typedef struct {
+    int unsigned slot;
+    longint      start;
+  } write_t;
+  write_t      writes           [$];
+  longint      read_taken       [int unsigned];
+  longint      ar_issued        [int unsigned];
+  longint      now;
+  logic        frame_open;
+  longint      frame_start;
+  int unsigned ar_slot;
+  logic        ar_behind_write;
+  logic        desc_behind_read;
+  int unsigned desc_slot;
+
+  assign ar_slot   = int'((m_axi_araddr - cfg_dram_base) >> cfg_slot_size_log2);
+  assign desc_slot = int'(s_frame_desc_slot);
+
+  always_comb begin
+    ar_behind_write = 1'b0;
+    if (read_taken.exists(ar_slot)) begin
+      foreach (writes[index]) begin
+        if (writes[index].slot == ar_slot && writes[index].start < read_taken[ar_slot]) begin
+          ar_behind_write = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    automatic longint start = frame_open ? frame_start : now;
+    desc_behind_read = 1'b0;
+    if (s_frame_desc_valid && s_frame_desc_ready && read_taken.exists(desc_slot)) begin
+      if (ar_issued.exists(desc_slot)) begin
+        desc_behind_read = read_taken[desc_slot] > start &&
+            ar_issued[desc_slot] > read_taken[desc_slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      writes.delete();
+      read_taken.delete();
+      ar_issued.delete();
+      now <= 0;
+      frame_open <= 1'b0;
+      frame_start <= 0;
+    end else begin
+      now <= now + 1;
+      if (s_frame_desc_valid && s_frame_desc_ready) begin
+        automatic write_t entry;
+        entry.slot  = desc_slot;
+        entry.start = frame_open ? frame_start : now;
+        writes.push_back(entry);
+        frame_open <= 1'b0;
+      end else if (!frame_open && (s_frame_data_valid && s_frame_data_ready || s_frame_desc_valid))
+      begin
+        frame_open  <= 1'b1;
+        frame_start <= now;
+      end
+      if (m_write_done_valid) begin
+        automatic int found = -1;
+        foreach (writes[index]) begin
+          if (found < 0 && writes[index].slot == int'(m_write_done_slot)) found = index;
+        end
+        if (found >= 0) writes.delete(found);
+      end
+      if (s_read_valid && s_read_ready) read_taken[int'(s_read_slot)] = now;
+      if (m_axi_arvalid) ar_issued[ar_slot] = now;
+    end
+  end
+
+  read_after_write :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> !ar_behind_write)
+  else $error("AR for slot %0d while an earlier write of it has not ended", ar_slot);
+
+  read_before_slot_known :
+  assert property (@(posedge clk) disable iff (rst) !desc_behind_read)
+  else $error("AR for slot %0d issued before the earlier write of it was recorded", desc_slot);
 
 endmodule

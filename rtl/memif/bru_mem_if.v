@@ -212,6 +212,8 @@ module bru_mem_if #(
   wire [            BRU_DATA_W-1:0] word_data;
   wire [           WBUF_FRAMES-1:0] write_pending;
   wire [WBUF_FRAMES*BRU_SLOT_W-1:0] write_pending_slots;
+  wire                              write_entering;
+  wire                              write_entered;
 
   bru_mem_if_write_buffer #(
       .WORDS (WBUF_WORDS),
@@ -247,7 +249,9 @@ module bru_mem_if #(
       .word_address       (word_address),
       .word_data          (word_data),
       .write_pending      (write_pending),
-      .write_pending_slots(write_pending_slots)
+      .write_pending_slots(write_pending_slots),
+      .write_entering     (write_entering),
+      .write_entered      (write_entered)
   );
 
   // WRITE ISSUE
@@ -446,6 +450,9 @@ module bru_mem_if #(
       .retry_context      (retry_read_context),
       .write_pending      (write_pending),
       .write_pending_slots(write_pending_slots),
+      .write_entering     (write_entering),
+      .write_entered      (write_entered),
+      .write_ended        (done_valid),
       .start_valid        (start_valid),
       .start_context      (start_context),
       .start_bursts       (start_bursts),

@@ -36,6 +36,9 @@ module bru_mem_if_read_issue #(
     retry_context,
     write_pending,
     write_pending_slots,
+    write_entering,
+    write_entered,
+    write_ended,
     start_valid,
     start_context,
     start_bursts,
@@ -95,6 +98,7 @@ module bru_mem_if_read_issue #(
   localparam [1:0] AXI_BURST_INCR = 2'b01;
   localparam [WORD_ADDRESS_W-1:0] WORD_ONE = 1;
   localparam [NOCOPY_COUNT_W:0] HELD_LIMIT = NOCOPY_DEPTH;
+  localparam [CONTEXT_COUNT_W-1:0] ROUNDS_ONE = 1;
   // context RAM word
   localparam CONTEXT_DATA_W = BRU_AXI_ADDR_W + BRU_SLOT_W + BRU_DEST_W + BRU_SEQ_W +
       FRAME_WORDS_W + BRU_EPOCH_W + BRU_POS_W + BRU_RETRY_W + WORD_ADDRESS_W;
@@ -141,6 +145,9 @@ module bru_mem_if_read_issue #(
   input wire [CONTEXT_W-1:0] retry_context;
   input wire [WBUF_FRAMES-1:0] write_pending;
   input wire [WBUF_FRAMES*BRU_SLOT_W-1:0] write_pending_slots;
+  input wire write_entering;
+  input wire write_entered;
+  input wire write_ended;  // a write-buffer frame ended, OKAY or given up
   output wire start_valid;
   output wire [CONTEXT_W-1:0] start_context;
   output wire [BURSTS_W-1:0] start_bursts;
@@ -270,14 +277,57 @@ module bru_mem_if_read_issue #(
       .read_data    (context_data)
   );
 
+  // WRITES AHEAD OF A READ
+  // A read taken while a frame is entering the write buffer cannot know that frame's slot
+  // yet, so it is flagged until the frame's metadata word is taken. From then on the frame's
+  // record is visible to the slot compare below.
+  reg [CONTEXTS-1:0] entry_wait_reg;
+  integer flag;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entry_wait_reg <= {CONTEXTS{1'b0}};
+    end else begin
+      for (flag = 0; flag < CONTEXTS; flag = flag + 1) begin
+        if (write_entered) begin
+          entry_wait_reg[flag] <= 1'b0;
+        end else if (accept_valid && accept_context == flag[CONTEXT_W-1:0]) begin
+          entry_wait_reg[flag] <= write_entering;
+        end
+      end
+    end
+  end
+
+  // STAGED FRAME
+  // The next frame is read from the context RAM and checked against the write buffer while
+  // the current one issues its bursts.
+  reg load_pending_reg;
+  reg [CONTEXT_W-1:0] load_context_reg;
+  reg staged_valid_reg;
+  reg staged_checked_reg;
+  reg staged_clear_reg;
+  reg [CONTEXT_W-1:0] staged_context_reg;
+  reg [CONTEXT_DATA_W-1:0] staged_data_reg;
+  reg [BEATS_W-1:0] staged_page_reg;
+  reg [BURSTS_W-1:0] staged_bursts_reg;
+  reg write_hit;
+  integer record;
+  wire staged_move;
+
   // ISSUE QUEUES
-  // Both hold every context at most once, so neither overflows. Retries go first.
+  // Each holds every context at most once, so none overflows. Retries go first, then new
+  // reads and parked reads take turns.
   wire fresh_valid;
   wire [CONTEXT_W-1:0] fresh_context;
   wire again_valid;
   wire [CONTEXT_W-1:0] again_context;
+  wire park_valid;
+  wire [CONTEXT_W-1:0] park_context;
+  wire [CONTEXT_COUNT_W-1:0] park_count;
   wire load_fresh;
   wire load_again;
+  wire load_park;
+  wire staged_park;
 
   /* verilator lint_off PINCONNECTEMPTY */
   bru_fifo #(
@@ -309,28 +359,58 @@ module bru_mem_if_read_issue #(
       .m_data (again_context),
       .count  ()
   );
+
+  bru_fifo #(
+      .WIDTH(CONTEXT_W),
+      .DEPTH(CONTEXTS)
+  ) park_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(staged_park),
+      .s_ready(),
+      .s_data (staged_context_reg),
+      .m_valid(park_valid),
+      .m_ready(load_park),
+      .m_data (park_context),
+      .count  (park_count)
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // STAGED FRAME
-  // The next frame is read from the context RAM and checked against the write buffer while
-  // the current one issues its bursts.
-  reg load_pending_reg;
-  reg [CONTEXT_W-1:0] load_context_reg;
-  reg staged_valid_reg;
-  reg staged_checked_reg;
-  reg staged_clear_reg;
-  reg [CONTEXT_W-1:0] staged_context_reg;
-  reg [CONTEXT_DATA_W-1:0] staged_data_reg;
-  reg [BEATS_W-1:0] staged_page_reg;
-  reg [BURSTS_W-1:0] staged_bursts_reg;
-  reg write_hit;
-  integer record;
-  wire staged_move;
+  // PARKED READS
+  // A read that still has a write ahead of it leaves the staged place for the park queue, so
+  // reads of other slots go past it. Parked reads are checked again only after a frame has
+  // ended or been recorded, once each. The one more than the queue count covers a read
+  // checked before the event and parked after it.
+  reg [CONTEXT_COUNT_W-1:0] park_rounds_reg;
+  reg park_turn_reg;  // a parked read goes before a new one
 
-  assign load_again   = !staged_valid_reg && !load_pending_reg && again_valid;
-  assign load_fresh   = !staged_valid_reg && !load_pending_reg && !again_valid && fresh_valid;
-  assign load_read    = load_again || load_fresh;
-  assign load_context = load_again ? again_context : fresh_context;
+  wire park_ready = park_valid && park_rounds_reg != {CONTEXT_COUNT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      park_rounds_reg <= {CONTEXT_COUNT_W{1'b0}};
+      park_turn_reg   <= 1'b0;
+    end else begin
+      if (write_entered || write_ended) begin
+        park_rounds_reg <= park_count + ROUNDS_ONE;
+      end else if (load_park) begin
+        park_rounds_reg <= park_rounds_reg - ROUNDS_ONE;
+      end
+      if (load_park) begin
+        park_turn_reg <= 1'b0;
+      end else if (load_fresh) begin
+        park_turn_reg <= 1'b1;
+      end
+    end
+  end
+
+  // STAGED FRAME CHECK
+  wire load_free = !staged_valid_reg && !load_pending_reg;
+  assign load_again = load_free && again_valid;
+  assign load_park = load_free && !again_valid && park_ready && (!fresh_valid || park_turn_reg);
+  assign load_fresh = load_free && !again_valid && fresh_valid && !load_park;
+  assign load_read = load_again || load_park || load_fresh;
+  assign load_context = load_again ? again_context : load_park ? park_context : fresh_context;
 
   wire [BRU_SLOT_W-1:0] staged_slot = staged_data_reg[SLOT_LSB+:BRU_SLOT_W];
   wire [BRU_AXI_ADDR_W-1:0] loaded_address = context_data[ADDRESS_LSB+:BRU_AXI_ADDR_W];
@@ -341,7 +421,7 @@ module bru_mem_if_read_issue #(
   wire loaded_third = loaded_beats > loaded_page + PAGE_BEATS;
 
   always @* begin
-    write_hit = 1'b0;
+    write_hit = entry_wait_reg[staged_context_reg];
     for (record = 0; record < WBUF_FRAMES; record = record + 1) begin
       if (write_pending[record] && write_pending_slots[record*BRU_SLOT_W+:BRU_SLOT_W] == staged_slot)
       begin
@@ -360,10 +440,10 @@ module bru_mem_if_read_issue #(
       load_pending_reg <= load_read;
       if (load_pending_reg) begin
         staged_valid_reg <= 1'b1;
-      end else if (staged_move) begin
+      end else if (staged_move || staged_park) begin
         staged_valid_reg <= 1'b0;
       end
-      staged_checked_reg <= staged_valid_reg && !load_pending_reg && !staged_move;
+      staged_checked_reg <= staged_valid_reg && !load_pending_reg && !staged_move && !staged_park;
       staged_clear_reg   <= !write_hit;
     end
   end
@@ -421,6 +501,7 @@ module bru_mem_if_read_issue #(
   wire split_end = emit && split_fits;
   assign staged_move = staged_valid_reg && staged_checked_reg && staged_clear_reg &&
       (!split_valid_reg || split_end);
+  assign staged_park = staged_valid_reg && staged_checked_reg && !staged_clear_reg;
 
   wire [BRU_AXI_ADDR_W-1:0] split_address = split_data_reg[ADDRESS_LSB+:BRU_AXI_ADDR_W];
   wire [BRU_AXI_ADDR_W-1:0] burst_address = split_address |

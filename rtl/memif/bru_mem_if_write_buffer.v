@@ -33,7 +33,9 @@ module bru_mem_if_write_buffer #(
     word_address,
     word_data,
     write_pending,
-    write_pending_slots
+    write_pending_slots,
+    write_entering,
+    write_entered
 );
 
   // The shared definitions hold every field of the block and most are not used here.
@@ -102,6 +104,8 @@ module bru_mem_if_write_buffer #(
   output wire [BRU_DATA_W-1:0] word_data;
   output wire [FRAMES-1:0] write_pending;
   output wire [FRAMES*BRU_SLOT_W-1:0] write_pending_slots;
+  output wire write_entering;  // a frame is taken in part, its slot not yet recorded
+  output wire write_entered;  // that frame's metadata word is taken
 
   // FRAME INTAKE
   // Payload words go behind a word kept for the metadata word, which arrives last and is
@@ -339,9 +343,13 @@ module bru_mem_if_write_buffer #(
   end
 
   // WRITES IN PROGRESS
-  // A read of a slot waits while a record of that slot has not ended.
+  // A read of a slot waits while a record of that slot has not ended. The slot of a frame
+  // is known only from its metadata word, which comes last, so a frame with payload words
+  // taken or a metadata word offered is reported as entering until that word is taken.
   assign write_pending       = record_live_reg & ~record_done_reg;
   assign write_pending_slots = record_slot_reg;
+  assign write_entering      = frame_open || s_frame_desc_valid;
+  assign write_entered       = desc_accept;
 
   assign m_wbuf_room         = room_reg && !rst;
   assign new_valid           = frame_issue_reg != frame_ready_reg;

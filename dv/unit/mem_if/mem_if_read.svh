@@ -27,6 +27,7 @@ int reading_count[32];
 
 // slot state seen by the slave
 bit write_open[int];  // descriptor accepted, final OKAY not yet answered
+bit write_entering[int];  // payload word taken or descriptor offered, descriptor not yet taken
 bit stored_ok[int];  // the slot holds its latest frame
 
 // KNOBS (percent)
@@ -129,6 +130,9 @@ task automatic slave_take_ar(logic [3:0] axi_id, logic [39:0] address, int beats
   read_id = read_of_slot[slot];
   if (write_open.exists(slot) && write_open[slot]) begin
     fail($sformatf("read of slot %0d before its write completed", slot));
+  end
+  if (write_entering.exists(slot) && write_entering[slot]) begin
+    fail($sformatf("read of slot %0d while its frame is still entering the write buffer", slot));
   end
   if (offset == 0) begin
     int bursts = frame_bursts_from(address, rd_total_beats[read_id]);
@@ -311,7 +315,8 @@ task automatic drive_read(int slot, int port);
   rd_bursts_open[id] = 0;
   rd_next_offset[id] = 0;
   rd_skipped[id] = 1'b0;
-  rd_waited_write[id] = write_open.exists(slot) && write_open[slot];
+  rd_waited_write[id] = (write_open.exists(slot) && write_open[slot]) ||
+      (write_entering.exists(slot) && write_entering[slot]);
   read_of_slot[slot] = id;
   pending_read = id;
   s_read_valid   <= 1'b1;
@@ -500,6 +505,7 @@ task automatic read_model_reset();
   budget_busy = 0;
   directed_read_slot = -1;
   foreach (write_open[slot]) write_open[slot] = 1'b0;
+  foreach (write_entering[slot]) write_entering[slot] = 1'b0;
 endtask
 
 task automatic read_settle(int limit);

@@ -280,3 +280,150 @@ task automatic check_read_coverage();
   if (reads_dropped == 0) fail("no read was given up");
   if (first_cycle_reads == 0) fail("no read in the first cycle after reset");
 endtask
+
+function automatic int pick_free_stored();
+  int candidates[$];
+  foreach (slot_pool[index]) begin
+    int slot = slot_pool[index];
+    if (stored_ok.exists(slot) && stored_ok[slot] && !read_of_slot.exists(slot)) begin
+      candidates.push_back(slot);
+    end
+  end
+  if (candidates.size() == 0) return -1;
+  return candidates[$urandom_range(candidates.size() - 1)];
+endfunction
+
+// A read popped while its frame is still entering waits for that write, so its first attempt
+// returns the new frame and never the slot's older one. The write is held at six places:
+//   0  payload words partly taken
+//   1  every payload word taken, metadata word held back
+//   2  frame with no payload, metadata word offered while every buffer record is in use
+//   3  metadata word taken, AW held
+//   4  AW taken, W held
+//   5  W taken, B late
+// A read taken while a frame's payload is entering cannot know that frame's slot, so it waits
+// for the metadata word in any case. Once the slot is known, reads of other slots on the other
+// ports must go past the waiting one, which mode 4 checks.
+task automatic case_read_while_entering();
+  int waited_before = reads_waited_write;
+  int errors_before = read_errors_seen;
+  int expected_errors_before = read_errors_expected;
+  int rounds = 12;
+  phase_name = "read while entering";
+  p_err = 0;
+  p_read_err = 0;
+  p_gap = 0;
+  fill_slots(20000, 20, 280);
+  latency_low = 1;
+  latency_high = 200;
+  read_latency_low = 2;
+  read_latency_high = 213;
+  for (int round = 0; round < rounds; round++) begin
+    int mode = round % 6;
+    int port = $urandom_range(3);
+    int slot;
+    int id;
+    int others[$];
+    int waited;
+    phase_name = $sformatf("read while entering, mode %0d", mode);
+    payload_low  = 20;
+    payload_high = 280;
+    if (mode == 2) begin
+      // short frames that cannot be written take all but one record
+      p_awready = 0;
+      payload_low = 0;
+      payload_high = 2;
+      start_limit = WBUF_FRAMES - 1;
+      p_start = 100;
+      while (SLOTS_USED - slot_pool.size() != WBUF_FRAMES - 1 || source_state != 0) begin
+        @(posedge clk);
+      end
+      p_start = 0;
+      start_limit = SLOTS_USED;
+      payload_low = 0;
+      payload_high = 0;
+    end
+    if (mode == 3) p_awready = 0;
+    if (mode == 4) p_wready = 0;
+    if (mode == 5) begin
+      latency_low  = 300;
+      latency_high = 600;
+    end
+    slot = pick_free_stored();
+    if (slot < 0) begin
+      fail("no free slot holds an older frame");
+      break;
+    end
+    if (mode == 0) hold_before = $urandom_range(20, 2);
+    if (mode == 1) hold_before = 0;
+    directed_slot = slot;
+    p_start = 100;
+    while (directed_slot >= 0) @(posedge clk);
+    p_start = 0;
+    case (mode)
+      0: while (source_index != hold_before) @(posedge clk);
+      1: while (source_state != 2) @(posedge clk);
+      2: while (!(s_frame_desc_valid && !s_frame_desc_ready)) @(posedge clk);
+      default: while (!(write_open.exists(slot) && write_open[slot])) @(posedge clk);
+    endcase
+    id = next_read_id;
+    directed_read(slot, port);
+
+    // reads of other slots go past the waiting one
+    if (mode == 4) begin
+      for (int other_port = 0; other_port < 4; other_port++) begin
+        int other;
+        if (other_port == port) continue;
+        other = pick_readable();
+        if (other < 0) break;
+        others.push_back(other);
+        directed_read(other, other_port);
+      end
+      waited = 0;
+      while (waited < 20000) begin
+        bit open = 1'b0;
+        foreach (others[index]) if (read_of_slot.exists(others[index])) open = 1'b1;
+        if (!open) break;
+        @(posedge clk);
+        waited++;
+      end
+      foreach (others[index]) begin
+        if (read_of_slot.exists(others[index])) begin
+          fail($sformatf("read of slot %0d held behind the read of slot %0d", others[index], slot));
+        end
+      end
+    end
+    repeat (300) @(posedge clk);
+    if (mode == 2 && !(s_frame_desc_valid && !s_frame_desc_ready)) begin
+      fail("the metadata word was taken while every record was in use");
+    end
+    if (mode != 5 && (!read_of_slot.exists(slot) || rd_attempts[id] != 0)) begin
+      fail($sformatf("read of slot %0d issued while its write was held", slot));
+    end
+
+    // release the write
+    hold_before  = -1;
+    p_awready    = 100;
+    p_wready     = 100;
+    latency_low  = 1;
+    latency_high = 200;
+    settle(100000);
+    if (rd_attempts[id] != 1 || rd_failed[id] != 0) begin
+      fail($sformatf("slot %0d read %0d times before its new frame came back", slot,
+                     rd_attempts[id]));
+    end
+  end
+  payload_low  = 0;
+  payload_high = 280;
+  latency_low  = 2;
+  latency_high = 20;
+  if (read_errors_seen - errors_before != read_errors_expected - expected_errors_before) begin
+    fail($sformatf("%0d read errors with no failure planned", read_errors_seen - errors_before));
+  end
+  if (reads_waited_write - waited_before != rounds) begin
+    fail($sformatf("%0d of %0d reads were taken while their write was open",
+                   reads_waited_write - waited_before, rounds));
+  end
+  check_counts();
+  $display("CASE read_while_entering %s", (failure == "") ? "PASS" : "FAIL");
+endtask

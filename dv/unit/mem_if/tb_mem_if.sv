@@ -215,6 +215,8 @@ module tb_mem_if;
   int directed_slot = -1;  // next frame uses this slot when it is free
   bit error_exokay = 1'b0;  // planned failures answer EXOKAY, which is not OKAY
   bit force_both_unexpected = 1'b0;  // one B with a bad ID and one R beat in the same cycle
+  int hold_before = -1;  // frame word the source does not offer yet, 0 for the metadata word
+  int start_limit = SLOTS_USED;  // frames in flight at most before a new one starts
 
   // STATISTICS
   int unsigned cycle = 0;
@@ -412,6 +414,7 @@ module tb_mem_if;
     int index;
     logic [255:0] meta;
     if (slot_pool.size() == 0) return;
+    if (SLOTS_USED - slot_pool.size() >= start_limit) return;
     index = $urandom_range(slot_pool.size() - 1);
     if (directed_slot >= 0) begin
       index = -1;
@@ -447,6 +450,7 @@ module tb_mem_if;
     frames_sent++;
     if (payload == 0) begin
       source_state = 2;
+      write_entering[slot] = 1'b1;
       s_frame_desc_valid <= 1'b1;
       s_frame_desc       <= meta;
     end else begin
@@ -460,6 +464,7 @@ module tb_mem_if;
   task automatic source_cycle();
     if (source_state == 1 && s_frame_data_valid && !s_frame_data_ready) mid_frame_stalls++;
     if (s_frame_data_valid && s_frame_data_ready) begin
+      write_entering[source_slot] = 1'b1;
       source_index++;
       s_frame_data_valid <= 1'b0;
       if (source_index == frame_words[source_slot].size()) begin
@@ -469,6 +474,7 @@ module tb_mem_if;
     if (s_frame_desc_valid && s_frame_desc_ready) begin
       s_frame_desc_valid <= 1'b0;
       write_open[source_slot] = 1'b1;
+      write_entering[source_slot] = 1'b0;
       source_state = 0;
     end
     case (source_state)
@@ -482,7 +488,8 @@ module tb_mem_if;
       end
       1: begin
         if (!s_frame_data_valid || s_frame_data_ready) begin
-          if (source_index < frame_words[source_slot].size() && $urandom_range(99) >= p_gap) begin
+          if (source_index < frame_words[source_slot].size() && source_index != hold_before &&
+              $urandom_range(99) >= p_gap) begin
             s_frame_data_valid <= 1'b1;
             s_frame_data       <= frame_words[source_slot][source_index];
             s_frame_data_last  <= source_index == frame_words[source_slot].size() - 1;
@@ -491,7 +498,7 @@ module tb_mem_if;
       end
       default: begin
         if (!s_frame_desc_valid || s_frame_desc_ready) begin
-          if ($urandom_range(99) >= p_gap) begin
+          if (hold_before != 0 && $urandom_range(99) >= p_gap) begin
             s_frame_desc_valid <= 1'b1;
             s_frame_desc       <= frame_words[source_slot][0];
           end
@@ -599,6 +606,7 @@ module tb_mem_if;
     last_due = 0;
     source_state = 0;
     directed_slot = -1;
+    hold_before = -1;
   endtask
 
   int unsigned seed;
@@ -931,6 +939,9 @@ module tb_mem_if;
     end else if (only_case == "read_after_write") begin
       do_reset(2, 14);
       case_read_after_write();
+    end else if (only_case == "read_while_entering") begin
+      do_reset(2, 14);
+      case_read_while_entering();
     end else if (only_case == "full_load") begin
       do_reset(2, 14);
       case_full_load();
@@ -1038,6 +1049,7 @@ module tb_mem_if;
       case_random_reads();
       case_read_errors();
       case_read_after_write();
+      case_read_while_entering();
       case_full_load();
       case_retx_rate();
 
