@@ -5,6 +5,7 @@ module bru_loss_monitor_chk (
     input logic       m_replay_valid,
     input logic       m_replay_ready,
     input logic [4:0] m_replay_dest,
+    input logic       m_replay_restart,
     input logic       m_halt_valid,
     input logic       m_halt_ready,
     input logic [4:0] m_halt_dest,
@@ -12,6 +13,7 @@ module bru_loss_monitor_chk (
     input logic       m_failover_valid,
     input logic [4:0] m_failover_dest,
     input logic       m_session_valid,
+    input logic [4:0] m_session_dest,
     input logic       m_event_failover,
     input logic       m_event_halted,
     input logic       m_stat_backoff
@@ -22,6 +24,8 @@ module bru_loss_monitor_chk (
   assert property (@(posedge clk) disable iff (rst)
       m_replay_valid && !m_replay_ready |=> m_replay_valid && $stable(
       m_replay_dest
+  ) && $stable(
+      m_replay_restart
   ));
 
   halt_held :
@@ -32,17 +36,20 @@ module bru_loss_monitor_chk (
       m_halt_epoch
   ));
 
-  // FAILOVER FOLLOWS THE REPLAY
-  failover_after_replay :
+  // TAKE PULSES
+  failover_at_take :
   assert property (@(posedge clk) disable iff (rst)
-      m_replay_valid && m_replay_ready |=> m_failover_valid && (m_failover_dest == $past(
-      m_replay_dest
-  )));
+      m_replay_valid && m_replay_ready && !m_replay_restart |->
+      m_failover_valid && (m_failover_dest == m_replay_dest));
 
-  failover_only_after_replay :
-  assert property (@(posedge clk) disable iff (rst) m_failover_valid |-> $past(
-      m_replay_valid && m_replay_ready
-  ));
+  failover_only_at_take :
+  assert property (@(posedge clk) disable iff (rst)
+      m_failover_valid |-> m_replay_valid && m_replay_ready && !m_replay_restart);
+
+  session_at_every_take :
+  assert property (@(posedge clk) disable iff (rst)
+      (m_session_valid == (m_replay_valid && m_replay_ready)) &&
+      (!m_session_valid || (m_session_dest == m_replay_dest)));
 
   halted_after_halt :
   assert property (@(posedge clk) disable iff (rst) m_event_halted |-> $past(

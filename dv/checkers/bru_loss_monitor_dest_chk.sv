@@ -8,6 +8,7 @@ module bru_loss_monitor_dest_chk (
     input logic [15:0] row_rate_reg,
     input logic        replay_pending_reg,
     input logic        halt_pending_reg,
+    input logic        restart_pending_reg,
     input logic        lock_valid_reg,
     input logic        accept
 );
@@ -26,6 +27,9 @@ module bru_loss_monitor_dest_chk (
   // ONE OUTCOME PER REPORT
   replay_or_halt :
   assert property (@(posedge clk) disable iff (rst) !(replay_pending_reg && halt_pending_reg));
+
+  restart_replaces_failover :
+  assert property (@(posedge clk) disable iff (rst) !(replay_pending_reg && restart_pending_reg));
 
   accept_sets_lock :
   assert property (@(posedge clk) disable iff (rst) accept |=> lock_valid_reg);

@@ -10,6 +10,8 @@ module bru_loss_monitor #(
     cfg_dest_index,
     cfg_dest_enable,
     cfg_dest_standby_valid,
+    cfg_dest_restart,
+    cfg_dest_server_parity,
     cfg_dest_intake_rate,
     cfg_dest_loss_backoff,
     cfg_dest_loss_dead,
@@ -31,6 +33,7 @@ module bru_loss_monitor #(
     m_replay_valid,
     m_replay_ready,
     m_replay_dest,
+    m_replay_restart,
     m_halt_valid,
     m_halt_ready,
     m_halt_dest,
@@ -68,6 +71,8 @@ module bru_loss_monitor #(
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
   input wire cfg_dest_enable;
   input wire cfg_dest_standby_valid;
+  input wire cfg_dest_restart;
+  input wire cfg_dest_server_parity;
   input wire [RATE_W-1:0] cfg_dest_intake_rate;
   input wire [THRESHOLD_W-1:0] cfg_dest_loss_backoff;
   input wire [THRESHOLD_W-1:0] cfg_dest_loss_dead;
@@ -84,17 +89,18 @@ module bru_loss_monitor #(
   input wire [NUM_DESTS*TIME_W-1:0] s_dest_srtt;
   input wire [NUM_DESTS-1:0] s_dest_srtt_valid;
   output wire [NUM_DESTS*RATE_W-1:0] m_dest_intake_rate;
-  output reg m_failover_valid;
-  output reg [BRU_DEST_W-1:0] m_failover_dest;
+  output wire m_failover_valid;
+  output wire [BRU_DEST_W-1:0] m_failover_dest;
   output reg m_replay_valid;
   input wire m_replay_ready;
   output reg [BRU_DEST_W-1:0] m_replay_dest;
+  output reg m_replay_restart;
   output reg m_halt_valid;
   input wire m_halt_ready;
   output reg [BRU_DEST_W-1:0] m_halt_dest;
   output reg [BRU_EPOCH_W-1:0] m_halt_epoch;
-  output reg m_session_valid;
-  output reg [BRU_DEST_W-1:0] m_session_dest;
+  output wire m_session_valid;
+  output wire [BRU_DEST_W-1:0] m_session_dest;
   output reg m_event_failover;
   output reg m_event_halted;
   output reg m_stat_backoff;
@@ -109,6 +115,8 @@ module bru_loss_monitor #(
   reg [BRU_DEST_W-1:0] row_index_reg;
   reg row_enable_reg;
   reg row_standby_reg;
+  reg row_restart_reg;
+  reg row_parity_reg;
   reg [RATE_W-1:0] row_rate_reg;
   reg [THRESHOLD_W-1:0] row_backoff_reg;
   reg [THRESHOLD_W-1:0] row_dead_reg;
@@ -152,6 +160,8 @@ module bru_loss_monitor #(
     row_index_reg   <= cfg_dest_index;
     row_enable_reg  <= cfg_dest_enable;
     row_standby_reg <= cfg_dest_standby_valid;
+    row_restart_reg <= cfg_dest_restart;
+    row_parity_reg  <= cfg_dest_server_parity;
     row_rate_reg    <= cfg_dest_intake_rate;
     row_backoff_reg <= cfg_dest_loss_backoff;
     row_dead_reg    <= cfg_dest_loss_dead;
@@ -173,6 +183,8 @@ module bru_loss_monitor #(
   reg tick_hit_reg;
   reg row_enable_hit_reg;
   reg row_standby_hit_reg;
+  reg row_restart_hit_reg;
+  reg row_parity_hit_reg;
   reg [RATE_W-1:0] row_rate_hit_reg;
   reg [THRESHOLD_W-1:0] row_backoff_hit_reg;
   reg [THRESHOLD_W-1:0] row_dead_hit_reg;
@@ -222,6 +234,8 @@ module bru_loss_monitor #(
     dead_epoch_hit_reg  <= dead_epoch_reg;
     row_enable_hit_reg  <= row_enable_reg;
     row_standby_hit_reg <= row_standby_reg;
+    row_restart_hit_reg <= row_restart_reg;
+    row_parity_hit_reg  <= row_parity_reg;
     row_rate_hit_reg    <= row_rate_reg;
     row_backoff_hit_reg <= row_backoff_reg;
     row_dead_hit_reg    <= row_dead_reg;
@@ -230,17 +244,18 @@ module bru_loss_monitor #(
   end
 
   // DESTINATIONS
+  // A replay counts as offered from the cycle it is loaded until the cycle before its take.
+  wire [NUM_DESTS-1:0] replay_offered;
   wire [NUM_DESTS-1:0] replay_request;
+  wire [NUM_DESTS-1:0] restart_request;
   wire [NUM_DESTS-1:0] halt_request;
   wire [NUM_DESTS*BRU_EPOCH_W-1:0] halt_epoch;
   wire [NUM_DESTS-1:0] event_request;
   wire [NUM_DESTS-1:0] backoff_request;
-  wire [NUM_DESTS-1:0] session_request;
   wire [NUM_DESTS-1:0] replay_grant;
   wire [NUM_DESTS-1:0] halt_grant;
   wire [NUM_DESTS-1:0] event_grant;
   wire [NUM_DESTS-1:0] backoff_grant;
-  wire [NUM_DESTS-1:0] session_grant;
   wire replay_load;
   wire halt_load;
   wire replay_handshake = m_replay_valid && m_replay_ready;
@@ -250,6 +265,9 @@ module bru_loss_monitor #(
     for (d = 0; d < NUM_DESTS; d = d + 1) begin : dest
       localparam [BRU_DEST_W-1:0] INDEX = d;
 
+      assign replay_offered[d] = (m_replay_valid && !m_replay_ready && (m_replay_dest == INDEX)) ||
+          (replay_load && replay_grant[d]);
+
       bru_loss_monitor_dest monitor (
           .clk              (clk),
           .rst              (rst),
@@ -257,6 +275,8 @@ module bru_loss_monitor #(
           .row_write        (row_hit_reg[d]),
           .row_enable       (row_enable_hit_reg),
           .row_standby_valid(row_standby_hit_reg),
+          .row_restart      (row_restart_hit_reg),
+          .row_parity       (row_parity_hit_reg),
           .row_intake_rate  (row_rate_hit_reg),
           .row_loss_backoff (row_backoff_hit_reg),
           .row_loss_dead    (row_dead_hit_reg),
@@ -270,18 +290,18 @@ module bru_loss_monitor #(
           .dest_epoch       (epoch_reg[d*BRU_EPOCH_W+:BRU_EPOCH_W]),
           .dest_srtt        (srtt_reg[d*TIME_W+:TIME_W]),
           .dest_srtt_valid  (srtt_valid_reg[d]),
+          .replay_offered   (replay_offered[d]),
           .replay_taken     (replay_load && replay_grant[d]),
           .replay_done      (replay_handshake && (m_replay_dest == INDEX)),
           .halt_taken       (halt_load && halt_grant[d]),
           .event_taken      (event_grant[d]),
           .backoff_taken    (backoff_grant[d]),
-          .session_taken    (session_grant[d]),
           .replay_request   (replay_request[d]),
+          .restart_request  (restart_request[d]),
           .halt_request     (halt_request[d]),
           .halt_epoch       (halt_epoch[d*BRU_EPOCH_W+:BRU_EPOCH_W]),
           .event_request    (event_request[d]),
           .backoff_request  (backoff_request[d]),
-          .session_request  (session_request[d]),
           .intake_rate      (m_dest_intake_rate[d*RATE_W+:RATE_W])
       );
     end
@@ -315,9 +335,18 @@ module bru_loss_monitor #(
 
   always @(posedge clk) begin
     if (replay_load) begin
-      m_replay_dest <= replay_index;
+      m_replay_dest    <= replay_index;
+      m_replay_restart <= |(replay_grant & restart_request);
     end
   end
+
+  // TAKE PULSES
+  // Every take clears the estimator and fills the intake bucket, and only a failover's take
+  // swaps the address in control.
+  assign m_session_valid  = replay_handshake;
+  assign m_session_dest   = m_replay_dest;
+  assign m_failover_valid = replay_handshake && !m_replay_restart;
+  assign m_failover_dest  = m_replay_dest;
 
   // HALT REQUESTS
   wire [BRU_DEST_W-1:0] halt_index;
@@ -369,8 +398,6 @@ module bru_loss_monitor #(
   wire event_any;
   wire [BRU_DEST_W-1:0] backoff_index;
   wire backoff_any;
-  wire [BRU_DEST_W-1:0] session_index;
-  wire session_any;
 
   bru_rr_arbiter #(
       .COUNT(NUM_DESTS)
@@ -396,28 +423,12 @@ module bru_loss_monitor #(
       .grant_valid(backoff_any)
   );
 
-  bru_rr_arbiter #(
-      .COUNT(NUM_DESTS)
-  ) session_arbiter (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (session_request),
-      .advance    (session_any),
-      .grant      (session_grant),
-      .grant_index(session_index),
-      .grant_valid(session_any)
-  );
-
   always @(posedge clk) begin
     if (rst) begin
-      m_failover_valid <= 1'b0;
-      m_session_valid  <= 1'b0;
       m_event_failover <= 1'b0;
       m_event_halted   <= 1'b0;
       m_stat_backoff   <= 1'b0;
     end else begin
-      m_failover_valid <= replay_handshake;
-      m_session_valid  <= session_any;
       m_event_failover <= event_any;
       m_event_halted   <= halt_handshake;
       m_stat_backoff   <= backoff_any;
@@ -425,8 +436,6 @@ module bru_loss_monitor #(
   end
 
   always @(posedge clk) begin
-    m_failover_dest     <= m_replay_dest;
-    m_session_dest      <= session_index;
     m_stat_backoff_dest <= backoff_index;
   end
 

@@ -6,6 +6,8 @@ module bru_loss_monitor_dest (
     row_write,
     row_enable,
     row_standby_valid,
+    row_restart,
+    row_parity,
     row_intake_rate,
     row_loss_backoff,
     row_loss_dead,
@@ -19,18 +21,18 @@ module bru_loss_monitor_dest (
     dest_epoch,
     dest_srtt,
     dest_srtt_valid,
+    replay_offered,
     replay_taken,
     replay_done,
     halt_taken,
     event_taken,
     backoff_taken,
-    session_taken,
     replay_request,
+    restart_request,
     halt_request,
     halt_epoch,
     event_request,
     backoff_request,
-    session_request,
     intake_rate
 );
 
@@ -64,6 +66,8 @@ module bru_loss_monitor_dest (
   input wire row_write;
   input wire row_enable;
   input wire row_standby_valid;
+  input wire row_restart;
+  input wire row_parity;
   input wire [RATE_W-1:0] row_intake_rate;
   input wire [THRESHOLD_W-1:0] row_loss_backoff;
   input wire [THRESHOLD_W-1:0] row_loss_dead;
@@ -77,18 +81,18 @@ module bru_loss_monitor_dest (
   input wire [BRU_EPOCH_W-1:0] dest_epoch;
   input wire [TIME_W-1:0] dest_srtt;
   input wire dest_srtt_valid;
+  input wire replay_offered;
   input wire replay_taken;
   input wire replay_done;
   input wire halt_taken;
   input wire event_taken;
   input wire backoff_taken;
-  input wire session_taken;
   output wire replay_request;
+  output wire restart_request;
   output wire halt_request;
   output wire [BRU_EPOCH_W-1:0] halt_epoch;
   output wire event_request;
   output wire backoff_request;
-  output wire session_request;
   output wire [RATE_W-1:0] intake_rate;
 
   // ROW FIELDS
@@ -99,26 +103,34 @@ module bru_loss_monitor_dest (
   reg [THRESHOLD_W-1:0] dead_threshold_reg;
   reg [TIME_W-1:0] rto_min_reg;
 
-  // A row write that enables a DISABLED destination starts a session, and one that enables a
-  // HALTED destination restarts it. Both begin with a clear loss rate and the full intake rate.
-  // The state is the one seen when the row write reached the monitor, before the window
-  // applied it.
+  // A row write that enables a DISABLED destination starts a session with a clear loss rate
+  // and the full intake rate. The state is the one seen when the row write reached the
+  // monitor, before the window applied it.
   wire state_disabled = row_state == BRU_DEST_STATE_DISABLED;
   wire state_halted = row_state == BRU_DEST_STATE_HALTED;
   wire state_live = (dest_state == BRU_DEST_STATE_ACTIVE) || (dest_state == BRU_DEST_STATE_STANDBY);
   wire session_start = row_write && row_enable && state_disabled;
-  wire restart = row_write && row_enable && state_halted;
   wire session_stop = row_write && !row_enable;
-  wire clear = replay_done || session_start || restart;
+  wire clear = replay_done || session_start;
+
+  // RESTART REQUESTS
+  // The epoch seen here lags the window by the takes of this cycle and the one before. A
+  // flagged row names the parity of the epoch its restart will run under, so a row whose
+  // parity no longer fits is dropped: it was judged before a replay that is now taken or
+  // offered, and control writes the row again after such a failover.
+  reg replay_done_reg;
+  wire epoch_parity = dest_epoch[0] ^ replay_done ^ replay_done_reg ^ replay_offered;
+  wire restart = row_write && row_enable && row_restart && state_halted &&
+      (row_parity != epoch_parity);
 
   // DEAD REPORTS
   reg lock_valid_reg;
   reg [BRU_EPOCH_W-1:0] lock_epoch_reg;
   reg loss_dead_reg;
   reg replay_pending_reg;
+  reg restart_pending_reg;
   reg halt_pending_reg;
   reg event_pending_reg;
-  reg session_pending_reg;
 
   // A report counts only for the current epoch of a live destination, and only once per epoch,
   // which drops a second report that arrives before the window has seen the first.
@@ -139,10 +151,13 @@ module bru_loss_monitor_dest (
       lock_valid_reg        <= 1'b0;
       lock_epoch_reg        <= {BRU_EPOCH_W{1'b0}};
       replay_pending_reg    <= 1'b0;
+      restart_pending_reg   <= 1'b0;
       halt_pending_reg      <= 1'b0;
       event_pending_reg     <= 1'b0;
-      session_pending_reg   <= 1'b0;
+      replay_done_reg       <= 1'b0;
     end else begin
+      replay_done_reg <= replay_done;
+
       // row fields
       if (row_write) begin
         enable_reg            <= row_enable;
@@ -170,17 +185,17 @@ module bru_loss_monitor_dest (
 
       // handed on
       if (replay_taken) begin
-        replay_pending_reg <= 1'b0;
+        replay_pending_reg  <= 1'b0;
+        restart_pending_reg <= 1'b0;
       end
       if (halt_taken) begin
         halt_pending_reg <= 1'b0;
       end
 
-      // estimator clear at the replay and at a restart from HALTED
-      if (replay_done || restart) begin
-        session_pending_reg <= 1'b1;
-      end else if (session_taken) begin
-        session_pending_reg <= 1'b0;
+      // restart in place of a waiting failover
+      if (restart) begin
+        replay_pending_reg  <= 1'b0;
+        restart_pending_reg <= 1'b1;
       end
 
       // session boundaries
@@ -188,10 +203,10 @@ module bru_loss_monitor_dest (
       if (session_start) begin
         lock_valid_reg <= 1'b0;
       end
-      if (session_stop) begin
+      if (session_start || session_stop) begin
         replay_pending_reg  <= 1'b0;
+        restart_pending_reg <= 1'b0;
         halt_pending_reg    <= 1'b0;
-        session_pending_reg <= 1'b0;
       end
     end
   end
@@ -328,12 +343,12 @@ module bru_loss_monitor_dest (
   end
 
   // OUTPUTS
-  assign replay_request  = replay_pending_reg;
+  assign replay_request  = replay_pending_reg || restart_pending_reg;
+  assign restart_request = restart_pending_reg;
   assign halt_request    = halt_pending_reg;
   assign halt_epoch      = lock_epoch_reg;
   assign event_request   = event_pending_reg;
   assign backoff_request = backoff_pending_reg;
-  assign session_request = session_pending_reg;
   assign intake_rate     = rate_reg;
 
 endmodule

@@ -160,9 +160,11 @@ task automatic case_retry_dead();
   wait_cycles(20);
   if (dst[7].state != ST_HALTED) fail("retry_dead: destination did not halt");
 
-  // restart with a new server
-  row_write(7, 1, 0, 3125, 32, 128, 200);
+  // restart with a new server, under the epoch after 7
+  row_write(7, 1, 0, 3125, 32, 128, 200, 8'd0, 1, 1'b0);
   wait_cycles(100);
+  if (restarts_seen[7] != 1 || dst[7].state != ST_ACTIVE)
+    fail($sformatf("retry_dead: %0d restarts, state %0d", restarts_seen[7], dst[7].state));
   dead_report(7, 8'd7);
   dead_report(7, 8'd8);
   mark_cycles = 20;
@@ -282,6 +284,153 @@ task automatic case_disable_waiting();
   report_case("disable_waiting", errors_before);
 endtask
 
+// Halts a live destination the way the window does when a needed frame has no copy.
+task automatic window_halt(int d);
+  @(posedge clk);
+  dst[d].state = ST_HALTED;
+  wait_cycles(4);
+endtask
+
+// A restart of a HALTED destination: one replay flagged as a restart, the session pulse in its
+// take cycle, no failover pulse and no dead-report event, the loss rate cleared at the take,
+// and ACTIVE after the mark. Rows that are not restarts are ignored: a wrong parity, a live
+// destination, and an enable without the flag.
+task automatic case_restart();
+  int errors_before = errors;
+  int events_before;
+  srtt[20] = 10;
+  srtt_valid[20] = 1;
+  row_write(20, 1, 0, 3125, 0, 0, 200, 8'd10);
+  row_write(23, 1, 1, 3125, 0, 0, 200, 8'd30);
+  for (int k = 0; k < 40; k++) expiry_queue.push_back(20);
+  drain();
+  if (dut_loss[20] == 0) fail("restart: no loss before the halt");
+  dead_report(20, 8'd10);
+  wait_cycles(20);
+  if (dst[20].state != ST_HALTED) fail("restart: destination did not halt");
+  events_before = events_seen;
+
+  // ignored rows
+  row_write(20, 1, 0, 3125, 0, 0, 200, 8'd0, 1, 1'b0);
+  row_write(20, 1, 0, 3125, 0, 0, 200, 8'd0, 0, 1'b1);
+  row_write(23, 1, 1, 3125, 0, 0, 200, 8'd0, 1, 1'b1);
+  wait_cycles(20);
+  if (restarts_seen[20] != 0 || restarts_seen[23] != 0 || m_replay_valid)
+    fail("restart: a row that is not a restart was taken as one");
+
+  // the restart, held at the window first
+  replay_ready_percent = 0;
+  row_write(20, 1, 0, 2500, 0, 0, 200, 8'd0, 1, 1'b1);
+  wait_cycles(10);
+  if (!m_replay_valid || m_replay_dest != 5'd20 || !m_replay_restart)
+    fail("restart: no restart offered");
+  if (dut_loss[20] == 0) fail("restart: loss rate cleared before the take");
+  replay_ready_percent = 100;
+  wait_cycles(4);
+  if (restarts_seen[20] != 1) fail("restart: not taken");
+  if (dut_loss[20] != 0) fail("restart: loss rate not cleared at the take");
+  if (m_dest_intake_rate[20*16+:16] != 16'd2500)
+    fail($sformatf("restart: intake rate %0d after the take", m_dest_intake_rate[20*16+:16]));
+  wait_cycles(40);
+  if (dst[20].state != ST_ACTIVE || dst[20].epoch != 8'd11)
+    fail($sformatf("restart: state %0d epoch %0d after the mark", dst[20].state, dst[20].epoch));
+  if (events_seen != events_before) fail("restart: counted as a dead report");
+  check_outcomes("restart");
+  if (failovers_seen[20] != 0) fail("restart: failover pulse for a restart");
+  report_case("restart", errors_before);
+endtask
+
+// A restart replaces a failover still waiting in the monitor. A restart row that arrives
+// while the destination's failover is offered is dropped, because that failover moves the
+// epoch first, and the row written again with the next parity after the take restarts it.
+task automatic case_restart_replaces();
+  int errors_before = errors;
+  int offered;
+  int waiting;
+  logic [7:0] epoch_offered;
+  replay_ready_percent = 0;
+  row_write(24, 1, 1, 3125, 0, 0, 200, 8'd50);
+  row_write(25, 1, 1, 3125, 0, 0, 200, 8'd60);
+  @(negedge clk);
+  s_dead_valid <= 1'b1;
+  s_dead_dest  <= 5'd24;
+  s_dead_epoch <= 8'd50;
+  @(negedge clk);
+  s_dead_dest  <= 5'd25;
+  s_dead_epoch <= 8'd60;
+  @(negedge clk);
+  s_dead_valid <= 1'b0;
+  wait_cycles(20);
+  if (!m_replay_valid || m_replay_restart) fail("restart_replaces: no failover offered");
+  offered = m_replay_dest;
+  waiting = (offered == 24) ? 25 : 24;
+  window_halt(24);
+  window_halt(25);
+
+  // restart of the waiting one replaces its failover
+  row_write(waiting, 1, 0, 3125, 0, 0, 200, 8'd0, 1, !dst[waiting].epoch[0]);
+  if (replays_expected[waiting] != 0) fail("restart_replaces: model kept the failover");
+
+  // restart of the offered one is dropped
+  epoch_offered = dst[offered].epoch;
+  row_write(offered, 1, 0, 3125, 0, 0, 200, 8'd0, 1, !epoch_offered[0]);
+  wait_cycles(10);
+  if (restarts_expected[offered] != 0) fail("restart_replaces: model took the offered restart");
+  replay_ready_percent = 100;
+  wait_cycles(100);
+  if (replays_seen[offered] != 1 || restarts_seen[offered] != 0)
+    fail($sformatf(
+         "restart_replaces: offered destination %0d replays and %0d restarts",
+         replays_seen[offered],
+         restarts_seen[offered]
+         ));
+  if (dst[offered].state != ST_HALTED || dst[offered].epoch != epoch_offered + 8'd1)
+    fail("restart_replaces: failover of the halted destination changed its state");
+
+  // the row again, with the parity after the failover
+  row_write(offered, 1, 0, 3125, 0, 0, 200, 8'd0, 1, epoch_offered[0]);
+  wait_cycles(100);
+  check_outcomes("restart_replaces");
+  if (replays_seen[waiting] != 0 || restarts_seen[waiting] != 1)
+    fail($sformatf(
+         "restart_replaces: waiting destination %0d replays and %0d restarts",
+         replays_seen[waiting],
+         restarts_seen[waiting]
+         ));
+  if (restarts_seen[offered] != 1 || dst[offered].state != ST_ACTIVE ||
+      dst[offered].epoch != epoch_offered + 8'd2)
+    fail($sformatf(
+         "restart_replaces: offered destination %0d restarts, state %0d, epoch %0d",
+         restarts_seen[offered],
+         dst[offered].state,
+         dst[offered].epoch
+         ));
+  report_case("restart_replaces", errors_before);
+endtask
+
+// Clearing ENABLE drops a waiting restart, and a new session starts with nothing waiting.
+task automatic case_restart_disable();
+  int errors_before = errors;
+  replay_ready_percent = 0;
+  row_write(26, 1, 1, 3125, 0, 0, 200, 8'd90);
+  row_write(27, 1, 0, 3125, 0, 0, 200, 8'd91);
+  dead_report(26, 8'd90);
+  wait_cycles(10);
+  if (!m_replay_valid || m_replay_dest != 5'd26) fail("restart_disable: no failover offered");
+  window_halt(27);
+  row_write(27, 1, 0, 3125, 0, 0, 200, 8'd0, 1, 1'b0);
+  wait_cycles(10);
+  row_write(27, 0, 0, 3125, 0, 0, 200);
+  wait_cycles(10);
+  row_write(27, 1, 0, 3125, 0, 0, 200, 8'd95);
+  replay_ready_percent = 100;
+  wait_cycles(100);
+  check_outcomes("restart_disable");
+  if (restarts_seen[27] != 0 || replays_seen[27] != 0)
+    fail("restart_disable: a dropped restart was replayed");
+  report_case("restart_disable", errors_before);
+endtask
+
 task automatic run_cases(string only);
   if (only == "" || only == "multi_sample") begin
     case_multi_sample();
@@ -309,6 +458,18 @@ task automatic run_cases(string only);
   end
   if (only == "" || only == "disable_waiting") begin
     case_disable_waiting();
+    reset_block();
+  end
+  if (only == "" || only == "restart") begin
+    case_restart();
+    reset_block();
+  end
+  if (only == "" || only == "restart_replaces") begin
+    case_restart_replaces();
+    reset_block();
+  end
+  if (only == "" || only == "restart_disable") begin
+    case_restart_disable();
     reset_block();
   end
   if (only == "" || only == "reset_traffic") begin

@@ -28,6 +28,8 @@ module tb_loss_monitor;
   logic [             4:0] cfg_dest_index = '0;
   logic                    cfg_dest_enable = 1'b0;
   logic                    cfg_dest_standby_valid = 1'b0;
+  logic                    cfg_dest_restart = 1'b0;
+  logic                    cfg_dest_server_parity = 1'b0;
   logic [            15:0] cfg_dest_intake_rate = '0;
   logic [             7:0] cfg_dest_loss_backoff = '0;
   logic [             7:0] cfg_dest_loss_dead = '0;
@@ -49,6 +51,7 @@ module tb_loss_monitor;
   logic                    m_replay_valid;
   logic                    m_replay_ready = 1'b0;
   logic [             4:0] m_replay_dest;
+  logic                    m_replay_restart;
   logic                    m_halt_valid;
   logic                    m_halt_ready = 1'b0;
   logic [             4:0] m_halt_dest;
@@ -71,6 +74,8 @@ module tb_loss_monitor;
       .cfg_dest_index        (cfg_dest_index),
       .cfg_dest_enable       (cfg_dest_enable),
       .cfg_dest_standby_valid(cfg_dest_standby_valid),
+      .cfg_dest_restart      (cfg_dest_restart),
+      .cfg_dest_server_parity(cfg_dest_server_parity),
       .cfg_dest_intake_rate  (cfg_dest_intake_rate),
       .cfg_dest_loss_backoff (cfg_dest_loss_backoff),
       .cfg_dest_loss_dead    (cfg_dest_loss_dead),
@@ -92,6 +97,7 @@ module tb_loss_monitor;
       .m_replay_valid        (m_replay_valid),
       .m_replay_ready        (m_replay_ready),
       .m_replay_dest         (m_replay_dest),
+      .m_replay_restart      (m_replay_restart),
       .m_halt_valid          (m_halt_valid),
       .m_halt_ready          (m_halt_ready),
       .m_halt_dest           (m_halt_dest),
@@ -136,6 +142,7 @@ module tb_loss_monitor;
   } dest_t;
 
   dest_t dst[NUM_DESTS];
+  bit restart_waiting[NUM_DESTS];
   int srtt[NUM_DESTS];
   bit srtt_valid[NUM_DESTS];
   int replay_ready_percent = 100;
@@ -146,6 +153,9 @@ module tb_loss_monitor;
   int replays_expected[NUM_DESTS];
   int halts_expected[NUM_DESTS];
   int replays_seen[NUM_DESTS];
+  int restarts_expected[NUM_DESTS];
+  int restarts_seen[NUM_DESTS];
+  bit mark_restart[NUM_DESTS];
   int halts_seen[NUM_DESTS];
   int failovers_seen[NUM_DESTS];
   int sessions_seen[NUM_DESTS];
@@ -244,8 +254,11 @@ module tb_loss_monitor;
       replays_expected[d] = 0;
       halts_expected[d] = 0;
       replays_seen[d] = 0;
+      restarts_expected[d] = 0;
+      restarts_seen[d] = 0;
       halts_seen[d] = 0;
       failovers_seen[d] = 0;
+      restart_waiting[d] = 0;
       sessions_seen[d] = 0;
       sessions_expected[d] = 0;
       backoffs_seen[d] = 0;
@@ -287,23 +300,45 @@ module tb_loss_monitor;
       if (s_dead_valid) model_report(int'(s_dead_dest), s_dead_epoch);
 
       // window side of the replay and the halt
+      // A failover's mark ends in STANDBY and a restart's in ACTIVE. A failover taken while
+      // the destination is HALTED leaves it HALTED.
       for (int d = 0; d < NUM_DESTS; d++) begin
         if (dst[d].state == ST_DEAD) begin
           if (dst[d].mark_left > 0) dst[d].mark_left--;
-          else dst[d].state = ST_STANDBY;
+          else dst[d].state = mark_restart[d] ? ST_ACTIVE : ST_STANDBY;
         end
       end
       if (m_replay_valid && m_replay_ready) begin
         int d;
         d = m_replay_dest;
-        replays_seen[d]++;
+        if (m_replay_restart) begin
+          restarts_seen[d]++;
+          restart_waiting[d] = 0;
+        end
+        else replays_seen[d]++;
         if (!dst[d].enable) fail($sformatf("replay of disabled destination %0d", d));
+        if (!m_session_valid || m_session_dest != m_replay_dest)
+          fail($sformatf("no session pulse in the take cycle of destination %0d", d));
+        if (m_failover_valid != !m_replay_restart ||
+            (m_failover_valid && m_failover_dest != m_replay_dest))
+          fail($sformatf(
+               "failover pulse %0d in the take cycle of destination %0d, restart %0d",
+               m_failover_valid,
+               d,
+               m_replay_restart
+               ));
         dst[d].epoch++;
-        dst[d].state = ST_DEAD;
-        dst[d].mark_left = mark_cycles;
+        if (m_replay_restart || dst[d].state != ST_HALTED) begin
+          dst[d].state = ST_DEAD;
+          dst[d].mark_left = mark_cycles;
+          mark_restart[d] = m_replay_restart;
+        end
         exact[d] = 0;
         model_clear(d);
         settle_until[d] = cycle + 8;
+      end else begin
+        if (m_session_valid) fail("session pulse without a take");
+        if (m_failover_valid) fail("failover pulse without a take");
       end
       if (m_halt_valid && m_halt_ready) begin
         int d;
@@ -456,13 +491,19 @@ module tb_loss_monitor;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // A restart row names the parity of the epoch it restarts under. The model expects a restart
+  // when the destination is HALTED and the parity is that of the epoch after every replay of
+  // the destination already taken or offered.
   task automatic row_write(int d, bit enable, bit standby, int rate = 3125, int backoff = 32,
-                           int dead = 128, int rto_min = 200, logic [7:0] epoch = 8'd0);
+                           int dead = 128, int rto_min = 200, logic [7:0] epoch = 8'd0,
+                           bit restart = 0, bit parity = 0);
     @(negedge clk);
     cfg_dest_we            <= 1'b1;
     cfg_dest_index         <= 5'(d);
     cfg_dest_enable        <= enable;
     cfg_dest_standby_valid <= standby;
+    cfg_dest_restart       <= restart;
+    cfg_dest_server_parity <= parity;
     cfg_dest_intake_rate   <= 16'(rate);
     cfg_dest_loss_backoff  <= 8'(backoff);
     cfg_dest_loss_dead     <= 8'(dead);
@@ -477,16 +518,19 @@ module tb_loss_monitor;
       model_clear(d);
       rate_seen[d] = rate;
       ticks_since_step[d] = 0;
-    end else if (enable && dst[d].state == ST_HALTED) begin
-      dst[d].state = ST_DEAD;
-      dst[d].epoch++;
-      dst[d].mark_left = mark_cycles;
-      model_clear(d);
-      sessions_expected[d]++;
-      rate_seen[d] = rate;
-      ticks_since_step[d] = 0;
-      exact[d] = 0;
+    end else if (enable && restart && dst[d].state == ST_HALTED) begin
+      bit offered;
+      offered = m_replay_valid && m_replay_dest == 5'(d);
+      if (parity == !(dst[d].epoch[0] ^ offered) && restart_waiting[d] == 0) begin
+        restarts_expected[d]++;
+        restart_waiting[d] = 1;
+        if (!offered && replays_expected[d] > replays_seen[d]) replays_expected[d]--;
+      end
     end else if (!enable) begin
+      if (restart_waiting[d] && !(m_replay_valid && m_replay_dest == 5'(d))) begin
+        restarts_expected[d]--;
+        restart_waiting[d] = 0;
+      end
       dst[d].state = ST_DISABLED;
     end
     dst[d].enable = enable;
@@ -496,7 +540,8 @@ module tb_loss_monitor;
     dst[d].dead_threshold = dead;
     dst[d].rto_min = rto_min;
     @(negedge clk);
-    cfg_dest_we <= 1'b0;
+    cfg_dest_we      <= 1'b0;
+    cfg_dest_restart <= 1'b0;
   endtask
 
   task automatic dead_report(int d, logic [7:0] epoch);
@@ -561,13 +606,21 @@ module tb_loss_monitor;
              failovers_seen[d],
              replays_seen[d]
              ));
-      if (sessions_seen[d] != replays_seen[d] + sessions_expected[d])
+      if (sessions_seen[d] != replays_seen[d] + restarts_seen[d])
         fail($sformatf(
              "%s: destination %0d %0d session pulses, expected %0d",
              where,
              d,
              sessions_seen[d],
-             replays_seen[d] + sessions_expected[d]
+             replays_seen[d] + restarts_seen[d]
+             ));
+      if (restarts_seen[d] != restarts_expected[d])
+        fail($sformatf(
+             "%s: destination %0d %0d restarts, expected %0d",
+             where,
+             d,
+             restarts_seen[d],
+             restarts_expected[d]
              ));
       if (backoffs_seen[d] < decreases_seen[d])
         fail($sformatf(
