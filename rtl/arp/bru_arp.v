@@ -73,7 +73,10 @@ module bru_arp #(
 
   input wire clk;
   input wire rst;
+  // The ARP timers run on the microsecond count alone.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire s_tick;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BRU_TIME_W-1:0] s_time_us;
   input wire [PORTS-1:0] cfg_port_enable;
   input wire [PORTS*MAC_ADDR_W-1:0] cfg_port_mac;
@@ -276,7 +279,6 @@ module bru_arp #(
   ) table_unit (
       .clk                   (clk),
       .rst                   (rst),
-      .s_tick                (s_tick),
       .s_time_us             (s_time_us),
       .cfg_port_enable       (cfg_port_enable),
       .cfg_arp_retry_us      (cfg_arp_retry_us),

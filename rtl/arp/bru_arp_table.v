@@ -1,10 +1,9 @@
-// ARP table of the server and standby addresses of every destination, with its timer scan.
+// ARP table of the server and standby addresses of every destination, with its timer walk.
 module bru_arp_table #(
     parameter NUM_DESTS = 32
 ) (
     clk,
     rst,
-    s_tick,
     s_time_us,
     cfg_port_enable,
     cfg_arp_retry_us,
@@ -45,35 +44,33 @@ module bru_arp_table #(
   localparam MAC_ADDR_W = 48;
   localparam IP_W = 32;
   localparam DEST_INDEX_W = $clog2(NUM_DESTS);
-  localparam ENTRIES = 2 * NUM_DESTS;  // entry 2 d is the server of d, 2 d + 1 its standby
+  localparam ENTRIES = 2 * NUM_DESTS;  // entries 2 d and 2 d + 1 hold the two addresses of d
   localparam ENTRY_W = DEST_INDEX_W + 1;
   localparam STATE_W = 3;
   localparam ATTEMPT_W = 4;
-  localparam MS_TICK_W = 10;
   localparam CONFIG_W = 16;
+  localparam REFRESH_US_W = CONFIG_W + 10;
+  localparam TIMER_W = ATTEMPT_W + BRU_TIME_W;
+  localparam SLOTS = 64;
+  localparam SLOT_W = 6;
 
   // ENTRY STATES
   localparam [STATE_W-1:0] STATE_OFF = 3'd0;  // disabled, or a static address
   localparam [STATE_W-1:0] STATE_START = 3'd1;  // first request goes out at the next visit
-  localparam [STATE_W-1:0] STATE_PROBE = 3'd2;  // request sent, deadline in microseconds
-  localparam [STATE_W-1:0] STATE_RESOLVED = 3'd3;  // refresh deadline in milliseconds
-  localparam [STATE_W-1:0] STATE_HOLD = 3'd4;  // attempts failed, next round in milliseconds
+  localparam [STATE_W-1:0] STATE_PROBE = 3'd2;  // request sent, retry deadline
+  localparam [STATE_W-1:0] STATE_RESOLVED = 3'd3;  // refresh deadline
+  localparam [STATE_W-1:0] STATE_HOLD = 3'd4;  // attempts failed, next round at the deadline
 
   localparam [ATTEMPT_W-1:0] ATTEMPT_ONE = 4'd1;
   localparam [ATTEMPT_W-1:0] ATTEMPT_ZERO = 4'd0;
   localparam [CONFIG_W-1:0] CONFIG_ZERO = 16'd0;
   localparam [CONFIG_W-1:0] CONFIG_ONE = 16'd1;
-  localparam [MS_TICK_W-1:0] MS_TICK_LAST = 10'd999;
-  localparam [MS_TICK_W-1:0] MS_TICK_ZERO = 10'd0;
-  localparam [MS_TICK_W-1:0] MS_TICK_ONE = 10'd1;
-  localparam [BRU_TIME_W-1:0] TIME_ONE = 1;
   localparam [ENTRY_W-1:0] ENTRY_ONE = 1;
-  localparam [DEST_INDEX_W-1:0] DEST_ONE = 1;
+  localparam [SLOT_W-1:0] SLOT_ONE = 1;
   localparam [MAC_ADDR_W-1:0] MAC_ZERO = 48'd0;
 
   input wire clk;
   input wire rst;
-  input wire s_tick;
   input wire [BRU_TIME_W-1:0] s_time_us;
   input wire [PORTS-1:0] cfg_port_enable;
   input wire [CONFIG_W-1:0] cfg_arp_retry_us;
@@ -104,48 +101,43 @@ module bru_arp_table #(
   output wire m_err_arp_fail;
   output wire [BRU_DEST_W-1:0] m_err_arp_fail_dest;
 
-  // TIME BASES
-  // Deadlines are formed a cycle ahead from the current time, and an entry is due once the
-  // time has passed its deadline, so a wait is never shorter than its setting.
-  reg [MS_TICK_W-1:0] ms_tick_reg;
-  reg [BRU_TIME_W-1:0] time_ms_reg;
+  // TIME BASE
+  // Every deadline is in microseconds, so a refresh restarted at a later walk visit still falls
+  // within the millisecond of its reply. An entry is due once the time has passed its deadline.
+  reg [CONFIG_W-1:0] refresh_ms_reg;
+  reg [REFRESH_US_W-1:0] refresh_kilo_reg;  // 1,008 x REFRESH_MS
+  reg [REFRESH_US_W-1:0] refresh_eighth_reg;  // 8 x REFRESH_MS
+  reg [REFRESH_US_W-1:0] refresh_us_reg;
   reg [BRU_TIME_W-1:0] retry_deadline_reg;
   reg [BRU_TIME_W-1:0] refresh_deadline_reg;
   reg [ATTEMPT_W-1:0] attempts_reg;
 
   wire [CONFIG_W-1:0] retry_us = cfg_arp_retry_us == CONFIG_ZERO ? CONFIG_ONE : cfg_arp_retry_us;
-  wire [CONFIG_W-1:0] refresh_ms = cfg_arp_refresh_ms == CONFIG_ZERO ? CONFIG_ONE :
-      cfg_arp_refresh_ms;
+  wire [REFRESH_US_W-1:0] refresh_ms_wide = {{(REFRESH_US_W - CONFIG_W) {1'b0}}, refresh_ms_reg};
 
   always @(posedge clk) begin
-    if (rst) begin
-      ms_tick_reg <= MS_TICK_ZERO;
-      time_ms_reg <= {BRU_TIME_W{1'b0}};
-    end else if (s_tick) begin
-      if (ms_tick_reg == MS_TICK_LAST) begin
-        ms_tick_reg <= MS_TICK_ZERO;
-        time_ms_reg <= time_ms_reg + TIME_ONE;
-      end else begin
-        ms_tick_reg <= ms_tick_reg + MS_TICK_ONE;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
+    refresh_ms_reg <= cfg_arp_refresh_ms == CONFIG_ZERO ? CONFIG_ONE : cfg_arp_refresh_ms;
+    refresh_kilo_reg <= (refresh_ms_wide << 10) - (refresh_ms_wide << 4);
+    refresh_eighth_reg <= refresh_ms_wide << 3;
+    refresh_us_reg <= refresh_kilo_reg - refresh_eighth_reg;
     retry_deadline_reg <= s_time_us + {{(BRU_TIME_W - CONFIG_W) {1'b0}}, retry_us};
-    refresh_deadline_reg <= time_ms_reg + {{(BRU_TIME_W - CONFIG_W) {1'b0}}, refresh_ms};
+    refresh_deadline_reg <= s_time_us + {{(BRU_TIME_W - REFRESH_US_W) {1'b0}}, refresh_us_reg};
     attempts_reg <= cfg_arp_attempts == ATTEMPT_ZERO ? ATTEMPT_ONE : cfg_arp_attempts;
   end
 
   // ENTRIES
+  // Only what a reply compare or a row write needs at once is kept in flops. Timers, attempt
+  // counts and MACs are in RAM and are changed by the walk alone, except a static MAC that a
+  // row write stores directly.
   reg [STATE_W-1:0] state_reg[0:ENTRIES-1];
-  reg known_reg[0:ENTRIES-1];
-  reg static_reg[0:ENTRIES-1];
-  reg [ATTEMPT_W-1:0] attempt_reg[0:ENTRIES-1];
-  reg [BRU_TIME_W-1:0] deadline_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] known_reg;
+  reg [ENTRIES-1:0] static_reg;
+  reg [ENTRIES-1:0] learn_reg;  // a reply MAC waits in reply slot learn_slot_reg
+  reg [ENTRIES-1:0] restart_reg;  // the refresh timer restarts at the next visit
+  reg [SLOT_W-1:0] learn_slot_reg[0:ENTRIES-1];
   reg [BRU_PORT_W-1:0] port_reg[0:ENTRIES-1];
   reg [IP_W-1:0] ip_reg[0:ENTRIES-1];
-  reg [MAC_ADDR_W-1:0] mac_reg[0:ENTRIES-1];
+  reg [NUM_DESTS-1:0] flip_reg;  // the server of d is entry 2 d + 1
   reg [NUM_DESTS-1:0] pending_reg;  // an update of the server MAC is to be sent
   reg [NUM_DESTS-1:0] stale_reg;  // the server MAC became known and is not yet sent
 
@@ -182,69 +174,78 @@ module bru_arp_table #(
     row_done_dest_reg <= row_dest_reg;
   end
 
-  wire [ENTRY_W-1:0] row_server = {row_dest_reg, 1'b0};
-  wire [ENTRY_W-1:0] row_standby = {row_dest_reg, 1'b1};
+  // A failover commit moves the server role to the standby entry instead of copying its MAC,
+  // and the old server entry takes the new standby address.
+  wire row_flip = flip_reg[row_dest_reg];
+  wire [ENTRY_W-1:0] row_server = {row_dest_reg, row_flip};
+  wire [ENTRY_W-1:0] row_standby = {row_dest_reg, !row_flip};
   wire server_known = known_reg[row_server];
   wire standby_known = known_reg[row_standby];
-  wire [MAC_ADDR_W-1:0] standby_mac = mac_reg[row_standby];
   wire server_static = row_server_mac_reg != MAC_ZERO;
   wire standby_static = row_standby_mac_reg != MAC_ZERO;
   wire server_same = row_server_ip_reg == ip_reg[row_server] &&
       row_port_reg == port_reg[row_server] && !static_reg[row_server];
-  // A failover writes the standby address as the server address, and the standby MAC is kept.
-  wire server_swap = row_server_ip_reg == ip_reg[row_standby] &&
+  wire server_swap = !server_static && !server_same && row_server_ip_reg == ip_reg[row_standby] &&
       row_port_reg == port_reg[row_standby] && standby_known;
-  wire standby_same = row_standby_ip_reg == ip_reg[row_standby] &&
-      row_port_reg == port_reg[row_standby] && !static_reg[row_standby];
+  wire row_next_flip = row_flip ^ server_swap;
+  wire [ENTRY_W-1:0] new_standby = {row_dest_reg, !row_next_flip};
+  wire standby_same = row_standby_ip_reg == ip_reg[new_standby] &&
+      row_port_reg == port_reg[new_standby] && !static_reg[new_standby];
+  wire standby_write_mac = row_standby_valid_reg && standby_static;
   wire [STATE_W-1:0] server_kept_state = !row_enable_reg ? STATE_OFF :
       (state_reg[row_server] == STATE_OFF ? STATE_START : state_reg[row_server]);
   wire [STATE_W-1:0] standby_kept_state = !row_enable_reg ? STATE_OFF :
-      (state_reg[row_standby] == STATE_OFF ? STATE_START : state_reg[row_standby]);
+      (state_reg[new_standby] == STATE_OFF ? STATE_START : state_reg[new_standby]);
   wire [STATE_W-1:0] fresh_state = row_enable_reg ? STATE_START : STATE_OFF;
   wire [STATE_W-1:0] swap_state = row_enable_reg ? STATE_RESOLVED : STATE_OFF;
 
   reg server_next_known;
   reg server_next_static;
-  reg server_write_mac;
-  reg [MAC_ADDR_W-1:0] server_next_mac;
+  reg server_next_learn;
+  reg server_next_restart;
   reg [STATE_W-1:0] server_next_state;
   reg server_next_pending;
   reg server_next_stale;
   reg standby_next_known;
   reg standby_next_static;
+  reg standby_next_learn;
+  reg standby_next_restart;
   reg [STATE_W-1:0] standby_next_state;
 
   always @* begin
-    server_write_mac = 1'b0;
-    server_next_mac = row_server_mac_reg;
-    server_next_static = 1'b0;
+    server_next_static  = 1'b0;
+    server_next_learn   = 1'b0;
+    server_next_restart = 1'b0;
     server_next_pending = 1'b0;
-    server_next_stale = 1'b0;
+    server_next_stale   = 1'b0;
     if (server_static) begin
-      server_next_known = 1'b1;
-      server_next_static = 1'b1;
-      server_write_mac = 1'b1;
-      server_next_state = STATE_OFF;
+      server_next_known   = 1'b1;
+      server_next_static  = 1'b1;
+      server_next_state   = STATE_OFF;
       server_next_pending = 1'b1;
-      server_next_stale = !server_known || stale_reg[row_dest_reg];
+      server_next_stale   = !server_known || stale_reg[row_dest_reg];
     end else if (server_same) begin
       server_next_known   = server_known;
+      server_next_learn   = learn_reg[row_server];
+      server_next_restart = restart_reg[row_server];
       server_next_state   = server_kept_state;
       server_next_pending = pending_reg[row_dest_reg];
       server_next_stale   = stale_reg[row_dest_reg];
     end else if (server_swap) begin
-      server_next_known = 1'b1;
-      server_write_mac = 1'b1;
-      server_next_mac = standby_mac;
-      server_next_state = swap_state;
+      server_next_known   = 1'b1;
+      server_next_learn   = learn_reg[row_standby];
+      server_next_restart = 1'b1;
+      server_next_state   = swap_state;
       server_next_pending = 1'b1;
-      server_next_stale = !server_known || stale_reg[row_dest_reg];
+      server_next_stale   = !server_known || stale_reg[row_dest_reg];
     end else begin
       server_next_known = 1'b0;
       server_next_state = fresh_state;
     end
 
-    standby_next_static = 1'b0;
+    standby_next_static  = 1'b0;
+    standby_next_learn   = 1'b0;
+    standby_next_restart = 1'b0;
     if (!row_standby_valid_reg) begin
       standby_next_known = 1'b0;
       standby_next_state = STATE_OFF;
@@ -253,21 +254,42 @@ module bru_arp_table #(
       standby_next_static = 1'b1;
       standby_next_state  = STATE_OFF;
     end else if (standby_same) begin
-      standby_next_known = standby_known;
-      standby_next_state = standby_kept_state;
+      standby_next_known   = known_reg[new_standby];
+      standby_next_learn   = learn_reg[new_standby];
+      standby_next_restart = restart_reg[new_standby];
+      standby_next_state   = standby_kept_state;
     end else begin
       standby_next_known = 1'b0;
       standby_next_state = fresh_state;
     end
   end
 
+  // Static MACs go straight to the MAC RAM of their entry, ahead of the walk.
+  reg [1:0] row_mac_write;
+  reg [MAC_ADDR_W-1:0] row_mac_data[0:1];
+  integer side;
+
+  always @* begin
+    for (side = 0; side < 2; side = side + 1) begin
+      if (row_next_flip == side[0]) begin
+        row_mac_write[side] = row_valid_reg && server_static;
+        row_mac_data[side]  = row_server_mac_reg;
+      end else begin
+        row_mac_write[side] = row_valid_reg && standby_write_mac;
+        row_mac_data[side]  = row_standby_mac_reg;
+      end
+    end
+  end
+
   // REPLY MATCH
   // Every live entry compares its address with the reply, and the matches are applied in the
   // next cycle. Entries of a row written in either cycle are left alone, because the match
-  // may have used the old address.
+  // may have used the old address. The MAC is parked in a reply slot, and each matching entry
+  // takes it from there at its next visit.
   reg reply_apply_reg;
   reg [ENTRIES-1:0] reply_match_reg;
   reg [MAC_ADDR_W-1:0] reply_mac_reg;
+  reg [SLOT_W-1:0] reply_slot_reg;
   reg [ENTRIES-1:0] reply_match;
   reg [ENTRIES-1:0] row_mask;
   integer match_entry;
@@ -292,82 +314,170 @@ module bru_arp_table #(
   end
 
   wire [ENTRIES-1:0] reply_hit = reply_apply_reg ? (reply_match_reg & ~row_mask) : {ENTRIES{1'b0}};
+  wire reply_learn = |reply_hit;
 
-  // SCAN
-  // The pointer visits one entry per cycle: read, deadline compare, then action. A row write or
-  // a reply that touches the entry on its way through cancels the action, and the entry is
-  // looked at again on the next round, 2 x NUM_DESTS cycles later.
-  reg [ENTRY_W-1:0] scan_pointer_reg;
-  reg scan1_valid_reg;
-  reg scan1_cancel_reg;
-  reg [ENTRY_W-1:0] scan1_entry_reg;
-  reg [STATE_W-1:0] scan1_state_reg;
-  reg [ATTEMPT_W-1:0] scan1_attempt_reg;
-  reg [BRU_TIME_W-1:0] scan1_deadline_reg;
-  reg [BRU_PORT_W-1:0] scan1_port_reg;
-  reg [IP_W-1:0] scan1_ip_reg;
-  reg scan2_valid_reg;
-  reg scan2_cancel_reg;
-  reg scan2_due_reg;
-  reg [ENTRY_W-1:0] scan2_entry_reg;
-  reg [STATE_W-1:0] scan2_state_reg;
-  reg [ATTEMPT_W-1:0] scan2_attempt_reg;
-  reg [BRU_PORT_W-1:0] scan2_port_reg;
-  reg [IP_W-1:0] scan2_ip_reg;
+  // Slots are taken in turn. A parser hands over at most one frame per eight cycles, so 64
+  // slots last well over one walk round.
+  always @(posedge clk) begin
+    if (rst) begin
+      reply_slot_reg <= {SLOT_W{1'b0}};
+    end else if (reply_learn) begin
+      reply_slot_reg <= reply_slot_reg + SLOT_ONE;
+    end
+  end
 
-  wire [BRU_TIME_W-1:0] scan1_now = scan1_state_reg == STATE_PROBE ? s_time_us : time_ms_reg;
-  wire [BRU_TIME_W-1:0] scan1_left = scan1_deadline_reg - scan1_now;
-  wire scan1_due = scan1_left[BRU_TIME_W-1];
+  // WALK
+  // The pointer visits one entry per cycle: timer read, deadline compare with the MAC and slot
+  // reads, then action. A row write or a reply that touches the entry after its timer read
+  // cancels the action, and the entry is looked at again 2 x NUM_DESTS cycles later.
+  reg [ENTRY_W-1:0] walk_pointer_reg;
+  reg walk1_valid_reg;
+  reg [ENTRY_W-1:0] walk1_entry_reg;
+  reg walk2_valid_reg;
+  reg walk2_cancel_reg;
+  reg walk2_due_reg;
+  reg [ENTRY_W-1:0] walk2_entry_reg;
+  reg [ATTEMPT_W-1:0] walk2_attempt_reg;
+  wire [TIMER_W-1:0] timer_read_data;
+  wire [MAC_ADDR_W-1:0] mac_read_data[0:1];
+  wire [MAC_ADDR_W-1:0] slot_read_data;
 
   wire [ENTRIES-1:0] row_touch = row_valid_reg ?
-      ({{(ENTRIES - 2) {1'b0}}, 2'b11} << row_server) : {ENTRIES{1'b0}};
+      ({{(ENTRIES - 2) {1'b0}}, 2'b11} << {row_dest_reg, 1'b0}) : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] touched = row_touch | reply_hit;
+
+  wire [ATTEMPT_W-1:0] walk1_attempt = timer_read_data[TIMER_W-1-:ATTEMPT_W];
+  wire [BRU_TIME_W-1:0] walk1_deadline = timer_read_data[BRU_TIME_W-1:0];
+  wire [BRU_TIME_W-1:0] walk1_left = walk1_deadline - s_time_us;
 
   always @(posedge clk) begin
     if (rst) begin
-      scan_pointer_reg <= {ENTRY_W{1'b0}};
-      scan1_valid_reg  <= 1'b0;
-      scan2_valid_reg  <= 1'b0;
+      walk_pointer_reg <= {ENTRY_W{1'b0}};
+      walk1_valid_reg  <= 1'b0;
+      walk2_valid_reg  <= 1'b0;
     end else begin
-      scan_pointer_reg <= scan_pointer_reg + ENTRY_ONE;
-      scan1_valid_reg  <= 1'b1;
-      scan2_valid_reg  <= scan1_valid_reg;
+      walk_pointer_reg <= walk_pointer_reg + ENTRY_ONE;
+      walk1_valid_reg  <= 1'b1;
+      walk2_valid_reg  <= walk1_valid_reg;
     end
-    scan1_cancel_reg <= touched[scan_pointer_reg];
-    scan1_entry_reg <= scan_pointer_reg;
-    scan1_state_reg <= state_reg[scan_pointer_reg];
-    scan1_attempt_reg <= attempt_reg[scan_pointer_reg];
-    scan1_deadline_reg <= deadline_reg[scan_pointer_reg];
-    scan1_port_reg <= port_reg[scan_pointer_reg];
-    scan1_ip_reg <= ip_reg[scan_pointer_reg];
-
-    scan2_cancel_reg <= scan1_cancel_reg || touched[scan1_entry_reg];
-    scan2_due_reg <= scan1_due;
-    scan2_entry_reg <= scan1_entry_reg;
-    scan2_state_reg <= scan1_state_reg;
-    scan2_attempt_reg <= scan1_attempt_reg;
-    scan2_port_reg <= scan1_port_reg;
-    scan2_ip_reg <= scan1_ip_reg;
+    walk1_entry_reg <= walk_pointer_reg;
+    walk2_cancel_reg <= touched[walk1_entry_reg];
+    walk2_due_reg <= walk1_left[BRU_TIME_W-1];
+    walk2_entry_reg <= walk1_entry_reg;
+    walk2_attempt_reg <= walk1_attempt;
   end
 
-  // SCAN ACTION
-  wire scan_live = scan2_valid_reg && !scan2_cancel_reg && !touched[scan2_entry_reg];
-  wire scan_port_enabled = cfg_port_enable[scan2_port_reg];
-  wire scan_slot_free = !s_request_busy[scan2_port_reg];
-  wire scan_off = scan2_state_reg == STATE_OFF;
-  wire scan_start = scan2_state_reg == STATE_START;
-  wire scan_probe = scan2_state_reg == STATE_PROBE;
-  wire scan_exhausted = scan2_attempt_reg >= attempts_reg;
+  // WALK ACTION
+  // A pending reply MAC or timer restart is applied first and sends nothing. Its MAC write
+  // yields to a static MAC of a row write in the same RAM, and the entry waits a round.
+  wire [DEST_INDEX_W-1:0] walk_dest = walk2_entry_reg[ENTRY_W-1:1];
+  wire walk_side = walk2_entry_reg[0];
+  wire walk_live = walk2_valid_reg && !walk2_cancel_reg && !touched[walk2_entry_reg];
+  wire walk_learn = learn_reg[walk2_entry_reg];
+  wire walk_restart = restart_reg[walk2_entry_reg];
+  wire walk_blocked = walk_learn && row_mac_write[walk_side];
+  wire walk_apply = walk_live && (walk_learn || walk_restart) && !walk_blocked;
+  wire walk_server = walk_side == flip_reg[walk_dest];
+  wire walk_update = walk_live && !walk_blocked && walk_server && pending_reg[walk_dest];
+  wire [MAC_ADDR_W-1:0] walk_mac = walk_learn ? slot_read_data : mac_read_data[walk_side];
+
+  wire scan_live = walk_live && !walk_learn && !walk_restart;
+  wire [STATE_W-1:0] scan_state = state_reg[walk2_entry_reg];
+  wire [BRU_PORT_W-1:0] scan_port = port_reg[walk2_entry_reg];
+  wire scan_port_enabled = cfg_port_enable[scan_port];
+  wire scan_slot_free = !s_request_busy[scan_port];
+  wire scan_off = scan_state == STATE_OFF;
+  wire scan_start = scan_state == STATE_START;
+  wire scan_probe = scan_state == STATE_PROBE;
+  wire scan_exhausted = walk2_attempt_reg >= attempts_reg;
   wire scan_pause = scan_live && !scan_off && !scan_start && !scan_port_enabled;
-  wire scan_fail = scan_live && scan_port_enabled && scan_probe && scan2_due_reg && scan_exhausted;
+  wire scan_fail = scan_live && scan_port_enabled && scan_probe && walk2_due_reg && scan_exhausted;
   wire scan_send = scan_live && scan_port_enabled && scan_slot_free &&
-      (scan_start || (scan2_due_reg && !scan_off && !(scan_probe && scan_exhausted)));
-  wire [ATTEMPT_W-1:0] scan_next_attempt = scan_probe ? scan2_attempt_reg + ATTEMPT_ONE :
+      (scan_start || (walk2_due_reg && !scan_off && !(scan_probe && scan_exhausted)));
+  wire [ATTEMPT_W-1:0] scan_next_attempt = scan_probe ? walk2_attempt_reg + ATTEMPT_ONE :
       ATTEMPT_ONE;
-  wire [DEST_INDEX_W-1:0] scan_dest = scan2_entry_reg[ENTRY_W-1:1];
+
+  // TIMER RAM
+  reg timer_write;
+  reg [TIMER_W-1:0] timer_write_data;
+
+  always @* begin
+    timer_write = 1'b1;
+    timer_write_data = {walk2_attempt_reg, refresh_deadline_reg};
+    if (walk_apply || scan_fail) begin
+      timer_write_data = {walk_apply ? walk2_attempt_reg : ATTEMPT_ZERO, refresh_deadline_reg};
+    end else if (scan_send) begin
+      timer_write_data = {scan_next_attempt, retry_deadline_reg};
+    end else begin
+      timer_write = 1'b0;
+    end
+  end
+
+  bru_ram_1r1w #(
+      .WIDTH      (TIMER_W),
+      .DEPTH      (ENTRIES),
+      .FORCE_MACRO(1)
+  ) timer_ram (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (timer_write),
+      .write_address(walk2_entry_reg),
+      .write_data   (timer_write_data),
+      .read_enable  (1'b1),
+      .read_address (walk_pointer_reg),
+      .read_data    (timer_read_data)
+  );
+
+  // MAC RAMS
+  // One RAM per side of the entry pair, so a row write stores both static MACs in one cycle.
+  wire [1:0] mac_write;
+  wire [MAC_ADDR_W-1:0] mac_write_data[0:1];
+  wire walk_mac_write = walk_apply && walk_learn;
+
+  genvar ram_side;
+  generate
+    for (ram_side = 0; ram_side < 2; ram_side = ram_side + 1) begin : mac_side
+      localparam [0:0] SIDE = ram_side;
+
+      assign mac_write[ram_side] = row_mac_write[ram_side] || (walk_mac_write && walk_side == SIDE);
+      assign mac_write_data[ram_side] = row_mac_write[ram_side] ? row_mac_data[ram_side] :
+          slot_read_data;
+
+      bru_ram_1r1w #(
+          .WIDTH      (MAC_ADDR_W),
+          .DEPTH      (NUM_DESTS),
+          .FORCE_MACRO(1)
+      ) mac_ram (
+          .clk          (clk),
+          .rst          (rst),
+          .write_enable (mac_write[ram_side]),
+          .write_address(row_mac_write[ram_side] ? row_dest_reg : walk_dest),
+          .write_data   (mac_write_data[ram_side]),
+          .read_enable  (1'b1),
+          .read_address (walk1_entry_reg[ENTRY_W-1:1]),
+          .read_data    (mac_read_data[ram_side])
+      );
+    end
+  endgenerate
+
+  // REPLY SLOT RAM
+  bru_ram_1r1w #(
+      .WIDTH      (MAC_ADDR_W),
+      .DEPTH      (SLOTS),
+      .FORCE_MACRO(1)
+  ) slot_ram (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (reply_learn),
+      .write_address(reply_slot_reg),
+      .write_data   (reply_mac_reg),
+      .read_enable  (1'b1),
+      .read_address (learn_slot_reg[walk1_entry_reg]),
+      .read_data    (slot_read_data)
+  );
 
   // ENTRY UPDATE
-  // A row write goes before a reply, and a reply before the scan.
+  // A row write goes before a reply, and a reply before the walk.
   integer entry;
 
   always @(posedge clk) begin
@@ -376,30 +486,37 @@ module bru_arp_table #(
         state_reg[entry]   <= STATE_OFF;
         known_reg[entry]   <= 1'b0;
         static_reg[entry]  <= 1'b0;
-        attempt_reg[entry] <= ATTEMPT_ZERO;
+        learn_reg[entry]   <= 1'b0;
+        restart_reg[entry] <= 1'b0;
       end else if (row_touch[entry]) begin
-        if (entry[0]) begin
-          state_reg[entry]  <= standby_next_state;
-          known_reg[entry]  <= standby_next_known;
-          static_reg[entry] <= standby_next_static;
+        if (entry[0] == row_next_flip) begin
+          state_reg[entry]   <= server_next_state;
+          known_reg[entry]   <= server_next_known;
+          static_reg[entry]  <= server_next_static;
+          learn_reg[entry]   <= server_next_learn;
+          restart_reg[entry] <= server_next_restart;
         end else begin
-          state_reg[entry]  <= server_next_state;
-          known_reg[entry]  <= server_next_known;
-          static_reg[entry] <= server_next_static;
+          state_reg[entry]   <= standby_next_state;
+          known_reg[entry]   <= standby_next_known;
+          static_reg[entry]  <= standby_next_static;
+          learn_reg[entry]   <= standby_next_learn;
+          restart_reg[entry] <= standby_next_restart;
         end
       end else if (reply_hit[entry]) begin
         state_reg[entry] <= STATE_RESOLVED;
         known_reg[entry] <= 1'b1;
-      end else if (scan2_entry_reg == entry[ENTRY_W-1:0]) begin
-        if (scan_pause) begin
+        learn_reg[entry] <= 1'b1;
+      end else if (walk2_entry_reg == entry[ENTRY_W-1:0]) begin
+        if (walk_apply) begin
+          learn_reg[entry]   <= 1'b0;
+          restart_reg[entry] <= 1'b0;
+        end else if (scan_pause) begin
           state_reg[entry] <= STATE_START;
         end else if (scan_fail) begin
-          state_reg[entry]   <= STATE_HOLD;
-          known_reg[entry]   <= 1'b0;
-          attempt_reg[entry] <= ATTEMPT_ZERO;
+          state_reg[entry] <= STATE_HOLD;
+          known_reg[entry] <= 1'b0;
         end else if (scan_send) begin
-          state_reg[entry]   <= STATE_PROBE;
-          attempt_reg[entry] <= scan_next_attempt;
+          state_reg[entry] <= STATE_PROBE;
         end
       end
     end
@@ -408,39 +525,22 @@ module bru_arp_table #(
   always @(posedge clk) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       if (row_touch[entry]) begin
-        if (entry[0]) begin
-          ip_reg[entry] <= row_standby_ip_reg;
-          if (standby_static) begin
-            mac_reg[entry] <= row_standby_mac_reg;
-          end
-        end else begin
+        if (entry[0] == row_next_flip) begin
           ip_reg[entry] <= row_server_ip_reg;
-          if (server_write_mac) begin
-            mac_reg[entry] <= server_next_mac;
-          end
-          if (server_swap) begin
-            deadline_reg[entry] <= refresh_deadline_reg;
-          end
+        end else begin
+          ip_reg[entry] <= row_standby_ip_reg;
         end
         port_reg[entry] <= row_port_reg;
-      end else if (reply_hit[entry]) begin
-        mac_reg[entry] <= reply_mac_reg;
-        deadline_reg[entry] <= refresh_deadline_reg;
-      end else if (scan2_entry_reg == entry[ENTRY_W-1:0]) begin
-        if (scan_fail) begin
-          deadline_reg[entry] <= refresh_deadline_reg;
-        end else if (scan_send) begin
-          deadline_reg[entry] <= retry_deadline_reg;
-        end
+      end
+      if (reply_hit[entry]) begin
+        learn_slot_reg[entry] <= reply_slot_reg;
       end
     end
   end
 
   // SERVER MAC UPDATES
-  // A rotating pointer sends one pending update per cycle. The MAC is read when it is sent,
-  // and a change in that cycle leaves the update pending, so the last MAC always goes out.
-  // Resolved is held low until a newly known MAC has been sent.
-  reg [DEST_INDEX_W-1:0] update_pointer_reg;
+  // The walk sends a pending update when it visits the server entry, with the MAC it read or
+  // the one it takes from a reply slot. Resolved is held low until a newly known MAC is sent.
   reg update_valid_reg;
   reg [DEST_INDEX_W-1:0] update_dest_reg;
   reg [MAC_ADDR_W-1:0] update_mac_reg;
@@ -450,24 +550,24 @@ module bru_arp_table #(
   reg [NUM_DESTS-1:0] update_clear;
   integer dest;
 
-  wire update_send = pending_reg[update_pointer_reg];
-
   always @* begin
     for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin
-      pending_set[dest] = reply_hit[2*dest];
-      stale_set[dest] = reply_hit[2*dest] && !known_reg[2*dest];
-      update_clear[dest] = update_send && update_pointer_reg == dest[DEST_INDEX_W-1:0];
+      pending_set[dest] = reply_hit[2*dest+flip_reg[dest]];
+      stale_set[dest] = pending_set[dest] && !known_reg[2*dest+flip_reg[dest]];
+      update_clear[dest] = walk_update && walk_dest == dest[DEST_INDEX_W-1:0];
     end
   end
 
   always @(posedge clk) begin
     for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin
       if (rst) begin
+        flip_reg[dest]    <= 1'b0;
         pending_reg[dest] <= 1'b0;
         stale_reg[dest]   <= 1'b0;
-      end else if (row_touch[2*dest]) begin
-        pending_reg[dest] <= server_next_pending && !(update_clear[dest] && server_same);
-        stale_reg[dest]   <= server_next_stale && !(update_clear[dest] && server_same);
+      end else if (row_valid_reg && row_dest_reg == dest[DEST_INDEX_W-1:0]) begin
+        flip_reg[dest]    <= row_next_flip;
+        pending_reg[dest] <= server_next_pending;
+        stale_reg[dest]   <= server_next_stale;
       end else if (pending_set[dest]) begin
         pending_reg[dest] <= 1'b1;
         stale_reg[dest]   <= stale_reg[dest] || stale_set[dest];
@@ -480,14 +580,12 @@ module bru_arp_table #(
 
   always @(posedge clk) begin
     if (rst) begin
-      update_pointer_reg <= {DEST_INDEX_W{1'b0}};
-      update_valid_reg   <= 1'b0;
+      update_valid_reg <= 1'b0;
     end else begin
-      update_pointer_reg <= update_pointer_reg + DEST_ONE;
-      update_valid_reg   <= update_send;
+      update_valid_reg <= walk_update;
     end
-    update_dest_reg <= update_pointer_reg;
-    update_mac_reg  <= mac_reg[{update_pointer_reg, 1'b0}];
+    update_dest_reg <= walk_dest;
+    update_mac_reg  <= walk_mac;
   end
 
   always @(posedge clk) begin
@@ -495,7 +593,7 @@ module bru_arp_table #(
       if (rst) begin
         resolved_reg[dest] <= 1'b0;
       end else begin
-        resolved_reg[dest] <= known_reg[2*dest] && !stale_reg[dest];
+        resolved_reg[dest] <= known_reg[2*dest+flip_reg[dest]] && !stale_reg[dest];
       end
     end
   end
@@ -515,15 +613,14 @@ module bru_arp_table #(
       fail_valid_reg   <= 1'b0;
     end else begin
       request_stat_reg <= scan_send;
-      reply_stat_reg   <= |reply_hit;
+      reply_stat_reg   <= reply_learn;
       fail_valid_reg   <= scan_fail;
     end
-    fail_dest_reg <= scan_dest;
+    fail_dest_reg <= walk_dest;
   end
 
-  assign m_request_valid = scan_send ? ({{(PORTS - 1) {1'b0}}, 1'b1} << scan2_port_reg) :
-      {PORTS{1'b0}};
-  assign m_request_ip = scan2_ip_reg;
+  assign m_request_valid = scan_send ? ({{(PORTS - 1) {1'b0}}, 1'b1} << scan_port) : {PORTS{1'b0}};
+  assign m_request_ip = ip_reg[walk2_entry_reg];
   assign m_mac_update_valid = update_valid_reg;
   assign m_mac_update_dest = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, update_dest_reg};
   assign m_mac_update_mac = update_mac_reg;

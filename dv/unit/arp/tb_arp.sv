@@ -12,6 +12,11 @@ module tb_arp;
   localparam int RATE = 4;
   localparam int SCAN_CYCLES = 2 * NUM_DESTS;
   localparam int SETTLE = 8;  // cycles a row write may take to show
+  localparam int LATE_CYCLES = 2 * NUM_DESTS + 4;  // a request or failure may come this much late
+  // a failure is due ATTEMPTS retry times after the first request, each up to 1 us and
+  // LATE_CYCLES late
+  localparam int FAIL_CYCLES = ATTEMPTS * (RETRY_US + 1) * TICK_CYCLES +
+      (ATTEMPTS + 1) * LATE_CYCLES + SETTLE;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam bit [47:0] RESET_REQUESTER = 48'h0200_00fa_0000;
 
@@ -137,6 +142,8 @@ module tb_arp;
   int answers_seen[PORTS];
   int requests_seen[PORTS];
   int stat_request, stat_reply, stat_answered, stat_limited;
+  int host_replies = 0;  // well-formed replies injected, gratuitous ones too
+  longint last_reply_at = -1000;
   longint cycle = 0;
   int reply_delay = 30;
   bit loose_answers = 0;  // back-to-back flood, where any of the requests may be answered
@@ -305,6 +312,8 @@ module tb_arp;
       replied_changed_at[key] = cycle;
     end
     replied_mac[key] = mac;
+    host_replies++;
+    last_reply_at = cycle;
     for (int d = 0; d < NUM_DESTS; d++) begin
       if (swap_valid[d] && swap_key[d] == key) begin
         swap_valid[d] = 0;
@@ -511,6 +520,13 @@ module tb_arp;
     end
   endtask
 
+  // No reply is on its way to the counter.
+  task automatic replies_quiet();
+    while (cycle - last_reply_at < 16 || rx_queue[0].size() + rx_queue[1].size() +
+           rx_queue[2].size() + rx_queue[3].size() != 0 || s_arp_valid != 0)
+      @(posedge clk);
+  endtask
+
   task automatic idle(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -582,7 +598,7 @@ module tb_arp;
     longint round_end;
     add_host(3, server_ip_of(10), server_mac_of(10), 0, 1);
     write_row(10, make_row(1, 3, server_ip_of(10)));
-    idle((ATTEMPTS * RETRY_US + 4) * TICK_CYCLES + 2 * SCAN_CYCLES);
+    idle(FAIL_CYCLES);
     if (fail_count[10] != fails + 1) fail($sformatf("resolution_failure: %0d failures", fail_count[10] - fails));
     check_retry_gaps(key, 0, ATTEMPTS, "resolution_failure");
     if (request_times[key].size() != ATTEMPTS)
@@ -674,7 +690,7 @@ module tb_arp;
     add_host(3, server_ip_of(24), server_mac_of(24), 0, 1);
     write_row(14, make_row(1, 3, server_ip_of(14), 0, 1, server_ip_of(24)));
     wait_resolved(14, 1, 3000, "standby_failover");
-    idle((ATTEMPTS * RETRY_US + 4) * TICK_CYCLES + 2 * SCAN_CYCLES);
+    idle(FAIL_CYCLES);
     if (fail_count[14] != 1) fail($sformatf("standby_failover: %0d standby failures", fail_count[14]));
     host_silent[key_of(3, server_ip_of(24))] = 0;
     write_row(14, make_row(1, 3, server_ip_of(24)));
@@ -764,7 +780,9 @@ module tb_arp;
     add_host(1, server_ip_of(20), server_mac_of(20), 0, 1);
     write_row(20, make_row(1, 1, server_ip_of(20)));
     idle(200);
-    replies = stat_reply;
+    // refresh replies of other rows go on, so the count is taken between them
+    replies_quiet();
+    replies = stat_reply - host_replies;
     // multicast and zero sender addresses
     inject(1, arp_frame(port_mac(1), 48'h0300_0000_0001, 2, 48'h0300_0000_0001, server_ip_of(20),
                         port_mac(1), port_ip(1)));
@@ -786,8 +804,10 @@ module tb_arp;
     inject(1, frame);
     replied_mac[key_of(1, server_ip_of(20))] = server_mac_of(20);
     wait_resolved(20, 1, 200, "shared_and_malformed");
-    idle(2);
-    if (stat_reply != replies + 1) fail($sformatf("shared_and_malformed: %0d replies counted", stat_reply - replies));
+    replies_quiet();
+    if (stat_reply - host_replies != replies + 1)
+      fail($sformatf("shared_and_malformed: %0d replies counted, %0d expected",
+                     stat_reply - replies, host_replies + 1));
     $display("shared_and_malformed: done");
   endtask
 
