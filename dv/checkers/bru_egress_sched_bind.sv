@@ -40,5 +40,11 @@ bind bru_egress_sched bru_egress_sched_chk #(
     .retx_charge_push   (charge.retx_queue.s_valid),
     .retx_charge_room   (charge.retx_queue.s_ready),
     .lead               (tags.m_lead),
-    .tick_waiting       (intake.tick_wait_reg)
+    .tick_waiting       (intake.tick_wait_reg),
+    .unsent_push        (done_frame),
+    .unsent_room        (unsent_queue.s_ready),
+    .credit_back        (credit_valid_reg),
+    .unsent_valid       (unsent_valid),
+    .refill_valid       (refill_valid_reg),
+    .refill_dest        (refill_dest_reg)
 );

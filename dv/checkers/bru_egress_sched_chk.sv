@@ -41,7 +41,13 @@ module bru_egress_sched_chk #(
     input logic                              retx_charge_push,
     input logic                              retx_charge_room,
     input logic [          NUM_DESTS*32-1:0] lead,
-    input logic                              tick_waiting
+    input logic                              tick_waiting,
+    input logic                              unsent_push,
+    input logic                              unsent_room,
+    input logic                              credit_back,
+    input logic                              unsent_valid,
+    input logic                              refill_valid,
+    input logic [     $clog2(NUM_DESTS)-1:0] refill_dest
 );
 
   localparam int RESERVE_WORDS = 281;
@@ -203,6 +209,24 @@ module bru_egress_sched_chk #(
     ) > -LEAD_LIMIT)
     else $error("bru_egress_sched_chk: tag of destination %0d too far from the virtual time", dest);
   end
+
+  // FRAMES NOT YET CREDITED
+  // Every cut frame holds a frame credit, so the queue of their destinations never fills, and
+  // every queue credit from the builder belongs to one of them.
+  unsent_kept :
+  assert property (@(posedge clk) disable iff (rst) unsent_push |-> unsent_room)
+  else $error("bru_egress_sched_chk: destination of a cut frame lost");
+
+  credit_for_frame :
+  assert property (@(posedge clk) disable iff (rst) credit_back |-> unsent_valid)
+  else $error("bru_egress_sched_chk: queue credit with no cut frame outstanding");
+
+  // REFILL
+  refill_fills :
+  assert property (@(posedge clk) disable iff (rst) refill_valid |=> intake_credit[$past(
+      refill_dest
+  )])
+  else $error("bru_egress_sched_chk: intake bucket not filled by a refill");
 
   // CONFIGURATION
   inverse_weight_nonzero :

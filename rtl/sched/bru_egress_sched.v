@@ -32,6 +32,8 @@ module bru_egress_sched (
     s_pop_dest,
     s_pop_length,
     s_tick,
+    s_refill_valid,
+    s_refill_dest,
     m_dest_cut_busy,
     m_dest_pop_allow
 );
@@ -123,6 +125,8 @@ module bru_egress_sched (
   input wire [BRU_DEST_W-1:0] s_pop_dest;
   input wire [BRU_LEN_W-1:0] s_pop_length;
   input wire s_tick;
+  input wire s_refill_valid;
+  input wire [BRU_DEST_W-1:0] s_refill_dest;
   output wire [NUM_DESTS-1:0] m_dest_cut_busy;
   output wire [NUM_DESTS-1:0] m_dest_pop_allow;
 
@@ -148,10 +152,6 @@ module bru_egress_sched (
   wire [INC_W-1:0] apply_increment;
   wire [TAG_W-1:0] apply_advance;
   wire apply_fire = apply_valid && apply_ready;
-  wire [NUM_DESTS-1:0] intake_credit;
-  wire [NUM_DESTS-1:0] pop_credit;
-  wire port_credit;
-  wire grant;
   wire jump;
 
   // DESTINATION ROWS
@@ -223,11 +223,46 @@ module bru_egress_sched (
     end
   end
 
+  // INTAKE REFILL
+  // A session of a destination of this port that the tracker takes fills its intake bucket.
+  reg refill_valid_reg;
+  reg [DEST_INDEX_W-1:0] refill_dest_reg;
+  wire refill_in_range;
+
+  generate
+    if (NUM_DESTS < (1 << BRU_DEST_W)) begin : refill_index_check
+      assign refill_in_range = s_refill_dest < NUM_DESTS;
+    end else begin : refill_index_full
+      assign refill_in_range = 1'b1;
+    end
+  endgenerate
+
+  wire [DEST_INDEX_W-1:0] refill_dest = s_refill_dest[DEST_INDEX_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      refill_valid_reg <= 1'b0;
+    end else begin
+      refill_valid_reg <= s_refill_valid && refill_in_range &&
+          port_reg[refill_dest*BRU_PORT_W+:BRU_PORT_W] == OWN_PORT;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_refill_valid) begin
+      refill_dest_reg <= refill_dest;
+    end
+  end
+
   // ELIGIBILITY
-  reg  [NUM_DESTS-1:0] busy_reg;  // one cut in flight
-  reg  [NUM_DESTS-1:0] busy_next;
+  wire [NUM_DESTS-1:0] intake_credit;
+  wire [NUM_DESTS-1:0] pop_credit;
+  wire port_credit;
+  wire grant;
+  reg [NUM_DESTS-1:0] busy_reg;  // one cut in flight
+  reg [NUM_DESTS-1:0] busy_next;
   wire [NUM_DESTS-1:0] own_port;
-  reg  [NUM_DESTS-1:0] eligible_reg;
+  reg [NUM_DESTS-1:0] eligible_reg;
 
   genvar dest;
   generate
@@ -479,27 +514,29 @@ module bru_egress_sched (
       .WIRE_W      (WIRE_W),
       .RETX_DEPTH  (WIRE_MAX)
   ) intake (
-      .clk          (clk),
-      .rst          (rst),
-      .s_tick       (s_tick),
-      .s_rate       (rate_reg),
-      .s_burst      (burst_reg),
-      .s_retx_rate  (retx_rate_reg),
-      .s_start_valid(start_valid_reg),
-      .s_start_dest (start_dest_reg),
-      .s_apply_valid(apply_valid),
-      .s_apply_new  (apply_new),
-      .s_apply_dest (apply_dest),
-      .s_apply_wire (apply_wire),
-      .m_apply_ready(apply_ready),
-      .s_pop_valid  (pop_valid_reg),
-      .s_pop_dest   (pop_dest_reg),
-      .s_pop_wire   (pop_wire_reg),
-      .s_want       (want_reg),
-      .s_grant_valid(turn_grant_reg),
-      .s_grant_dest (m_cut_dest_reg),
-      .m_credit     (intake_credit),
-      .m_pop_credit (pop_credit)
+      .clk           (clk),
+      .rst           (rst),
+      .s_tick        (s_tick),
+      .s_rate        (rate_reg),
+      .s_burst       (burst_reg),
+      .s_retx_rate   (retx_rate_reg),
+      .s_start_valid (start_valid_reg),
+      .s_start_dest  (start_dest_reg),
+      .s_refill_valid(refill_valid_reg),
+      .s_refill_dest (refill_dest_reg),
+      .s_apply_valid (apply_valid),
+      .s_apply_new   (apply_new),
+      .s_apply_dest  (apply_dest),
+      .s_apply_wire  (apply_wire),
+      .m_apply_ready (apply_ready),
+      .s_pop_valid   (pop_valid_reg),
+      .s_pop_dest    (pop_dest_reg),
+      .s_pop_wire    (pop_wire_reg),
+      .s_want        (want_reg),
+      .s_grant_valid (turn_grant_reg),
+      .s_grant_dest  (m_cut_dest_reg),
+      .m_credit      (intake_credit),
+      .m_pop_credit  (pop_credit)
   );
 
   // PORT BUCKET
@@ -650,9 +687,70 @@ module bru_egress_sched (
     end
   end
 
+  // FRAMES NOT YET CREDITED
+  // A cut frame carries no destination on its way into the builder, which sees the
+  // destination only with the descriptor after the payload. Its destination therefore stays
+  // busy here until the builder returns its queue credit, which follows the descriptor.
+  // Credits come back in the order of the cut results, so a queue of destinations names the
+  // frame of each credit.
+  localparam [FRAMES_W-1:0] UNSENT_ONE = 1;
+  localparam [FRAMES_W-1:0] UNSENT_ZERO = 0;
+
+  wire unsent_valid;
+  wire [DEST_INDEX_W-1:0] unsent_head;
+
+  bru_fifo #(
+      .WIDTH(DEST_INDEX_W),
+      .DEPTH(QUEUE_FRAMES)
+  ) unsent_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(done_frame),
+      // Every frame in the queue holds one of the QUEUE_FRAMES frame credits; the checker
+      // asserts room.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .s_data (done_dest_reg),
+      .m_valid(unsent_valid),
+      .m_ready(credit_valid_reg),
+      .m_data (unsent_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  reg [NUM_DESTS*FRAMES_W-1:0] unsent_count_reg;
+  reg [NUM_DESTS*FRAMES_W-1:0] unsent_count_next;
+  reg [NUM_DESTS-1:0] unsent_next;
+  reg [NUM_DESTS-1:0] unsent_reg;
+  integer frame_dest;
+
+  always @* begin
+    for (frame_dest = 0; frame_dest < NUM_DESTS; frame_dest = frame_dest + 1) begin
+      unsent_count_next[frame_dest*FRAMES_W+:FRAMES_W] =
+          unsent_count_reg[frame_dest*FRAMES_W+:FRAMES_W] +
+          ((done_frame && done_dest_reg == frame_dest[DEST_INDEX_W-1:0]) ?
+          UNSENT_ONE : UNSENT_ZERO) -
+          ((credit_valid_reg && unsent_valid && unsent_head == frame_dest[DEST_INDEX_W-1:0]) ?
+          UNSENT_ONE : UNSENT_ZERO);
+      unsent_next[frame_dest] = unsent_count_next[frame_dest*FRAMES_W+:FRAMES_W] != UNSENT_ZERO;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      unsent_count_reg <= {(NUM_DESTS * FRAMES_W) {1'b0}};
+      unsent_reg       <= {NUM_DESTS{1'b0}};
+    end else begin
+      unsent_count_reg <= unsent_count_next;
+      unsent_reg       <= unsent_next;
+    end
+  end
+
   assign m_cut_valid = m_cut_valid_reg && !rst;
   assign m_cut_dest = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, m_cut_dest_reg};
-  assign m_dest_cut_busy = busy_reg;
+  assign m_dest_cut_busy = busy_reg | unsent_reg;
   assign m_dest_pop_allow = allow_reg & {NUM_DESTS{!rst}};
 
 endmodule

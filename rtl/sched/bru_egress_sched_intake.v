@@ -15,6 +15,8 @@ module bru_egress_sched_intake #(
     input  wire [ NUM_DESTS*RATE_W-1:0] s_retx_rate,
     input  wire                         s_start_valid,
     input  wire [     DEST_INDEX_W-1:0] s_start_dest,
+    input  wire                         s_refill_valid,
+    input  wire [     DEST_INDEX_W-1:0] s_refill_dest,
     input  wire                         s_apply_valid,
     input  wire                         s_apply_new,
     input  wire [     DEST_INDEX_W-1:0] s_apply_dest,
@@ -60,7 +62,8 @@ module bru_egress_sched_intake #(
     end
   end
 
-  assign m_apply_ready = !tick_go && !s_pop_valid;
+  // A refill takes the cycle too, so no cut charge is lost under it.
+  assign m_apply_ready = !tick_go && !s_pop_valid && !s_refill_valid;
 
   wire charge_valid = s_pop_valid || (s_apply_valid && s_apply_new && m_apply_ready);
   wire [DEST_INDEX_W-1:0] charge_dest = s_pop_valid ? s_pop_dest : s_apply_dest;
@@ -68,9 +71,11 @@ module bru_egress_sched_intake #(
   wire [LEVEL_W-1:0] charge = {{(LEVEL_W - WIRE_W) {1'b0}}, charge_wire};
 
   // LEVELS
-  // A session start fills both buckets, a tick adds the rates, a charge takes the wire
-  // bytes, and a level above its depth is cut back in the next cycle without a charge.
-  // A pop charges both buckets, a cut only the intake bucket.
+  // A session start fills both buckets, a refill the intake bucket alone, a tick adds the
+  // rates, a charge takes the wire bytes, and a level above its depth is cut back in the
+  // next cycle without a charge. A pop charges both buckets, a cut only the intake bucket.
+  // A pop of the destination in the cycle of its refill was popped before the new session
+  // and is not charged to the intake bucket.
   genvar dest;
   generate
     for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin : slot
@@ -86,6 +91,7 @@ module bru_egress_sched_intake #(
       wire [LEVEL_W-1:0] retx_fill = {{(LEVEL_W - RATE_W) {1'b0}}, retx_rate};
       wire unlimited = retx_rate == RATE_ZERO;
       wire start_here = s_start_valid && s_start_dest == INDEX;
+      wire refill_here = s_refill_valid && s_refill_dest == INDEX;
       wire charge_here = charge_valid && charge_dest == INDEX;
       wire pop_here = s_pop_valid && s_pop_dest == INDEX;
       wire grant_here = s_grant_valid && s_grant_dest == INDEX;
@@ -100,7 +106,7 @@ module bru_egress_sched_intake #(
       always @(posedge clk) begin
         if (rst) begin
           level_reg <= {LEVEL_W{1'b0}};
-        end else if (start_here) begin
+        end else if (start_here || refill_here) begin
           level_reg <= burst;
         end else if (charge_here) begin
           level_reg <= underflow ? LEVEL_MIN : charged[LEVEL_W-1:0];

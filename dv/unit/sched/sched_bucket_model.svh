@@ -139,6 +139,10 @@ always @(posedge clk) begin
     end
     if (s_pop_valid) pop_log.push_back('{cycle, s_pop_dest, s_pop_length + OVERHEAD});
 
+    // A refill of this port's destination fills its intake bucket after any pop of its cycle.
+    if (s_refill_valid && s_refill_dest < NUM_DESTS && bucket_port[s_refill_dest] == PORT)
+      intake_level[s_refill_dest] = bucket_burst[s_refill_dest];
+
     // CHECK
     // A destination whose buckets have been clearly on one side of zero, and whose turn
     // and row have not changed, for SETTLE_CYCLES must show that state on the output.

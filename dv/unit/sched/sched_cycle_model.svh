@@ -56,6 +56,7 @@
   } cut_t;
 
   typedef struct {
+    int dest;
     int words;
     int wire_bytes;
     int arrival;
@@ -85,6 +86,8 @@
   string       failures              [        $];
   int          ineligible_grants = 0;
   int          credit_violations = 0;
+  int          busy_checks = 0;
+  int          busy_gaps = 0;
   int          double_cuts = 0;
 
   function automatic void fail(string message);
@@ -212,6 +215,22 @@
         rst <= 1'b1;
       end
 
+      // CUT BUSY
+      // A destination stays busy from its grant until the builder has returned the queue
+      // credit of its frame, so a port change never finds a frame on its way to the old port.
+      for (int dest = 0; dest < NUM_DESTS; dest++) begin
+        automatic bit model_busy = in_flight[dest];
+        foreach (new_queue[index]) model_busy |= new_queue[index].dest == dest;
+        if (model_busy) begin
+          busy_checks++;
+          if (!m_dest_cut_busy[dest]) begin
+            busy_gaps++;
+            if (busy_gaps <= 5)
+              fail($sformatf("destination %0d not busy with a frame not yet credited", dest));
+          end
+        end
+      end
+
       // GRANTS
       // A request that rises in the ended cycle was granted in the cycle before it.
       if (m_cut_valid && !cut_valid_last) begin
@@ -298,6 +317,7 @@
             grants[index].wire_bytes = length + OVERHEAD;
             frames_ok[dest]++;
             model_words += RESERVE_WORDS - 1 - payload_words(length);
+            frame.dest = dest;
             frame.words = payload_words(length) + 1;
             frame.wire_bytes = length + OVERHEAD;
             frame.arrival = cycle + frame.words + 2;

@@ -50,6 +50,8 @@ module tb_sched;
   logic [             4:0] s_retx_sent_dest;
   logic [            13:0] s_retx_sent_length;
   logic                    s_tick;
+  logic                    s_refill_valid = 1'b0;
+  logic [             4:0] s_refill_dest = '0;
   logic [   NUM_DESTS-1:0] m_dest_cut_busy;
   logic [   NUM_DESTS-1:0] m_dest_pop_allow;
 
@@ -92,6 +94,8 @@ module tb_sched;
       .s_pop_dest           (s_pop_dest),
       .s_pop_length         (s_pop_length),
       .s_tick               (s_tick),
+      .s_refill_valid       (s_refill_valid),
+      .s_refill_dest        (s_refill_dest),
       .m_dest_cut_busy      (m_dest_cut_busy),
       .m_dest_pop_allow     (m_dest_pop_allow)
   );
@@ -776,6 +780,58 @@ module tb_sched;
     drain(100_000);
   endtask
 
+  // INTAKE REFILL
+  // A destination without intake rate pops until its intake bucket is below zero and is then
+  // held. A refill pulse fills the bucket to its burst once, so about one burst more is popped.
+  localparam int REFILL_DEST = 29;
+  localparam int REFILL_BURST = 6000;
+
+  task automatic refill_phase(int span_us);
+    int start_cycle;
+    int refill_cycle;
+    longint first_bytes;
+    longint refill_bytes;
+    longint limit;
+    phase = 64;
+    rate_25g = 1'b1;
+    p_stall = 0;
+    retx_rate_row[REFILL_DEST] = RATE_25G;
+    intake_override[REFILL_DEST] = 0;
+    foreach (want_ready[dest]) want_ready[dest] = 1'b0;
+    retx_source[REFILL_DEST] = 1'b1;
+    write_row(REFILL_DEST, 1'b1, PORT, 4096, RATE_25G, REFILL_BURST);
+    wait_rows();
+    use_pop_gate = 1'b1;
+    single_pop = 1'b1;
+    p_retx = 10000;
+    start_cycle = cycle;
+    repeat (span_us * CLK_MHZ) @(posedge clk);
+    refill_cycle = cycle;
+    s_refill_valid <= 1'b1;
+    s_refill_dest  <= REFILL_DEST;
+    @(posedge clk);
+    s_refill_valid <= 1'b0;
+    repeat (span_us * CLK_MHZ) @(posedge clk);
+    p_retx = 0;
+    first_bytes = pop_bytes(REFILL_DEST, start_cycle, refill_cycle);
+    refill_bytes = pop_bytes(REFILL_DEST, refill_cycle, cycle);
+    // the pop that takes the bucket below zero and those that slip through the closing gate
+    limit = REFILL_BURST + 6 * MIX_FRAME;
+    $display(
+        "refill: %0d bytes popped from the session's bucket, %0d after the refill (limits %0d to %0d)",
+        first_bytes, refill_bytes, REFILL_BURST, limit);
+    if (first_bytes <= REFILL_BURST || first_bytes > limit)
+      fail($sformatf(
+           "%0d bytes popped from a full bucket of %0d without rate", first_bytes, REFILL_BURST));
+    if (refill_bytes <= REFILL_BURST || refill_bytes > limit)
+      fail($sformatf("%0d bytes popped refill_bytes a refill to %0d", refill_bytes, REFILL_BURST));
+    use_pop_gate = 1'b0;
+    single_pop = 1'b0;
+    intake_override[REFILL_DEST] = -1;
+    quiet_all();
+    drain(100_000);
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -823,6 +879,7 @@ module tb_sched;
     pop_share_phase(400);
     intake_rate_phase(150);
     no_retx_limit_phase(100);
+    refill_phase(20);
     reset_phase();
 
     foreach (grants[index]) if (grants[index].overlapped) summary_overlaps++;
@@ -832,7 +889,9 @@ module tb_sched;
              ineligible_grants, credit_violations, double_cuts);
     $display("pop allow checked %0d times high and %0d times low, %0d errors", allow_checks_high,
              allow_checks_low, allow_errors);
+    $display("cut busy checked %0d times, %0d gaps", busy_checks, busy_gaps);
     if (allow_checks_high == 0 || allow_checks_low == 0) fail("pop allow never checked");
+    if (busy_checks == 0) fail("cut busy never checked");
     if (summary_overlaps == 0) fail("no grant overlapped a cut in flight");
     if (failures.size() == 0) begin
       $display("TEST sched PASS");

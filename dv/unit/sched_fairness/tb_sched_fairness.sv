@@ -93,6 +93,8 @@ module tb_sched_fairness;
       .s_pop_dest           (s_pop_dest),
       .s_pop_length         (s_pop_length),
       .s_tick               (s_tick),
+      .s_refill_valid       (1'b0),
+      .s_refill_dest        (5'd0),
       .m_dest_cut_busy      (m_dest_cut_busy),
       .m_dest_pop_allow     (m_dest_pop_allow)
   );
