@@ -611,6 +611,13 @@ queue space for a maximum frame. The splicer reports the real length, and the
 scheduler keeps at most one cut in flight per destination. Each new-frame
 queue holds at least two maximum frames.
 
+For a port change the scheduler reports a destination busy from its grant
+until the builder returns the queue credit of the frame, because the payload
+words reach the builder before the descriptor that names their destination.
+A queue of the destinations of cut frames, in the order of the cut results,
+names the frame of each credit. The builder reports the frame from its
+descriptor until it has left, so the two bits overlap.
+
 Buckets
 ~~~~~~~
 
@@ -628,6 +635,10 @@ microsecond tick and both full at session start:
 - the retransmit bucket, at the row's ``RETX_RATE``, up to one maximum frame
   (9,038 wire bytes), charged with every pop. A zero ``RETX_RATE`` sets no
   limit, and the bucket is kept full.
+
+A session that the tracker takes after a failover or restart fills the intake
+bucket again (``s_refill_*``), two cycles after the pulse. A pop of that
+cycle belongs to the old session and is not charged to the intake bucket.
 
 The buckets are 18-bit signed levels in flops, one adder each, and take one
 change per cycle. A pop goes first because it is a pulse, the tick waits
@@ -681,18 +692,25 @@ and the control queue (ARP), at frame boundaries. It serves retransmissions
 first while the port's retransmit bucket (the guaranteed share) has credit,
 and new frames first otherwise. It builds the Ethernet, IPv4 (identification
 counter, DF set, header checksum), UDP and transport headers from the
-descriptor, the destination's current server address and epoch, and the
-port's own addresses. The UDP checksum is the stored payload sum plus the
+descriptor, the destination's epoch and the address entry of that epoch, and
+the port's own addresses. The UDP checksum is the stored payload sum plus the
 pseudo-header and the header fields, so a frame sent to a standby still gets
 a correct checksum. Header words are prepared while the previous frame's
 payload leaves, so frames go out back to back at 64 bits per cycle.
 
-Every frame, first copy or retransmission, carries the destination's current
-epoch and goes to the current server. The server MAC of each destination is
-held in the builder and written only by the address updates of ``bru_arp``
-(a static MAC from the row or a resolved one), while the IP address and UDP
-port come from the row. A retransmission popped under an older epoch is
-discarded, because the replay mark has already marked that frame again. Such
+Every frame, first copy or retransmission, carries the destination's epoch
+at the frame's issue and goes to the address of that epoch's entry. The
+builder reads the epoch and the entry in the same cycle (issue), when it
+chooses the frame, and base and time later, when the frame is launched into
+insertion. The two entries (IP address and MAC) of a destination sit in RAMs
+indexed by destination, one pair per parity. The IP addresses and the one UDP
+port per destination come from the row writes. The MACs are written only by
+the updates of ``bru_arp``, each of which names its IP address and is written
+into the entries holding that address one cycle later. The updates read a
+second copy of the IP addresses, because they are pulses and cannot wait for
+the issue read, and a row write of the same cycle is forwarded around that
+copy. A retransmission popped under an older epoch than the one at its issue
+is discarded, because the replay mark has already marked that frame again. Such
 a frame passes header insertion without waiting for the end of the frame on
 the wire, and its read reference is dropped at once, since all its words are
 already in the retransmit queue. The words are drained beside the frames

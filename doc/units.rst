@@ -778,10 +778,16 @@ builder's new-frame queue.
      - in
      - 1
      - microsecond tick
+   * - ``s_refill_valid``, ``s_refill_dest``
+     - in
+     - 1, 5
+     - pulse: fill the destination's intake bucket to its burst (the loss
+       monitor's ``m_session_*``); only a destination of this port is filled
    * - ``m_dest_cut_busy``
      - out
      - ``NUM_DESTS``
-     - the destination has a cut in flight on this port
+     - the destination has a cut in flight on this port, or a frame cut for
+       this port whose queue credit the builder has not yet returned
    * - ``m_dest_pop_allow``
      - out
      - ``NUM_DESTS``
@@ -793,6 +799,21 @@ builder's new-frame queue.
 handshake. A tick and a cut result reach it once the buckets have taken them,
 a tick within a few cycles and a cut result after the charge engine, and the
 unit test allows 64 cycles for both.
+
+A refill reaches the intake bucket two cycles after the pulse. A pop of the
+destination in the cycle of the pulse was made under the old session and is
+not charged to the intake bucket, and the retransmit bucket and the turn count
+are left as they are.
+
+A new frame carries no destination on its way into the builder, which learns
+it from the descriptor after the payload. The scheduler therefore keeps its
+destination in ``m_dest_cut_busy`` until the builder returns the frame's queue
+credit, which comes after the descriptor has entered the builder. Credits
+return in the order of the cut results, so a queue of destinations
+(``QUEUE_FRAMES`` deep) names the frame of each credit. Together with the
+builders' ``m_dest_queued`` this leaves no cycle in which a new frame of the
+destination is between its grant and its last beat on the port and neither bit
+is set.
 
 bru_pkt_builder (one per port)
 ------------------------------
@@ -814,15 +835,21 @@ the new-frame queue inside the builder.
      - 48, 32, 16, 8, 1
      - levels of this port
    * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_server_ip``,
-       ``cfg_dest_server_udp``
+       ``cfg_dest_server_udp``, ``cfg_dest_standby_ip``,
+       ``cfg_dest_standby_valid``, ``cfg_dest_restart``,
+       ``cfg_dest_server_parity``
      - in
-     - 1, 5, 32, 16
-     - server address rows
-   * - ``s_mac_update_valid``, ``s_mac_update_dest``, ``s_mac_update_mac``
+     - 1, 5, 32, 16, 32, 1, 1, 1
+     - destination rows: the server IP goes to the entry of
+       ``cfg_dest_server_parity``, and the standby IP to the other entry when
+       it is valid and the write is not a restart
+   * - ``s_mac_update_valid``, ``s_mac_update_dest``, ``s_mac_update_ip``,
+       ``s_mac_update_mac``
      - in
-     - 1, 5, 48
-     - server MAC of a destination (``bru_arp``); the only source of the
-       Ethernet destination address
+     - 1, 5, 32, 48
+     - a MAC and the IP address it belongs to (``bru_arp``), written into
+       every entry of the destination that holds that IP address; the only
+       source of the Ethernet destination address
    * - ``s_dest_base``, ``s_dest_epoch``
      - in
      - ``NUM_DESTS`` x 32, ``NUM_DESTS`` x 8
@@ -877,7 +904,10 @@ the new-frame queue inside the builder.
      - out
      - ``NUM_DESTS``
      - the destination has a frame in this builder, from its descriptor
-       (new-frame queue input or retransmit queue head) to its read drop
+       (new-frame queue input or retransmit queue head) to its read drop.
+       Payload words carry no destination, so the words before a new
+       frame's descriptor are covered by the scheduler's
+       ``m_dest_cut_busy``
    * - ``m_retx_sent_valid``, ``m_retx_sent_dest``, ``m_retx_sent_length``
      - out
      - 1, 5, 14
@@ -890,6 +920,19 @@ the new-frame queue inside the builder.
 
 The top level adds the 74 header bytes to ``m_stat_bytes`` before
 ``TX_BYTES`` counts it.
+
+Each destination has two address entries of IP address and MAC, and the UDP
+port is one per destination. A frame reads the destination's epoch and the
+entry of the epoch's low bit in one cycle (issue), and its IP header, UDP
+checksum, Ethernet destination and transport epoch all come from that read.
+Base and time are read later, when the frame is launched into insertion. A
+retransmission whose descriptor epoch differs from the epoch at issue is
+discarded. The timing seen at the ports:
+
+- a row write is used by frames issued from the second cycle after it;
+- a MAC update is compared with the entries as left by the row writes up to
+  its own cycle (a row write in the same cycle counts first) and is used by
+  frames issued from the third cycle after it.
 
 bru_rx_parser (one per port)
 ----------------------------
