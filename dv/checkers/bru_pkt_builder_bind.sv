@@ -48,5 +48,8 @@ bind bru_pkt_builder bru_pkt_builder_chk builder_chk (
     .beat_push           (engine.push),
     .data_ready          (engine.data_ready),
     .slice_ready         (engine.slice_ready),
-    .slice_out_data      (engine.out_data)
+    .slice_out_data      (engine.out_data),
+    .m_dest_queued       (m_dest_queued),
+    .job_dest_next       (engine.s_job_dest),
+    .slice_out_dest      (engine.out_dest)
 );

@@ -52,7 +52,10 @@ module bru_pkt_builder_chk (
     input logic         beat_push,
     input logic         data_ready,
     input logic         slice_ready,
-    input logic         slice_out_data
+    input logic         slice_out_data,
+    input logic [ 31:0] m_dest_queued,
+    input logic [  4:0] job_dest_next,
+    input logic [  4:0] slice_out_dest
 );
 
   // RESET
@@ -164,6 +167,19 @@ module bru_pkt_builder_chk (
       {m_arm_slot, m_arm_dest, m_arm_pos, m_arm_epoch, m_arm_retries}
   ))
   else $error("bru_pkt_builder_chk: arm changed or dropped before ready");
+
+  // QUEUED FRAMES
+  // A data frame counts for its destination while it starts and while its beats leave.
+  a_queued_at_start :
+  assert property (@(posedge clk) disable iff (rst)
+    job_start && !job_discard |-> m_dest_queued[job_dest_next])
+  else
+    $error("bru_pkt_builder_chk: frame of destination %0d started while not queued", job_dest_next);
+
+  a_queued_on_wire :
+  assert property (@(posedge clk) disable iff (rst)
+    m_mac_tx_tvalid && slice_out_data |-> m_dest_queued[slice_out_dest])
+  else $error("bru_pkt_builder_chk: beat of destination %0d sent while not queued", slice_out_dest);
 
   // QUEUE CREDITS
   // Whenever every new frame taken has been credited, the credited words equal the payload
