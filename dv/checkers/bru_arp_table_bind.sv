@@ -21,5 +21,10 @@ bind bru_arp_table bru_arp_table_chk #(
     .reply_slot    (reply_slot_reg),
     .reply_hit     (reply_hit),
     .learn         (learn_reg),
-    .learn_slot    (learn_slot_reg)
+    .learn_slot    (learn_slot_reg),
+    .row_valid     (row_valid_reg),
+    .row_old_ip    (row_old_ip),
+    .ip            (ip_reg),
+    .request_valid (m_request_valid),
+    .request_ip    (m_request_ip)
 );

@@ -21,7 +21,12 @@ module bru_arp_table_chk #(
     input logic [5:0] reply_slot,
     input logic [2*NUM_DESTS-1:0] reply_hit,
     input logic [2*NUM_DESTS-1:0] learn,
-    input logic [5:0] learn_slot[2*NUM_DESTS]
+    input logic [5:0] learn_slot[2*NUM_DESTS],
+    input logic row_valid,
+    input logic [63:0] row_old_ip,
+    input logic [31:0] ip[2*NUM_DESTS],
+    input logic [3:0] request_valid,
+    input logic [31:0] request_ip
 );
 
   localparam int ENTRIES = 2 * NUM_DESTS;
@@ -48,6 +53,24 @@ module bru_arp_table_chk #(
     mac_write_address_past <= mac_write_address;
     slot_read_past <= learn_slot[walk1_entry];
   end
+
+  // IP RAMS
+  // Both RAM copies agree with the addresses in flops once a row has been written.
+  logic [NUM_DESTS-1:0] written;
+
+  always_ff @(posedge clk) begin
+    if (rst) written <= '0;
+    else if (row_valid) written[row_dest] <= 1'b1;
+  end
+
+  a_row_ip_current :
+  assert property (@(posedge clk) disable iff (rst)
+    row_valid && written[row_dest] |->
+      row_old_ip == {ip[2*row_dest+1], ip[2*row_dest]});
+
+  a_request_ip :
+  assert property (@(posedge clk) disable iff (rst)
+    request_valid != 4'd0 |-> request_ip == ip[walk2_entry]);
 
   // TIMER RAM
   // The walk alone writes timers, to the entry it read two cycles before, and never reads an

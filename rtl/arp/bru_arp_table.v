@@ -51,6 +51,7 @@ module bru_arp_table #(
   localparam CONFIG_W = 16;
   localparam REFRESH_US_W = CONFIG_W + 10;
   localparam TIMER_W = ATTEMPT_W + BRU_TIME_W;
+  localparam PAIR_IP_W = 2 * IP_W;
   localparam SLOTS = 64;
   localparam SLOT_W = 6;
 
@@ -135,8 +136,8 @@ module bru_arp_table #(
   reg [ENTRIES-1:0] learn_reg;  // a reply MAC waits in reply slot learn_slot_reg
   reg [ENTRIES-1:0] restart_reg;  // the refresh timer restarts at the next visit
   reg [SLOT_W-1:0] learn_slot_reg[0:ENTRIES-1];
-  reg [BRU_PORT_W-1:0] port_reg[0:ENTRIES-1];
   reg [IP_W-1:0] ip_reg[0:ENTRIES-1];
+  reg [BRU_PORT_W-1:0] port_reg[0:NUM_DESTS-1];
   reg [NUM_DESTS-1:0] flip_reg;  // the server of d is entry 2 d + 1
   reg [NUM_DESTS-1:0] pending_reg;  // an update of the server MAC is to be sent
   reg [NUM_DESTS-1:0] stale_reg;  // the server MAC became known and is not yet sent
@@ -174,6 +175,22 @@ module bru_arp_table #(
     row_done_dest_reg <= row_dest_reg;
   end
 
+  // The old addresses of the pair come from a RAM copy read with the write strobe. A row write
+  // to the same destination in the cycle before is forwarded, because the RAM returns the old
+  // word then.
+  reg row_bypass_reg;
+  reg [PAIR_IP_W-1:0] row_bypass_ip_reg;
+  wire [PAIR_IP_W-1:0] row_ram_ip;
+  wire [PAIR_IP_W-1:0] pair_ip_write;
+
+  always @(posedge clk) begin
+    row_bypass_reg <= row_valid_reg && row_dest_reg == cfg_dest_index[DEST_INDEX_W-1:0];
+    row_bypass_ip_reg <= pair_ip_write;
+  end
+
+  wire [PAIR_IP_W-1:0] row_old_ip = row_bypass_reg ? row_bypass_ip_reg : row_ram_ip;
+  wire row_port_same = row_port_reg == port_reg[row_dest_reg];
+
   // A failover commit moves the server role to the standby entry instead of copying its MAC,
   // and the old server entry takes the new standby address.
   wire row_flip = flip_reg[row_dest_reg];
@@ -183,14 +200,18 @@ module bru_arp_table #(
   wire standby_known = known_reg[row_standby];
   wire server_static = row_server_mac_reg != MAC_ZERO;
   wire standby_static = row_standby_mac_reg != MAC_ZERO;
-  wire server_same = row_server_ip_reg == ip_reg[row_server] &&
-      row_port_reg == port_reg[row_server] && !static_reg[row_server];
-  wire server_swap = !server_static && !server_same && row_server_ip_reg == ip_reg[row_standby] &&
-      row_port_reg == port_reg[row_standby] && standby_known;
+  wire [1:0] server_ip_match = {
+    row_server_ip_reg == row_old_ip[IP_W+:IP_W], row_server_ip_reg == row_old_ip[0+:IP_W]
+  };
+  wire [1:0] standby_ip_match = {
+    row_standby_ip_reg == row_old_ip[IP_W+:IP_W], row_standby_ip_reg == row_old_ip[0+:IP_W]
+  };
+  wire server_same = server_ip_match[row_flip] && row_port_same && !static_reg[row_server];
+  wire server_swap = !server_static && !server_same && server_ip_match[!row_flip] &&
+      row_port_same && standby_known;
   wire row_next_flip = row_flip ^ server_swap;
   wire [ENTRY_W-1:0] new_standby = {row_dest_reg, !row_next_flip};
-  wire standby_same = row_standby_ip_reg == ip_reg[new_standby] &&
-      row_port_reg == port_reg[new_standby] && !static_reg[new_standby];
+  wire standby_same = standby_ip_match[!row_next_flip] && row_port_same && !static_reg[new_standby];
   wire standby_write_mac = row_standby_valid_reg && standby_static;
   wire [STATE_W-1:0] server_kept_state = !row_enable_reg ? STATE_OFF :
       (state_reg[row_server] == STATE_OFF ? STATE_START : state_reg[row_server]);
@@ -297,7 +318,7 @@ module bru_arp_table #(
   always @* begin
     for (match_entry = 0; match_entry < ENTRIES; match_entry = match_entry + 1) begin
       reply_match[match_entry] = state_reg[match_entry] != STATE_OFF &&
-          ip_reg[match_entry] == s_reply_ip && port_reg[match_entry] == s_reply_port;
+          ip_reg[match_entry] == s_reply_ip && port_reg[match_entry>>1] == s_reply_port;
       row_mask[match_entry] = (row_valid_reg && row_dest_reg == match_entry[ENTRY_W-1:1]) ||
           (row_done_valid_reg && row_done_dest_reg == match_entry[ENTRY_W-1:1]);
     end
@@ -383,7 +404,7 @@ module bru_arp_table #(
 
   wire scan_live = walk_live && !walk_learn && !walk_restart;
   wire [STATE_W-1:0] scan_state = state_reg[walk2_entry_reg];
-  wire [BRU_PORT_W-1:0] scan_port = port_reg[walk2_entry_reg];
+  wire [BRU_PORT_W-1:0] scan_port = port_reg[walk_dest];
   wire scan_port_enabled = cfg_port_enable[scan_port];
   wire scan_slot_free = !s_request_busy[scan_port];
   wire scan_off = scan_state == STATE_OFF;
@@ -476,6 +497,43 @@ module bru_arp_table #(
       .read_data    (slot_read_data)
   );
 
+  // IP RAMS
+  // Two copies of the pair addresses, one read by row writes and one by the walk for requests.
+  wire [PAIR_IP_W-1:0] walk_ip;
+
+  assign pair_ip_write = row_next_flip ? {row_server_ip_reg, row_standby_ip_reg} :
+      {row_standby_ip_reg, row_server_ip_reg};
+
+  bru_ram_1r1w #(
+      .WIDTH      (PAIR_IP_W),
+      .DEPTH      (NUM_DESTS),
+      .FORCE_MACRO(1)
+  ) row_ip_ram (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (row_valid_reg),
+      .write_address(row_dest_reg),
+      .write_data   (pair_ip_write),
+      .read_enable  (1'b1),
+      .read_address (cfg_dest_index[DEST_INDEX_W-1:0]),
+      .read_data    (row_ram_ip)
+  );
+
+  bru_ram_1r1w #(
+      .WIDTH      (PAIR_IP_W),
+      .DEPTH      (NUM_DESTS),
+      .FORCE_MACRO(1)
+  ) walk_ip_ram (
+      .clk          (clk),
+      .rst          (rst),
+      .write_enable (row_valid_reg),
+      .write_address(row_dest_reg),
+      .write_data   (pair_ip_write),
+      .read_enable  (1'b1),
+      .read_address (walk1_entry_reg[ENTRY_W-1:1]),
+      .read_data    (walk_ip)
+  );
+
   // ENTRY UPDATE
   // A row write goes before a reply, and a reply before the walk.
   integer entry;
@@ -530,7 +588,6 @@ module bru_arp_table #(
         end else begin
           ip_reg[entry] <= row_standby_ip_reg;
         end
-        port_reg[entry] <= row_port_reg;
       end
       if (reply_hit[entry]) begin
         learn_slot_reg[entry] <= reply_slot_reg;
@@ -566,6 +623,7 @@ module bru_arp_table #(
         stale_reg[dest]   <= 1'b0;
       end else if (row_valid_reg && row_dest_reg == dest[DEST_INDEX_W-1:0]) begin
         flip_reg[dest]    <= row_next_flip;
+        port_reg[dest]    <= row_port_reg;
         pending_reg[dest] <= server_next_pending;
         stale_reg[dest]   <= server_next_stale;
       end else if (pending_set[dest]) begin
@@ -620,7 +678,7 @@ module bru_arp_table #(
   end
 
   assign m_request_valid = scan_send ? ({{(PORTS - 1) {1'b0}}, 1'b1} << scan_port) : {PORTS{1'b0}};
-  assign m_request_ip = ip_reg[walk2_entry_reg];
+  assign m_request_ip = walk_side ? walk_ip[IP_W+:IP_W] : walk_ip[0+:IP_W];
   assign m_mac_update_valid = update_valid_reg;
   assign m_mac_update_dest = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, update_dest_reg};
   assign m_mac_update_mac = update_mac_reg;

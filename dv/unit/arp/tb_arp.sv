@@ -124,12 +124,14 @@ module tb_arp;
   longint row_written_at[NUM_DESTS];
   bit swap_valid[NUM_DESTS];  // the MAC of a swapped-in standby may still be in use
   bit [47:0] swap_mac[NUM_DESTS];
+  bit swap_any[NUM_DESTS];  // the old row was disabled, so its standby may hold any earlier MAC
   key_t swap_key[NUM_DESTS];
   longint swap_ended_at[NUM_DESTS];
   bit [47:0] host_mac[key_t];
   int host_drop[key_t];  // requests still to be ignored
   bit host_silent[key_t];
   bit [47:0] replied_mac[key_t];  // MAC of the last reply injected for the address
+  bit replied_any[key_t][bit [47:0]];  // every MAC replied for the address
   bit [47:0] replied_before[key_t];  // and the one before, while replies of both may be queued
   longint replied_changed_at[key_t];
   longint request_times[key_t][$];
@@ -221,15 +223,30 @@ module tb_arp;
     end
   end
 
+  function automatic bit same_row(row_t a, row_t b);
+    return a.enable == b.enable && a.port == b.port && a.server_ip == b.server_ip &&
+        a.server_mac == b.server_mac && a.standby_valid == b.standby_valid &&
+        a.standby_ip == b.standby_ip && a.standby_mac == b.standby_mac;
+  endfunction
+
   task automatic write_row(int dest, row_t value);
     key_t standby_key = key_of(row[dest].port, row[dest].standby_ip);
+    // a repeated commit changes nothing the model tracks
+    if (same_row(value, row[dest])) begin
+      row_queue.push_back({5'(dest), value.enable, value.port, value.server_ip, value.server_mac,
+                           value.standby_ip, value.standby_mac, value.standby_valid});
+      @(posedge clk);
+      return;
+    end
     previous_expected[dest] = expected_mac(dest);
     // A new server address equal to the old standby keeps the standby MAC if it was known.
     swap_valid[dest] = 0;
+    swap_any[dest] = 0;
     if (value.server_mac == 0 && row[dest].standby_valid && value.port == row[dest].port &&
         value.server_ip == row[dest].standby_ip &&
         !(value.server_ip == row[dest].server_ip && row[dest].server_mac == 0)) begin
       swap_valid[dest] = row[dest].standby_mac != 0 || replied_mac.exists(standby_key);
+      swap_any[dest] = !row[dest].enable && row[dest].standby_mac == 0;
       swap_mac[dest] = row[dest].standby_mac != 0 ? row[dest].standby_mac :
           (replied_mac.exists(standby_key) ? replied_mac[standby_key] : 48'd0);
       swap_key[dest] = key_of(value.port, value.server_ip);
@@ -312,6 +329,7 @@ module tb_arp;
       replied_changed_at[key] = cycle;
     end
     replied_mac[key] = mac;
+    replied_any[key][mac] = 1;
     host_replies++;
     last_reply_at = cycle;
     for (int d = 0; d < NUM_DESTS; d++) begin
@@ -462,7 +480,8 @@ module tb_arp;
         (row[dest].server_mac == 0 && replied_changed_at.exists(key) &&
          cycle - replied_changed_at[key] < 200 && mac == replied_before[key]) ||
         (row[dest].server_mac == 0 && (swap_valid[dest] || cycle - swap_ended_at[dest] < 200) &&
-         mac == swap_mac[dest]);
+         (mac == swap_mac[dest] ||
+          (swap_any[dest] && replied_any.exists(swap_key[dest]) && replied_any[swap_key[dest]].exists(mac))));
   endfunction
 
   always @(posedge clk) begin
@@ -562,6 +581,7 @@ module tb_arp;
       update_mac[d] = 0;
       row_written_at[d] = -1000;
       swap_valid[d] = 0;
+      swap_any[d] = 0;
       swap_ended_at[d] = -1000;
     end
     foreach (expected_answers[p]) expected_answers[p] = {};
@@ -870,6 +890,8 @@ module tb_arp;
         value.standby_ip = pool_ip(p, $urandom % 6);
         if ($urandom % 4 == 0) value.standby_mac = 48'h0240_0000_0000 | 48'($urandom);
         write_row(d, value);
+        // the same commit again in the next cycle
+        if ($urandom % 4 == 0) write_row(d, value);
       end else if (choice < 6) begin
         // the failover commit: the standby moves into the server fields
         row_t value = row[d];
