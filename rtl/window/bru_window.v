@@ -48,6 +48,7 @@ module bru_window (
     s_replay_valid,
     s_replay_ready,
     s_replay_dest,
+    s_replay_restart,
     s_halt_valid,
     s_halt_ready,
     s_halt_dest,
@@ -167,6 +168,7 @@ module bru_window (
   input wire s_replay_valid;
   output wire s_replay_ready;
   input wire [BRU_DEST_W-1:0] s_replay_dest;
+  input wire s_replay_restart;
   // HALTS
   input wire s_halt_valid;
   output wire s_halt_ready;
@@ -276,12 +278,6 @@ module bru_window (
     end
   end
 
-  // HALTS
-  // A halt of an old epoch or of a disabled destination is taken and dropped.
-  wire halt_accept = run && s_halt_valid;
-
-  assign s_halt_ready = run;
-
   // SEQUENCE RESERVATION
   // A reservation is refused while the destination's row is being written in the same cycle.
   wire [BRU_SEQ_W-1:0] reserve_next = dest_next[s_reserve_dest*BRU_SEQ_W+:BRU_SEQ_W];
@@ -314,33 +310,42 @@ module bru_window (
   end
 
   // UNIT EVENTS
-  wire                   busy_set_valid;
-  wire [ BRU_DEST_W-1:0] busy_set_dest;
-  wire                   reject_valid;
-  wire [ BRU_DEST_W-1:0] reject_dest;
-  wire                   ack_done_valid;
-  wire [ BRU_DEST_W-1:0] ack_done_dest;
-  wire                   sweep_done_valid;
-  wire                   stat_hold;
-  wire                   replay_accept_valid;
-  wire [ BRU_DEST_W-1:0] replay_accept_dest;
-  wire                   replay_finish_valid;
-  wire [ BRU_DEST_W-1:0] replay_finish_dest;
-  wire                   drain_finish_valid;
-  wire [ BRU_DEST_W-1:0] drain_finish_dest;
-  wire                   update_valid;
-  wire [ BRU_DEST_W-1:0] update_dest;
-  wire                   update_base_write;
-  wire [  BRU_SEQ_W-1:0] update_base;
-  wire [            2:0] update_advance;
-  wire                   update_halt;
-  wire                   update_dead;
+  wire busy_set_valid;
+  wire [BRU_DEST_W-1:0] busy_set_dest;
+  wire reject_valid;
+  wire [BRU_DEST_W-1:0] reject_dest;
+  wire ack_done_valid;
+  wire [BRU_DEST_W-1:0] ack_done_dest;
+  wire sweep_done_valid;
+  wire stat_hold;
+  wire replay_accept_valid;
+  wire [BRU_DEST_W-1:0] replay_accept_dest;
+  wire replay_finish_valid;
+  wire [BRU_DEST_W-1:0] replay_finish_dest;
+  wire drain_finish_valid;
+  wire [BRU_DEST_W-1:0] drain_finish_dest;
+  wire update_valid;
+  wire [BRU_DEST_W-1:0] update_dest;
+  wire update_base_write;
+  wire [BRU_SEQ_W-1:0] update_base;
+  wire [2:0] update_advance;
+  wire update_halt;
+  wire update_dead;
   wire [BRU_EPOCH_W-1:0] update_epoch;
-  wire [            2:0] update_due_added;
-  wire [            2:0] update_due_removed;
-  wire [  NUM_DESTS-1:0] dead_grant;
-  wire [ BRU_DEST_W-1:0] dead_grant_index;
-  wire                   dead_grant_valid;
+  wire [2:0] update_due_added;
+  wire [2:0] update_due_removed;
+  wire [NUM_DESTS-1:0] dead_grant;
+  wire [BRU_DEST_W-1:0] dead_grant_index;
+  wire dead_grant_valid;
+
+  // HALTS
+  // A halt of an old epoch or of a disabled destination is taken and dropped. A halt waits out
+  // the take cycle of a restart of its destination, so it is judged against the new epoch.
+  wire halt_meets_restart = replay_accept_valid && s_replay_restart &&
+      (replay_accept_dest == s_halt_dest);
+  wire halt_accept = run && s_halt_valid && !halt_meets_restart;
+
+  assign s_halt_ready = run && !halt_meets_restart;
 
   // PER-DESTINATION STATE
   genvar d;
@@ -362,6 +367,7 @@ module bru_window (
       reg [GEN_W-1:0] gen_reg;
       reg halted_reg;
       reg replaying_reg;
+      reg restarting_reg;
       reg standby_reg;
       reg busy_reg;
       reg dead_pending_reg;
@@ -400,6 +406,7 @@ module bru_window (
           gen_reg          <= {GEN_W{1'b0}};
           halted_reg       <= 1'b0;
           replaying_reg    <= 1'b0;
+          restarting_reg   <= 1'b0;
           standby_reg      <= 1'b0;
           busy_reg         <= 1'b0;
           dead_pending_reg <= 1'b0;
@@ -425,17 +432,24 @@ module bru_window (
             busy_reg <= 1'b0;
           end
 
-          // failover
+          // failover and restart
           // A dead report found under an old epoch is dropped, and a replay accepted in the same
-          // cycle discards the pending report of the old epoch.
+          // cycle discards the pending report of the old epoch. A restart also clears a halt
+          // raised by the frame state in its take cycle, because the cause stays in the entry
+          // and the mark halts again at the frame that has no copy.
           if (replay_accepted) begin
             epoch_reg        <= epoch_reg + EPOCH_ONE;
             replaying_reg    <= 1'b1;
+            restarting_reg   <= s_replay_restart;
             dead_pending_reg <= 1'b0;
+            if (s_replay_restart) begin
+              halted_reg  <= 1'b0;
+              standby_reg <= 1'b0;
+            end
           end else begin
             if (replay_finished) begin
               replaying_reg <= 1'b0;
-              standby_reg   <= 1'b1;
+              standby_reg   <= !restarting_reg;
             end
             if (halt_taken) begin
               dead_pending_reg <= 1'b0;
@@ -464,6 +478,7 @@ module bru_window (
             gen_reg          <= gen_reg + GEN_ONE;
             halted_reg       <= 1'b0;
             replaying_reg    <= 1'b0;
+            restarting_reg   <= 1'b0;
             standby_reg      <= 1'b0;
             dead_pending_reg <= 1'b0;
           end

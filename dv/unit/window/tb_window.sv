@@ -74,6 +74,7 @@ module tb_window;
   logic                    s_replay_valid = 1'b0;
   logic                    s_replay_ready;
   logic [             4:0] s_replay_dest = '0;
+  logic                    s_replay_restart = 1'b0;
   logic                    s_halt_valid = 1'b0;
   logic                    s_halt_ready;
   logic [             4:0] s_halt_dest = '0;
@@ -164,6 +165,7 @@ module tb_window;
       .s_replay_valid       (s_replay_valid),
       .s_replay_ready       (s_replay_ready),
       .s_replay_dest        (s_replay_dest),
+      .s_replay_restart     (s_replay_restart),
       .s_halt_valid         (s_halt_valid),
       .s_halt_ready         (s_halt_ready),
       .s_halt_dest          (s_halt_dest),
@@ -264,6 +266,7 @@ module tb_window;
     longint      last_expire_time;
     longint      last_nocopy_time;
     bit          replay_hold;
+    int          restarts;
   } dest_t;
 
   typedef struct {
@@ -647,13 +650,21 @@ module tb_window;
   endfunction
 
   // REPLAY
-  // Every entry of [base, next) in flight or acknowledged is sent again to the standby.
-  function automatic void model_replay(int d);
+  // Every entry of [base, next) in flight or acknowledged is sent again to the standby. A
+  // restart clears the halt, sends the window to the new server and ends ACTIVE, and its mark
+  // halts again at an entry without a copy.
+  function automatic void model_replay(int d, bit restart);
     if (!dst[d].enabled) begin
       dst[d].epoch++;
       return;
     end
-    dst[d].standby = 1;
+    if (restart) begin
+      dst[d].halted = 0;
+      dst[d].standby = 0;
+      dst[d].restarts++;
+    end else begin
+      dst[d].standby = 1;
+    end
     dst[d].replay_open = 1;
     for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
       int o = offset_of(d, s);
@@ -959,7 +970,7 @@ module tb_window;
       model_nocopy(d, s_nocopy_pos, s_nocopy_slot);
     end
     hs_replay = s_replay_valid && s_replay_ready;
-    if (hs_replay) model_replay(int'(s_replay_dest));
+    if (hs_replay) model_replay(int'(s_replay_dest), s_replay_restart);
     hs_halt = s_halt_valid && s_halt_ready;
     if (hs_halt) model_halt(int'(s_halt_dest), s_halt_epoch);
     hold_history[2] = hold_history[1];
@@ -1137,11 +1148,13 @@ module tb_window;
     s_halt_valid = 0;
   endtask
 
-  task automatic replay(int d);
-    s_replay_valid = 1;
-    s_replay_dest  = 5'(d);
+  task automatic replay(int d, bit restart = 0);
+    s_replay_valid   = 1;
+    s_replay_dest    = 5'(d);
+    s_replay_restart = restart;
     do step(); while (!hs_replay && !rst);
-    s_replay_valid = 0;
+    s_replay_valid   = 0;
+    s_replay_restart = 0;
   endtask
 
   // RESET
@@ -1319,6 +1332,9 @@ module tb_window;
     if (selected(only, "retry_limit_dead")) case_retry_limit_dead();
     if (selected(only, "ack_wrap_resends")) case_ack_wrap_resends();
     if (selected(only, "replay_full_window_4096")) case_replay_full_window_4096();
+    if (selected(only, "restart_halted")) case_restart_halted();
+    if (selected(only, "restart_nocopy")) case_restart_nocopy();
+    if (selected(only, "restart_meets_halt")) case_restart_meets_halt();
     if (selected(only, "random_traffic")) random_traffic(seed);
 
     if (errors == 0) $display("TEST window PASS");

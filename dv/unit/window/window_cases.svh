@@ -1032,3 +1032,143 @@ task automatic case_replay_full_window_4096();
   if (m_dest_base[d*32+:32] != dst[d].next) fail("base short of next after the final ack");
   report_case("replay_full_window_4096", errors_at_start);
 endtask
+
+// RESTART OF A HALTED DESTINATION
+// A restart take increments the epoch and clears the halt. The mark makes every entry of
+// [base, next) in flight or selectively acknowledged due again with its retries cleared, the
+// destination shows DEAD while it runs and ACTIVE when it ends, and the pump resends the whole
+// window under the new epoch in sequence order. Reservations resume after the mark.
+task automatic case_restart_halted();
+  int errors_at_start = errors;
+  int d = 17;
+  int from;
+  bit dead_seen = 0;
+  logic [7:0] old_epoch;
+  logic [31:0] base;
+  logic [31:0] expected[$];
+  do_reset(4);
+  start_session(d, 2, 4096, 7, 128, 32'd7000, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 30);
+  wait_cycles(RECORD_SETTLE + 10);
+  old_epoch = dst[d].epoch;
+  base = dst[d].base;
+  ack(0, d, old_epoch, base + 32'd3, base + 32'd20, 64'h00f3);
+  wait_cycles(20);
+  halt(d, old_epoch);
+  wait_cycles(5);
+  if (state_of(d) != ST_HALTED) fail($sformatf("state %0d after the halt", state_of(d)));
+  for (logic [31:0] s = dst[d].base; s != dst[d].next; s++) begin
+    if (ent[d][offset_of(d, s)].state inside {FS_INFLIGHT, FS_ACKED}) expected.push_back(s);
+  end
+  from = read_log.size();
+  s_pump_room[2] = 1;
+  replay(d, 1);
+  if (m_dest_epoch[d*8+:8] != old_epoch + 8'd1)
+    fail($sformatf("epoch %0d after the restart take, expected %0d", m_dest_epoch[d*8+:8],
+                   old_epoch + 8'd1));
+  if (m_dest_halted[d]) fail("halt not cleared by the restart take");
+  for (int w = 0; w < 400 && state_of(d) != ST_ACTIVE; w++) begin
+    if (state_of(d) == ST_DEAD) dead_seen = 1;
+    else if (state_of(d) != ST_ACTIVE) fail($sformatf("state %0d during the mark", state_of(d)));
+    step();
+  end
+  if (!dead_seen) fail("restart mark never showed DEAD");
+  if (state_of(d) != ST_ACTIVE) fail($sformatf("state %0d after the restart mark", state_of(d)));
+  for (int w = 0; w < 4000 && reads_of(d, from) < expected.size(); w++) step();
+  wait_cycles(40);
+  begin
+    int n = 0;
+    for (int i = from; i < read_log.size(); i++) begin
+      if (read_log[i].dest != d) continue;
+      if (n < expected.size() && read_log[i].seq != expected[n])
+        fail($sformatf("restart pop %0d is seq %0d, expected %0d", n, read_log[i].seq,
+                       expected[n]));
+      if (read_log[i].epoch != old_epoch + 8'd1 || read_log[i].retries != 0)
+        fail($sformatf("resent seq %0d under epoch %0d with %0d retries", read_log[i].seq,
+                       read_log[i].epoch, read_log[i].retries));
+      n++;
+    end
+    if (n != expected.size())
+      fail($sformatf("%0d restart pops of %0d frames in flight or acknowledged", n,
+                     expected.size()));
+  end
+  begin
+    logic [31:0] next_before = dst[d].next;
+    reserve(d);
+    if (dst[d].next != next_before + 32'd1) fail("no reservation after the restart");
+  end
+  wait_cycles(RECORD_SETTLE);
+  ack(1, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("restart_halted", 100);
+  report_case("restart_halted", errors_at_start);
+endtask
+
+// A destination halted by an expiry of a frame without a copy is restarted. The restart clears
+// the halt, and the mark halts it again when it reaches that frame, under the new epoch.
+task automatic case_restart_nocopy();
+  int errors_at_start = errors;
+  int d = 18;
+  logic [7:0] old_epoch;
+  do_reset(4);
+  start_session(d, 3, 4096, 7, 128, 32'd300, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 20);
+  wait_cycles(RECORD_SETTLE + 10);
+  old_epoch = dst[d].epoch;
+  nocopy(d, pos_of(d, 32'd310), ent[d][offset_of(d, 32'd310)].slot);
+  wait_cycles(20);
+  expire_frame(d, 32'd310);
+  wait_cycles(30);
+  if (state_of(d) != ST_HALTED) fail($sformatf("state %0d after the no-copy expiry", state_of(d)));
+  replay(d, 1);
+  step();
+  if (m_dest_halted[d] || state_of(d) != ST_DEAD)
+    fail($sformatf("state %0d halted %0d after the restart take", state_of(d), m_dest_halted[d]));
+  wait_cycles(100);
+  if (state_of(d) != ST_HALTED || !m_dest_halted[d])
+    fail($sformatf("state %0d after the restart mark met the frame without a copy", state_of(d)));
+  if (m_dest_epoch[d*8+:8] != old_epoch + 8'd1) fail("restart did not move the epoch");
+  stop_session(d);
+  settle("restart_nocopy", 100);
+  report_case("restart_nocopy", errors_at_start);
+endtask
+
+// A halt of the old epoch offered in the take cycle of the restart waits that cycle out, is
+// then dropped with its epoch, and the destination ends ACTIVE.
+task automatic case_restart_meets_halt();
+  int errors_at_start = errors;
+  int d = 19;
+  logic [7:0] old_epoch;
+  do_reset(4);
+  start_session(d, 0, 4096, 6, 64, 32'd77, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 8);
+  wait_cycles(RECORD_SETTLE + 10);
+  old_epoch = dst[d].epoch;
+  halt(d, old_epoch);
+  wait_cycles(5);
+  s_halt_valid     = 1;
+  s_halt_dest      = 5'(d);
+  s_halt_epoch     = old_epoch;
+  s_replay_valid   = 1;
+  s_replay_dest    = 5'(d);
+  s_replay_restart = 1;
+  do step(); while (!hs_replay && !rst);
+  if (hs_halt) fail("halt taken in the take cycle of a restart of its destination");
+  s_replay_valid   = 0;
+  s_replay_restart = 0;
+  do step(); while (!hs_halt && !rst);
+  s_halt_valid = 0;
+  wait_cycles(60);
+  if (state_of(d) != ST_ACTIVE || m_dest_halted[d])
+    fail($sformatf("state %0d after a restart that met a halt of the old epoch", state_of(d)));
+  s_pump_room[0] = 1;
+  wait_cycles(200);
+  ack(0, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("restart_meets_halt", 100);
+  report_case("restart_meets_halt", errors_at_start);
+endtask
