@@ -23,6 +23,8 @@ bind bru_ctrl bru_ctrl_chk #(
     .irq            (irq),
     .cfg_stream_we  (cfg_stream_we),
     .cfg_dest_we    (cfg_dest_we),
+    .cfg_dest_enable(cfg_dest_enable),
+    .cfg_dest_restart(cfg_dest_restart),
     .link_sums      (commit.link_sum_reg),
     .swap_write     (rows.swap_valid),
     .register_write (rows.write_valid),

@@ -25,6 +25,8 @@ module bru_ctrl_chk #(
     // row writes and failover
     input logic                          cfg_stream_we,
     input logic                          cfg_dest_we,
+    input logic                          cfg_dest_enable,
+    input logic                          cfg_dest_restart,
     // internal state
     input logic [                  91:0] link_sums,
     input logic                          swap_write,
@@ -141,6 +143,11 @@ module bru_ctrl_chk #(
   dest_row_pulse :
   assert property (@(posedge clk) disable iff (rst) cfg_dest_we |=> !cfg_dest_we)
   else $error("bru_ctrl_chk: cfg_dest_we longer than one cycle");
+
+  restart_row_enabled :
+  assert property (@(posedge clk) disable iff (rst) cfg_dest_we && cfg_dest_restart |->
+      cfg_dest_enable)
+  else $error("bru_ctrl_chk: restart row write without ENABLE");
 
   // SHADOW WRITERS
   one_shadow_writer :

@@ -76,6 +76,8 @@ module bru_ctrl #(
     cfg_dest_loss_dead,
     cfg_dest_epoch,
     cfg_dest_retx_rate,
+    cfg_dest_restart,
+    cfg_dest_server_parity,
     m_dest_port_pending,
     s_dest_busy,
     m_tick,
@@ -254,6 +256,8 @@ module bru_ctrl #(
   output wire [BRU_DEST_WEIGHT_LOSS_DEAD_WIDTH-1:0] cfg_dest_loss_dead;
   output wire [BRU_EPOCH_W-1:0] cfg_dest_epoch;
   output wire [BRU_DEST_STANDBY_MAC_HI_RETX_RATE_WIDTH-1:0] cfg_dest_retx_rate;
+  output wire cfg_dest_restart;
+  output wire cfg_dest_server_parity;
   output wire [NUM_DESTS-1:0] m_dest_port_pending;
   input wire [NUM_DESTS-1:0] s_dest_busy;
   output wire m_tick;
@@ -746,6 +750,8 @@ module bru_ctrl #(
       .cfg_dest_loss_dead       (cfg_dest_loss_dead),
       .cfg_dest_epoch           (cfg_dest_epoch),
       .cfg_dest_retx_rate       (cfg_dest_retx_rate),
+      .cfg_dest_restart         (cfg_dest_restart),
+      .cfg_dest_server_parity   (cfg_dest_server_parity),
       .m_dest_port_pending      (m_dest_port_pending)
   );
 

@@ -81,6 +81,8 @@ module bru_ctrl_commit #(
     cfg_dest_loss_dead,
     cfg_dest_epoch,
     cfg_dest_retx_rate,
+    cfg_dest_restart,
+    cfg_dest_server_parity,
     m_dest_port_pending
 );
 
@@ -261,6 +263,8 @@ module bru_ctrl_commit #(
   output wire [BRU_DEST_WEIGHT_LOSS_DEAD_WIDTH-1:0] cfg_dest_loss_dead;
   output wire [BRU_EPOCH_W-1:0] cfg_dest_epoch;
   output wire [RETX_RATE_W-1:0] cfg_dest_retx_rate;
+  output reg cfg_dest_restart;
+  output reg cfg_dest_server_parity;
   output wire [NUM_DESTS-1:0] m_dest_port_pending;
 
   // UNIT STATUS
@@ -282,8 +286,12 @@ module bru_ctrl_commit #(
 
   // FAILOVER REQUESTS
   // Failover pulses are always taken and wait here, one bit per destination, until the
-  // engine is free to swap the row.
+  // engine is free to swap the row. A pulse that finds a restart of the destination still
+  // outstanding asks instead for the restart row to be written again with the next parity.
   reg [NUM_DESTS-1:0] failover_pending_reg;
+  reg [NUM_DESTS-1:0] reemit_pending_reg;
+  reg [NUM_DESTS-1:0] restart_reg;
+  reg [NUM_DESTS-1:0] parity_reg;
   wire [DEST_INDEX_W-1:0] failover_grant_index;
   wire failover_grant_valid;
 
@@ -324,12 +332,37 @@ module bru_ctrl_commit #(
       .grant_valid(move_grant_valid)
   );
 
-  // Register writes and commits come only while idle, and a commit in the same
-  // cycle as a waiting task goes first.
-  wire engine_free = step_reg == STEP_IDLE && !commit_valid;
-  wire swap_start = engine_free && failover_grant_valid;
-  assign move_start = engine_free && !failover_grant_valid && move_grant_valid;
-  assign idle = step_reg == STEP_IDLE && !failover_grant_valid && !move_grant_valid;
+  // Register writes and commits come only while idle. A waiting swap goes ahead of a commit,
+  // which then waits here, and a commit goes ahead of a port move.
+  reg commit_wait_reg;
+  reg [KIND_W-1:0] commit_kind_reg;
+  reg [INDEX_W-1:0] commit_index_reg;
+  wire commit_request = commit_valid || commit_wait_reg;
+  wire [KIND_W-1:0] request_kind = commit_wait_reg ? commit_kind_reg : commit_kind;
+  wire [INDEX_W-1:0] request_index = commit_wait_reg ? commit_index_reg : commit_index;
+  wire swap_start = step_reg == STEP_IDLE && failover_grant_valid;
+  wire commit_start = step_reg == STEP_IDLE && !failover_grant_valid && commit_request;
+  assign move_start = step_reg == STEP_IDLE && !failover_grant_valid && !commit_request &&
+      move_grant_valid;
+  assign idle = step_reg == STEP_IDLE && !failover_grant_valid && !move_grant_valid &&
+      !commit_wait_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_wait_reg <= 1'b0;
+    end else if (commit_start) begin
+      commit_wait_reg <= 1'b0;
+    end else if (commit_valid) begin
+      commit_wait_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_valid) begin
+      commit_kind_reg  <= commit_kind;
+      commit_index_reg <= commit_index;
+    end
+  end
 
   // Only the index of a grant is used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -341,33 +374,22 @@ module bru_ctrl_commit #(
   ) failover_arbiter (
       .clk        (clk),
       .rst        (rst),
-      .request    (failover_pending_reg),
+      .request    (failover_pending_reg | reemit_pending_reg),
       .advance    (swap_start),
       .grant      (failover_grant_unused),
       .grant_index(failover_grant_index),
       .grant_valid(failover_grant_valid)
   );
 
-  genvar pending_dest;
-  generate
-    for (pending_dest = 0; pending_dest < NUM_DESTS; pending_dest = pending_dest + 1) begin : swap
-      localparam [BRU_DEST_W-1:0] INDEX = pending_dest;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          failover_pending_reg[pending_dest] <= 1'b0;
-        end else if (s_failover_valid && s_failover_dest == INDEX) begin
-          failover_pending_reg[pending_dest] <= 1'b1;
-        end else if (step_reg == STEP_SWAP_WRITE && index_reg == {1'b0, INDEX}) begin
-          failover_pending_reg[pending_dest] <= 1'b0;
-        end
-      end
-    end
-  endgenerate
-
   // ROW ASSEMBLY
   reg [DEST_ROW_W-1:0] row_words_reg;
   reg [DEST_ROW_W-1:0] swapped_row;
+  reg [DEST_ROW_W-1:0] swapped_words;
+  reg [DEST_ROW_W-1:0] swapped_with_port;
+  wire service_write;
+  wire service_reemit;
+  wire commit_swap;
+  wire move_swap;
   reg [WORD_W-1:0] old_region_reg;
   reg [BRU_PORT_W-1:0] apply_port;
 
@@ -418,8 +440,10 @@ module bru_ctrl_commit #(
       end
     end else if (step_reg == STEP_MOVE_LOAD) begin
       row_words_reg <= active_dest_read_data;
-    end else if (swap_valid) begin
-      row_words_reg <= swapped_row;
+    end else if (service_write) begin
+      row_words_reg <= service_reemit ? active_dest_read_data : swapped_row;
+    end else if (commit_swap || move_swap) begin
+      row_words_reg <= swapped_words;
     end
     if (step_reg == STEP_DEST_READ && quad_reg == QUAD_ONE) begin
       old_region_reg <= active_dest_read_data[REGION_WORD*WORD_W+:WORD_W];
@@ -612,14 +636,14 @@ module bru_ctrl_commit #(
     step_next = step_reg;
     case (step_reg)
       STEP_IDLE: begin
-        if (commit_valid) begin
-          case (commit_kind)
+        if (swap_start) begin
+          step_next = STEP_SWAP_READ;
+        end else if (commit_start) begin
+          case (request_kind)
             BRU_COMMIT_KIND_PORT: step_next = STEP_PORT_CHECK;
             BRU_COMMIT_KIND_STREAM: step_next = STEP_STREAM_READ;
             default: step_next = STEP_DEST_READ;
           endcase
-        end else if (swap_start) begin
-          step_next = STEP_SWAP_READ;
         end else if (move_start) begin
           step_next = STEP_MOVE_READ;
         end
@@ -659,10 +683,10 @@ module bru_ctrl_commit #(
   always @(posedge clk) begin
     capture_quad_reg <= quad_reg;
     if (step_reg == STEP_IDLE) begin
-      if (commit_valid) begin
-        index_reg <= commit_index;
-      end else if (swap_start) begin
+      if (swap_start) begin
         index_reg <= {{(INDEX_W - DEST_INDEX_W) {1'b0}}, failover_grant_index};
+      end else if (commit_start) begin
+        index_reg <= request_index;
       end else begin
         index_reg <= {{(INDEX_W - DEST_INDEX_W) {1'b0}}, move_grant_index};
       end
@@ -709,18 +733,133 @@ module bru_ctrl_commit #(
         (active_server_mac_hi & BRU_DEST_SERVER_MAC_HI_UDP_PORT_MASK) | standby_mac_bits;
   end
 
-  assign swap_valid = step_reg == STEP_SWAP_WRITE;
+  // SWAP IN A ROW WRITE
+  // A commit or a port move that writes the row after the failover pulse carries the swapped
+  // address too, so no row of the old server follows the pulse. The standby in use is the
+  // one of the active row, read beside the shadow row of a commit.
+  reg [WORD_W-1:0] standby_ip_reg;
+  reg [WORD_W-1:0] standby_mac_lo_reg;
+  reg [WORD_W-1:0] standby_mac_bits_reg;
+
+  always @(posedge clk) begin
+    if ((step_reg == STEP_DEST_READ && quad_reg == QUAD_ONE) || step_reg == STEP_MOVE_LOAD) begin
+      standby_ip_reg       <= active_standby_ip;
+      standby_mac_lo_reg   <= active_standby_mac_lo;
+      standby_mac_bits_reg <= standby_mac_bits;
+    end
+  end
+
+  always @* begin
+    swapped_words = row_words_reg;
+    swapped_words[CTRL_WORD*WORD_W+:WORD_W] = row_ctrl & ~BRU_DEST_CTRL_STANDBY_VALID_MASK;
+    swapped_words[SERVER_IP_WORD*WORD_W+:WORD_W] = standby_ip_reg;
+    swapped_words[SERVER_MAC_LO_WORD*WORD_W+:WORD_W] = standby_mac_lo_reg;
+    swapped_words[SERVER_MAC_HI_WORD*WORD_W+:WORD_W] =
+        (row_server_mac_hi & BRU_DEST_SERVER_MAC_HI_UDP_PORT_MASK) | standby_mac_bits_reg;
+    swapped_with_port = swapped_words;
+    swapped_with_port[CTRL_WORD*WORD_W+BRU_DEST_CTRL_PORT_LSB+:BRU_PORT_W] = apply_port;
+  end
+
+  // ROW WRITE KIND AND PARITY
+  // The parity names the epoch under which the row's server address is used. It follows the
+  // row's EPOCH at a session start, turns at every failover pulse and turns once for a restart,
+  // however often the restart row is written before the tracker takes it. A restart stays
+  // outstanding until the destination is seen out of HALTED.
+  assign service_write = step_reg == STEP_SWAP_WRITE;
+  wire row_write = dest_accept || move_apply || service_write;
+  wire [NUM_DESTS-1:0] pulse_hit;
+  wire pulse_now = pulse_hit[dest_index];
+  wire parity_base = parity_reg[dest_index] ^ pulse_now;
+  wire restart_open = restart_reg[dest_index];
+  wire swap_wanted = failover_pending_reg[dest_index] || (pulse_now && !restart_open);
+  wire commit_session = row_enable && dest_state == BRU_DEST_STATE_DISABLED;
+  wire commit_restart = row_enable && dest_state == BRU_DEST_STATE_HALTED;
+  assign commit_swap = dest_accept && swap_wanted && !commit_restart && !commit_session;
+  assign move_swap = move_apply && swap_wanted;
+  assign service_reemit = service_write && reemit_pending_reg[dest_index];
+  reg parity_out;
+  reg restart_out;
+
+  always @* begin
+    if (dest_accept && commit_session) begin
+      parity_out = row_epoch[0];
+    end else if (dest_accept && commit_restart) begin
+      parity_out = restart_open ? parity_base : !parity_base;
+    end else begin
+      parity_out = parity_base;
+    end
+    restart_out = (dest_accept && commit_restart) || (move_apply && restart_open) || service_reemit;
+  end
+
+  genvar swap_dest;
+  generate
+    for (swap_dest = 0; swap_dest < NUM_DESTS; swap_dest = swap_dest + 1) begin : swap
+      localparam [BRU_DEST_W-1:0] INDEX = swap_dest;
+      localparam [DEST_INDEX_W-1:0] ROW = swap_dest;
+      wire written = row_write && dest_index == ROW;
+      wire halted = dest_state_reg[swap_dest*STATE_W+:STATE_W] == BRU_DEST_STATE_HALTED;
+
+      // A pulse of a destination whose ENABLE is clear belongs to an ended session and is
+      // dropped, so no swap reaches a later session.
+      assign pulse_hit[swap_dest] = s_failover_valid && s_failover_dest == INDEX &&
+          dest_enable_reg[swap_dest];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          failover_pending_reg[swap_dest] <= 1'b0;
+          reemit_pending_reg[swap_dest]   <= 1'b0;
+          restart_reg[swap_dest]          <= 1'b0;
+          parity_reg[swap_dest]           <= 1'b0;
+        end else begin
+          if (pulse_hit[swap_dest]) begin
+            parity_reg[swap_dest] <= !parity_reg[swap_dest];
+            if (restart_reg[swap_dest]) begin
+              reemit_pending_reg[swap_dest] <= 1'b1;
+            end else begin
+              failover_pending_reg[swap_dest] <= 1'b1;
+            end
+          end
+          if (!halted) begin
+            restart_reg[swap_dest] <= 1'b0;
+          end
+
+          // A commit applies a waiting swap, and a restart or a session boundary drops it.
+          if (written) begin
+            parity_reg[swap_dest] <= parity_out;
+          end
+          if (written && dest_accept) begin
+            failover_pending_reg[swap_dest] <= 1'b0;
+            reemit_pending_reg[swap_dest]   <= 1'b0;
+            restart_reg[swap_dest]          <= commit_restart;
+          end
+          if (written && service_write) begin
+            failover_pending_reg[swap_dest] <= 1'b0;
+            reemit_pending_reg[swap_dest]   <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign swap_valid = (service_write && !service_reemit) || commit_swap;
   assign swap_index = index_reg[DEST_INDEX_W-1:0];
-  assign swap_data = {
+  assign swap_data = commit_swap ? {
+    (row_server_mac_hi & BRU_DEST_SERVER_MAC_HI_UDP_PORT_MASK) | standby_mac_bits_reg,
+    standby_mac_lo_reg,
+    standby_ip_reg,
+    row_ctrl & ~BRU_DEST_CTRL_STANDBY_VALID_MASK
+  } : {
     (shadow_server_mac_hi & BRU_DEST_SERVER_MAC_HI_UDP_PORT_MASK) | standby_mac_bits,
     active_standby_mac_lo,
     active_standby_ip,
     shadow_ctrl & ~BRU_DEST_CTRL_STANDBY_VALID_MASK
   };
 
-  assign active_dest_write_valid = dest_accept || move_apply || swap_valid;
+  assign active_dest_write_valid = row_write;
   assign active_dest_write_index = index_reg[DEST_INDEX_W-1:0];
-  assign active_dest_write_data = swap_valid ? swapped_row : row_with_port;
+  assign active_dest_write_data = service_write ?
+      (service_reemit ? active_dest_read_data : swapped_row) :
+      ((commit_swap || move_swap) ? swapped_with_port : row_with_port);
 
   // ACTIVE PORT LEVELS
   reg [PORTS-1:0] port_enable_reg;
@@ -786,11 +925,21 @@ module bru_ctrl_commit #(
 
   always @(posedge clk) begin
     if (rst) begin
+      cfg_dest_restart       <= 1'b0;
+      cfg_dest_server_parity <= 1'b0;
+    end else if (row_write) begin
+      cfg_dest_restart       <= restart_out;
+      cfg_dest_server_parity <= parity_out;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
       stream_we_reg <= 1'b0;
       dest_we_reg   <= 1'b0;
     end else begin
       stream_we_reg <= stream_accept;
-      dest_we_reg   <= dest_accept || move_apply || swap_valid;
+      dest_we_reg   <= row_write;
     end
   end
 
@@ -801,7 +950,7 @@ module bru_ctrl_commit #(
     if (dest_accept || move_apply) begin
       dest_index_reg    <= index_reg[BRU_DEST_W-1:0];
       dest_port_out_reg <= apply_port;
-    end else if (swap_valid) begin
+    end else if (service_write) begin
       dest_index_reg    <= index_reg[BRU_DEST_W-1:0];
       dest_port_out_reg <= dest_port_reg[swap_index*BRU_PORT_W+:BRU_PORT_W];
     end

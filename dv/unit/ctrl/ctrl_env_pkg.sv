@@ -20,6 +20,8 @@ package ctrl_env_pkg;
     bit [4:0]               index;
     bit [1:0]               port;
     bit [DEST_WORDS*32-1:0] words;
+    bit                     restart;
+    bit                     parity;
   } dest_row_t;
 
   // REGISTER MODEL
@@ -51,6 +53,9 @@ package ctrl_env_pkg;
     bit [1:0] dest_active_port[MAX_DESTS];
     bit pending[MAX_DESTS];
     bit [1:0] pending_port[MAX_DESTS];
+    // parity of the epoch the server address is used under, and a restart not yet seen taken
+    bit parity[MAX_DESTS];
+    bit restart_open[MAX_DESTS];
 
     // unit status as driven into the block
     bit fill_done;
@@ -105,6 +110,8 @@ package ctrl_env_pkg;
         dest_active_port[dest] = 0;
         pending[dest] = 0;
         pending_port[dest] = 0;
+        parity[dest] = 0;
+        restart_open[dest] = 0;
       end
       count.delete();
       expected_streams.delete();
@@ -382,6 +389,21 @@ package ctrl_env_pkg;
         return BRU_REFUSE_EPOCH_REUSED;
       end
       deferred = port != dest_active_port[index] && dest_busy[index];
+      // A session start takes the parity of the row's epoch. A commit with ENABLE on a HALTED
+      // destination is a restart under the next epoch, counted once until the restart is seen
+      // taken.
+      row.restart = 0;
+      if (enable && dest_state[index] == BRU_DEST_STATE_DISABLED) begin
+        parity[index] = words[0][BRU_DEST_CTRL_EPOCH_LSB];
+        restart_open[index] = 0;
+      end else if (enable && dest_state[index] == BRU_DEST_STATE_HALTED) begin
+        if (!restart_open[index]) parity[index] = !parity[index];
+        restart_open[index] = 1;
+        row.restart = 1;
+      end else if (!enable) begin
+        restart_open[index] = 0;
+      end
+      row.parity = parity[index];
       for (int word = 0; word < DEST_WORDS; word++) dest_active[index][word] = words[word];
       dest_active_port[index] = deferred ? dest_active_port[index] : 2'(port);
       pending[index] = deferred;
@@ -400,6 +422,8 @@ package ctrl_env_pkg;
       if (!pending[dest] || dest_busy[dest]) return;
       dest_active_port[dest] = pending_port[dest];
       pending[dest] = 0;
+      row.restart = restart_open[dest];
+      row.parity = parity[dest];
       row.index = 5'(dest);
       row.port = dest_active_port[dest];
       for (int word = 0; word < DEST_WORDS; word++)
@@ -409,12 +433,29 @@ package ctrl_env_pkg;
     endfunction
 
     // The active standby address becomes the server address in both copies, and the
-    // swapped active row is written to the units.
-    function void failover(int dest);
+    // swapped active row is written to the units under the next parity. A commit that takes
+    // the swap writes its own row instead (with_row clear). A pulse of a destination whose
+    // ENABLE is clear is dropped. One that finds a restart outstanding writes the active row
+    // again as a restart under the next parity, with no swap.
+    function void failover(int dest, bit with_row = 1);
       dest_row_t row;
       bit [31:0] udp = shadow_dest(dest, 3) & BRU_DEST_SERVER_MAC_HI_UDP_PORT_MASK;
       bit [31:0] standby_mac_hi = dest_active[dest][6] & BRU_DEST_STANDBY_MAC_HI_MAC_MASK;
       int address = BRU_DEST_BASE + dest * BRU_DEST_STRIDE;
+      if (!dest_active[dest][0][BRU_DEST_CTRL_ENABLE_LSB]) return;
+      parity[dest] = !parity[dest];
+      row.index = 5'(dest);
+      row.port = dest_active_port[dest];
+      row.parity = parity[dest];
+      if (restart_open[dest]) begin
+        row.restart = 1;
+        for (int word = 0; word < DEST_WORDS; word++)
+        row.words[word*32+:32] = dest_active[dest][word];
+        row.words[BRU_DEST_CTRL_PORT_LSB+:2] = row.port;
+        if (with_row) expected_dests.push_back(row);
+        return;
+      end
+      row.restart = 0;
       value[address] = value[address] & ~BRU_DEST_CTRL_STANDBY_VALID_MASK;
       value[address+4] = dest_active[dest][4];
       value[address+8] = dest_active[dest][5];
@@ -424,12 +465,10 @@ package ctrl_env_pkg;
       dest_active[dest][0] = dest_active[dest][0] & ~BRU_DEST_CTRL_STANDBY_VALID_MASK;
       dest_active[dest][1] = dest_active[dest][4];
       dest_active[dest][2] = dest_active[dest][5];
-      row.index = 5'(dest);
-      row.port = dest_active_port[dest];
       for (int word = 0; word < DEST_WORDS; word++)
       row.words[word*32+:32] = dest_active[dest][word];
       row.words[BRU_DEST_CTRL_PORT_LSB+:2] = row.port;
-      expected_dests.push_back(row);
+      if (with_row) expected_dests.push_back(row);
     endfunction
 
     // COUNTERS
@@ -754,6 +793,8 @@ package ctrl_env_pkg;
       words[12] = {vif.dest_intake_burst, vif.dest_intake_rate};
       row.index = vif.dest_index;
       row.port  = vif.dest_port;
+      row.restart = vif.dest_restart;
+      row.parity = vif.dest_server_parity;
       foreach (words[word]) row.words[word*32+:32] = words[word];
       return row;
     endfunction
@@ -896,30 +937,40 @@ package ctrl_env_pkg;
           end
         end
       end
-      while (model.expected_dests.size() > 0 || seen_dests.size() > 0) begin
-        if (model.expected_dests.size() == 0) begin
-          error($sformatf("%s: unexpected destination row write %0d", step, seen_dests[0].index));
-          void'(seen_dests.pop_front());
-        end else if (seen_dests.size() == 0) begin
-          error($sformatf(
-                "%s: missing destination row write %0d", step, model.expected_dests[0].index));
-          void'(model.expected_dests.pop_front());
+      // Rows of one destination keep their order, and the order between destinations is free.
+      while (seen_dests.size() > 0) begin
+        dest_row_t seen = seen_dests.pop_front();
+        int found = -1;
+        foreach (model.expected_dests[k]) begin
+          if (found < 0 && model.expected_dests[k].index == seen.index) found = k;
+        end
+        if (found < 0) begin
+          error($sformatf("%s: unexpected destination row write %0d", step, seen.index));
         end else begin
-          dest_row_t seen = seen_dests.pop_front();
-          dest_row_t expected = model.expected_dests.pop_front();
+          dest_row_t expected = model.expected_dests[found];
+          model.expected_dests.delete(found);
           if (seen != expected) begin
             error($sformatf(
-                  "%s: destination row write %0d port %0d, expected %0d port %0d, words %h / %h",
+                  "%s: destination row write %0d port %0d restart %0d parity %0d, expected %0d port %0d restart %0d parity %0d, words %h / %h",
                   step,
                   seen.index,
                   seen.port,
+                  seen.restart,
+                  seen.parity,
                   expected.index,
                   expected.port,
+                  expected.restart,
+                  expected.parity,
                   seen.words,
                   expected.words
                   ));
           end
         end
+      end
+      while (model.expected_dests.size() > 0) begin
+        error($sformatf(
+              "%s: missing destination row write %0d", step, model.expected_dests[0].index));
+        void'(model.expected_dests.pop_front());
       end
     endtask
 

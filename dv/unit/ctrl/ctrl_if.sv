@@ -75,6 +75,9 @@ interface ctrl_if (
   logic [   7:0] dest_loss_dead;
   logic [   7:0] dest_row_epoch;
   logic [  15:0] dest_retx_rate;
+  logic          dest_restart;
+  logic          dest_server_parity;
+  logic [   4:0] commit_step;  // engine step, to place a pulse inside a commit
   logic [  31:0] port_pending;
   logic [  31:0] dest_busy;
   // time and unit status
@@ -223,6 +226,8 @@ module ctrl_dut #(
       .cfg_dest_loss_dead       (bus.dest_loss_dead),
       .cfg_dest_epoch           (bus.dest_row_epoch),
       .cfg_dest_retx_rate       (bus.dest_retx_rate),
+      .cfg_dest_restart         (bus.dest_restart),
+      .cfg_dest_server_parity   (bus.dest_server_parity),
       .m_dest_port_pending      (bus.port_pending[NUM_DESTS-1:0]),
       .s_dest_busy              (bus.dest_busy[NUM_DESTS-1:0]),
       .m_tick                   (bus.tick),
@@ -277,5 +282,7 @@ module ctrl_dut #(
       .s_err_arp_fail_index     (bus.arp_fail_index),
       .s_err_late_expiry        (bus.late_expiry)
   );
+
+  assign bus.commit_step = dut.commit.step_reg;
 
 endmodule

@@ -38,6 +38,7 @@ package ctrl_tests_pkg;
 
     task set_state(int dest, int state);
       env.model.dest_state[dest] = 3'(state);
+      if (state != BRU_DEST_STATE_HALTED) env.model.restart_open[dest] = 0;
       env.vif.dest_state[dest*3+:3] <= 3'(state);
       wait_cycles(2);
     endtask
@@ -473,6 +474,128 @@ package ctrl_tests_pkg;
       wait_cycles(8);
       set_busy(dest, 0);
       env.check_rows("move after a failover");
+      for (int word = 0; word < 4; word++) env.read_check(dest_address(dest, word));
+    endtask
+
+    // RESTART AND PARITY
+    // A session start writes the parity of the row's epoch. A failover turns it, and a commit
+    // with ENABLE on a HALTED destination is a restart under the next parity, with no epoch
+    // check, counted once until the destination is seen out of HALTED. A failover pulse while
+    // the restart is outstanding writes the restart row again under the next parity, without
+    // a swap. Clearing ENABLE ends the restart, and a later pulse is dropped.
+    task test_restart();
+      int dest = 4;
+      bit [31:0] ctrl;
+      write_dest(dest, 1, 0, 2048, 9, 100, 200, 10000, 256);
+      env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: session start");
+      set_state(dest, BRU_DEST_STATE_ACTIVE);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: commit while active");
+      pulse_failover(dest);
+      wait_cycles(8);
+      env.check_rows("restart: failover");
+      set_state(dest, BRU_DEST_STATE_HALTED);
+      // the row's epoch equals the current one, which a restart does not check
+      ctrl = (env.model.shadow_dest(dest, 0) & ~BRU_DEST_CTRL_EPOCH_MASK) |
+          (32'(env.model.dest_epoch[dest]) << BRU_DEST_CTRL_EPOCH_LSB);
+      env.write_check(dest_address(dest, 0), ctrl);
+      env.write_check(dest_address(dest, 1), $urandom);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: restart commit");
+      if (env.model.status_refused) env.error("restart: restart commit refused");
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: second restart commit");
+      pulse_failover(dest);
+      wait_cycles(8);
+      env.check_rows("restart: failover while the restart is outstanding");
+      for (int word = 0; word < 7; word++) env.read_check(dest_address(dest, word));
+      set_state(dest, BRU_DEST_STATE_DEAD);
+      set_state(dest, BRU_DEST_STATE_ACTIVE);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: commit after the restart");
+      set_state(dest, BRU_DEST_STATE_HALTED);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: second restart");
+      env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) & ~32'h1);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: disable");
+      set_state(dest, BRU_DEST_STATE_DISABLED);
+      pulse_failover(dest);
+      wait_cycles(8);
+      env.check_rows("restart: pulse after the session ended");
+      for (int word = 0; word < 4; word++) env.read_check(dest_address(dest, word));
+    endtask
+
+    // A failover pulse while a commit of the destination is under way: the commit's row
+    // carries the swapped address (the standby of the active row, not a new one in the
+    // commit) and the next parity, the shadow reads back the swap, and no second row follows.
+    // The step is read as it was before the clock edge, so the pulse driven after a read
+    // cycle lands in the next read cycle, and the one driven after the check cycle lands in
+    // the apply cycle.
+    task test_swap_in_commit();
+      int dest = 7;
+      int steps[2] = '{9, 11};
+      write_dest(dest, 1, 1, 3072, 9, 100, 200, 10000, 256);
+      set_state(dest, BRU_DEST_STATE_DISABLED);
+      env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "swap in commit: session");
+      set_state(dest, BRU_DEST_STATE_ACTIVE);
+      foreach (steps[k]) begin
+        for (int word = 4; word <= 5; word++) env.write_check(dest_address(dest, word), $urandom);
+        env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
+        fork
+          env.commit(BRU_COMMIT_KIND_DEST, dest);
+          begin
+            while (env.vif.commit_step != 5'(steps[k])) @(posedge env.vif.clk);
+            env.vif.failover_valid <= 1;
+            env.vif.failover_dest  <= 5'(dest);
+            @(posedge env.vif.clk);
+            env.vif.failover_valid <= 0;
+            env.model.failover(dest, 0);
+          end
+        join
+        wait_cycles(10);
+        read_status();
+        env.check_rows($sformatf("swap in commit at step %0d", steps[k]));
+        for (int word = 0; word < 7; word++) env.read_check(dest_address(dest, word));
+        env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
+        commit_and_check(BRU_COMMIT_KIND_DEST, dest, "swap in commit: standby again");
+      end
+    endtask
+
+    // A failover pulse in the cycle the commit write is accepted: the swap goes first and
+    // the commit, which waits, writes the row after it with the swapped shadow.
+    task test_swap_priority();
+      int dest = 9 % env.model.num_dests;
+      bit done = 0;
+      write_dest(dest, 1, 2, 0, 9, 100, 200, 10000, 256);
+      set_state(dest, BRU_DEST_STATE_DISABLED);
+      env.write_check(BRU_PORT_BASE + 2 * BRU_PORT_STRIDE, 32'h1);
+      env.commit(BRU_COMMIT_KIND_PORT, 2);
+      env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "swap priority: session");
+      set_state(dest, BRU_DEST_STATE_ACTIVE);
+      env.write_check(dest_address(dest, 9), $urandom);
+      env.vif.awvalid <= 1;
+      env.vif.awaddr <= 16'(BRU_GLOBAL_COMMIT);
+      env.vif.wvalid <= 1;
+      env.vif.wdata <= (32'(BRU_COMMIT_KIND_DEST) << BRU_GLOBAL_COMMIT_KIND_LSB) |
+          (32'(dest) << BRU_GLOBAL_COMMIT_INDEX_LSB);
+      env.vif.wstrb <= 4'hf;
+      env.vif.failover_valid <= 1;
+      env.vif.failover_dest <= 5'(dest);
+      @(posedge env.vif.clk);
+      env.vif.failover_valid <= 0;
+      env.model.failover(dest);
+      if (!(env.vif.awready && env.vif.wready)) env.error("swap priority: commit not accepted");
+      env.vif.awvalid <= 0;
+      env.vif.wvalid  <= 0;
+      env.vif.bready  <= 1;
+      for (int w = 0; w < 200 && !done; w++) begin
+        @(posedge env.vif.clk);
+        done = env.vif.bvalid;
+      end
+      env.vif.bready <= 0;
+      void'(env.model.write(BRU_GLOBAL_COMMIT, (32'(BRU_COMMIT_KIND_DEST) <<
+                                                BRU_GLOBAL_COMMIT_KIND_LSB) |
+                            (32'(dest) << BRU_GLOBAL_COMMIT_INDEX_LSB), 4'hf));
+      read_status();
+      env.check_rows("swap priority");
       for (int word = 0; word < 4; word++) env.read_check(dest_address(dest, word));
     endtask
 
