@@ -1085,7 +1085,11 @@ in one cycle. An accepted report sets ``INT_STATUS.FAILOVER`` and counts in
    later the STANDBY address becomes the server address (the UDP port stays
    the same) and ``STANDBY_VALID`` is cleared, in the active row, which is
    written to the units like a commit, and in the shadow row, so the row
-   reads back the address in use. Every frame carries either the old epoch
+   reads back the address in use. A commit of the destination that is
+   applied in those cycles carries the swapped address itself. A failover
+   whose replay is taken after ``ENABLE`` has been cleared still counts in
+   ``FAILOVERS``, but no swap is made, so the row keeps the SERVER address
+   that software wrote. Every frame carries either the old epoch
    and the old server's address or the new epoch and the standby's. A frame
    of the old epoch can still leave after the epoch has changed, to the old
    server (a first copy queued before the change, or a retransmission popped
@@ -1106,7 +1110,10 @@ run as for a failover, with three differences: the restart counts in neither
 stay as committed, and the destination becomes ACTIVE when the mark is done.
 Until the epoch has changed, frames of the destination still leave with the old
 epoch and the old server's address. A restart waiting in the loss monitor
-replaces a failover of the same destination that is still waiting.
+replaces a failover of the same destination that is still waiting. A failover
+already handed to the tracker is taken first (it counts in ``FAILOVERS``, the
+destination stays HALTED and no swap is made), and the restart follows it under
+the next epoch.
 Clearing ``ENABLE`` drains a HALTED destination like
 any other session, and a replay or halt that still waits in the loss monitor
 is dropped.

@@ -184,6 +184,14 @@ as ``s_tick`` and ``s_time_us``.
    * - ``cfg_dest_retx_rate``
      - 16
      - retransmit bucket rate in wire bytes per microsecond
+   * - ``cfg_dest_restart``
+     - 1
+     - this write restarts a HALTED destination; it is set on every row write
+       of the destination from the restart commit until the destination is
+       seen out of HALTED
+   * - ``cfg_dest_server_parity``
+     - 1
+     - low bit of the epoch under which the row's server address is used
 
 Statistics and interrupt sources leave each unit as one-cycle event pulses
 (``m_stat_<name>``, ``m_err_<name>``), which ``bru_ctrl`` counts.
@@ -658,16 +666,19 @@ No parameters. The unit is sized by ``BRU_DEST_W`` (32 destinations) and
      - in, out, in, in, in
      - 1, 1, 5, 14, 14
      - entry has no DRAM copy (from the memory interface)
-   * - ``s_replay_valid``, ``s_replay_ready``, ``s_replay_dest``
-     - in, out, in
-     - 1, 1, 5
-     - replay mark after failover; the epoch is bumped by the tracker
+   * - ``s_replay_valid``, ``s_replay_ready``, ``s_replay_dest``,
+       ``s_replay_restart``
+     - in, out, in, in
+     - 1, 1, 5, 1
+     - replay mark of a failover, or of a restart when ``s_replay_restart``
+       is set; the epoch is bumped by the tracker
    * - ``s_halt_valid``, ``s_halt_ready``, ``s_halt_dest``, ``s_halt_epoch``
      - in, out, in, in
      - 1, 1, 5, 8
      - dead report accepted with no standby; the destination becomes HALTED
        if the epoch is current and the destination enabled, and the halt is
-       dropped otherwise
+       dropped otherwise; not ready in the take cycle of a restart of the
+       same destination
    * - ``s_pump_room``
      - in
      - 4
@@ -717,6 +728,15 @@ No parameters. The unit is sized by ``BRU_DEST_W`` (32 destinations) and
        dropped
 
 An ack and an expiry accepted in the same cycle are applied ack first.
+
+The take of a restart increments the epoch, clears the halt (also one raised
+by the frame state in that cycle, whose cause the mark finds again) and starts
+the mark. The destination reads DEAD while the mark runs and ACTIVE when it
+ends, or HALTED again if the mark reaches an entry without a copy. A failover
+mark ends in STANDBY as before, and one taken while the destination is HALTED
+leaves it HALTED. A halt offered in the take cycle of a restart of its
+destination waits one cycle, so it is judged against the new epoch and
+dropped.
 
 bru_egress_sched (one per port)
 -------------------------------
@@ -1031,7 +1051,8 @@ interrupts.
      - 1, 5
      - pulse, always taken (``m_failover_*`` of the loss monitor): swap the
        standby address into the destination row and write the row to the
-       units; counts ``FAILOVERS``
+       units; counts ``FAILOVERS``; dropped for a destination whose ENABLE is
+       clear
    * - ``s_stat_link_event``, ``s_stat_link_truncated``,
        ``s_stat_link_disabled_beat``, ``s_stat_link_framing_error``,
        ``s_stat_link_tuser_error``, ``s_err_link_quota_overrun``,
@@ -1102,9 +1123,27 @@ interrupts.
        the timer wheel): ``LATE_EXPIRIES`` and ``ERR_STATUS.LATE_EXPIRY``
 
 A failover pulse sets a pending bit of its destination. The commit engine
-swaps pending rows one at a time, in round-robin order, whenever no commit
-is in progress, and writes each swapped row to the units in the cycle after
-the swap, with the port in use. A stream commit is checked against
+swaps pending rows one at a time, in round-robin order, ahead of a waiting
+commit (which is held until the engine is free), and writes each swapped row
+to the units in the cycle after the swap, with the port in use. A commit or a
+port move of the destination that writes its row in or after the cycle of the
+pulse carries the swap itself, taking the standby of the active row, and a
+commit also writes the swap into the shadow row and clears the pending bit.
+So every row of the destination written after the pulse carries the swapped
+address. A commit that clears ``ENABLE`` takes the swap in the same way, so a
+swap never waits past the end of its session, and a pulse that arrives after
+``ENABLE`` is clear is dropped.
+
+The engine keeps a parity bit per destination for ``cfg_dest_server_parity``.
+A session start sets it to bit 0 of the row's ``EPOCH``, each failover pulse
+inverts it, and a restart commit inverts it once, however often the
+destination is committed again before it is seen out of HALTED. A commit with
+``ENABLE`` on a destination seen HALTED is a restart. It is not checked for
+``EPOCH_REUSED`` and it drops a swap still pending. A failover pulse that
+finds a restart outstanding (a failover taken while the destination was
+HALTED) swaps nothing and writes the active row again as a restart under the
+new parity, because the loss monitor drops the first restart row as belonging
+to the old parity. A stream commit is checked against
 ``PAYLOAD_SIZE + 16 + SKID + XOFF_HYSTERESIS``, which the engine keeps as a
 registered sum of the global values two cycles behind them.
 
@@ -1114,7 +1153,7 @@ bru_loss_monitor
 Parameter ``NUM_DESTS`` (32). Each destination has its own small state
 machine (``bru_loss_monitor_dest``): counts of waiting samples, the loss
 rate, the intake rate and its step timer, the last accepted dead epoch and
-bits for a waiting replay, halt, event, backoff and estimator clear. Five
+bits for a waiting failover, restart, halt, event and backoff. Four
 round-robin arbiters hand those bits to the outputs one per cycle.
 Transmission and expiry inputs are registered and then decoded per
 destination into registers before they reach the counts.
@@ -1131,11 +1170,12 @@ destination into registers before they reach the counts.
      - 1, 32
      - microsecond tick; the time is not used
    * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
-       ``cfg_dest_standby_valid``, ``cfg_dest_intake_rate``,
+       ``cfg_dest_standby_valid``, ``cfg_dest_restart``,
+       ``cfg_dest_server_parity``, ``cfg_dest_intake_rate``,
        ``cfg_dest_loss_backoff``, ``cfg_dest_loss_dead``,
        ``cfg_dest_rto_min``
      - in
-     - 1, 5, 1, 1, 16, 8, 8, 16
+     - 1, 5, 1, 1, 1, 1, 16, 8, 8, 16
      - destination rows
    * - ``s_sent_valid``, ``s_sent_dest``
      - in
@@ -1165,11 +1205,13 @@ destination into registers before they reach the counts.
    * - ``m_failover_valid``, ``m_failover_dest``
      - out
      - 1, 5
-     - pulse in the cycle after the window takes a replay, to ``bru_ctrl``
-   * - ``m_replay_valid``, ``m_replay_ready``, ``m_replay_dest``
-     - out, in, out
-     - 1, 1, 5
-     - replay request to the window (``s_replay_*``)
+     - pulse in the cycle the window takes a failover replay (not a
+       restart), to ``bru_ctrl``
+   * - ``m_replay_valid``, ``m_replay_ready``, ``m_replay_dest``,
+       ``m_replay_restart``
+     - out, in, out, out
+     - 1, 1, 5, 1
+     - replay request to the window (``s_replay_*``), flagged as a restart
    * - ``m_halt_valid``, ``m_halt_ready``, ``m_halt_dest``, ``m_halt_epoch``
      - out, in, out, out
      - 1, 1, 5, 8
@@ -1177,8 +1219,9 @@ destination into registers before they reach the counts.
    * - ``m_session_valid``, ``m_session_dest``
      - out
      - 1, 5
-     - clear the RTT estimate (``bru_rtt`` ``s_session_*``) after a replay or
-       a restart from HALTED
+     - pulse in the cycle the window takes any replay: clears the RTT
+       estimate (``bru_rtt`` ``s_session_*``) and fills the intake bucket
+       (the schedulers' ``s_refill_*``)
    * - ``m_event_failover``, ``m_event_halted``
      - out
      - 1 each
@@ -1195,8 +1238,20 @@ change. The state and epoch used are those of the cycle before the report
 reaches the destination's logic. A row write is judged against the state of
 the cycle in which it arrives, before the window applies it, so a session
 start or a restart from HALTED is recognized. A row write that clears
-``ENABLE`` drops a waiting replay or halt, but one already offered on
-``m_replay_*`` or ``m_halt_*`` stays offered, as the handshake requires.
+``ENABLE`` drops a waiting replay, restart or halt, but one already offered on
+``m_replay_*`` or ``m_halt_*`` stays offered, as the handshake requires. A
+session start clears them too.
+
+A row write with ``cfg_dest_restart`` and ``ENABLE`` is a restart request
+when the destination is HALTED and the row's parity is that of the epoch
+after every replay of the destination already taken or offered. The epoch
+seen lags the window by two cycles, so the takes of this cycle and the one
+before are added to it. A request sets the destination's restart bit and
+clears its failover bit, so a restart replaces a failover that still waits.
+A failover already offered goes first, the request is dropped, and
+``bru_ctrl`` writes the row again with the next parity after that failover's
+pulse. At every take the loss rate, the intake rate and its step timer are
+cleared, and a restart raises no dead-report event and no failover pulse.
 
 bru_arp
 -------

@@ -165,6 +165,8 @@ module bru_top #(
   wire [BRU_DEST_WEIGHT_LOSS_DEAD_WIDTH-1:0] cfg_dest_loss_dead;
   wire [BRU_EPOCH_W-1:0] cfg_dest_epoch;
   wire [BRU_DEST_STANDBY_MAC_HI_RETX_RATE_WIDTH-1:0] cfg_dest_retx_rate;
+  wire cfg_dest_restart;
+  wire cfg_dest_server_parity;
   wire tick;
   wire [BRU_TIME_W-1:0] time_us;
 
@@ -370,6 +372,7 @@ module bru_top #(
   wire replay_valid;
   wire replay_ready;
   wire [BRU_DEST_W-1:0] replay_dest;
+  wire replay_restart;
   wire halt_valid;
   wire halt_ready;
   wire [BRU_DEST_W-1:0] halt_dest;
@@ -503,6 +506,8 @@ module bru_top #(
       .cfg_dest_loss_dead(cfg_dest_loss_dead),
       .cfg_dest_epoch(cfg_dest_epoch),
       .cfg_dest_retx_rate(cfg_dest_retx_rate),
+      .cfg_dest_restart(cfg_dest_restart),
+      .cfg_dest_server_parity(cfg_dest_server_parity),
       .m_dest_port_pending(dest_port_pending),
       .s_dest_busy(dest_busy),
       .m_tick(tick),
@@ -924,12 +929,14 @@ module bru_top #(
       .s_replay_valid(replay_valid),
       .s_replay_ready(replay_ready),
       .s_replay_dest(replay_dest),
+      .s_replay_restart(replay_restart),
       .s_halt_valid(halt_valid),
       .s_halt_ready(halt_ready),
       .s_halt_dest(halt_dest),
       .s_halt_epoch(halt_epoch),
       .s_pump_room(retx_room),
-      .s_dest_hold(dest_port_pending | dest_pop_hold | {NUM_DESTS{!cfg_global_enable}}),
+      .s_dest_hold(dest_port_pending | dest_pop_hold | ~dest_resolved |
+                   {NUM_DESTS{!cfg_global_enable}}),
       .m_read_valid(read_valid),
       .m_read_ready(read_ready),
       .m_read_port(read_port),
@@ -1034,6 +1041,8 @@ module bru_top #(
       .cfg_dest_index(cfg_dest_index),
       .cfg_dest_enable(cfg_dest_enable),
       .cfg_dest_standby_valid(cfg_dest_standby_valid),
+      .cfg_dest_restart(cfg_dest_restart),
+      .cfg_dest_server_parity(cfg_dest_server_parity),
       .cfg_dest_intake_rate(cfg_dest_intake_rate),
       .cfg_dest_loss_backoff(cfg_dest_loss_backoff),
       .cfg_dest_loss_dead(cfg_dest_loss_dead),
@@ -1055,6 +1064,7 @@ module bru_top #(
       .m_replay_valid(replay_valid),
       .m_replay_ready(replay_ready),
       .m_replay_dest(replay_dest),
+      .m_replay_restart(replay_restart),
       .m_halt_valid(halt_valid),
       .m_halt_ready(halt_ready),
       .m_halt_dest(halt_dest),
@@ -1109,6 +1119,8 @@ module bru_top #(
           .s_pop_valid(read_valid && read_ready),
           .s_pop_dest(read_dest),
           .s_pop_length(read_length),
+          .s_refill_valid(session_valid),
+          .s_refill_dest(session_dest),
           .m_dest_pop_allow(dest_pop_allow[unit*NUM_DESTS+:NUM_DESTS]),
           .m_dest_cut_busy(dest_cut_busy[unit*NUM_DESTS+:NUM_DESTS])
       );
@@ -1130,6 +1142,10 @@ module bru_top #(
           .cfg_dest_index(cfg_dest_index),
           .cfg_dest_server_ip(cfg_dest_server_ip),
           .cfg_dest_server_udp(cfg_dest_server_udp),
+          .cfg_dest_standby_ip(cfg_dest_standby_ip),
+          .cfg_dest_standby_valid(cfg_dest_standby_valid),
+          .cfg_dest_restart(cfg_dest_restart),
+          .cfg_dest_server_parity(cfg_dest_server_parity),
           .s_mac_update_valid(mac_update_valid),
           .s_mac_update_dest(mac_update_dest),
           .s_mac_update_mac(mac_update_mac),
