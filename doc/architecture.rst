@@ -251,13 +251,17 @@ cycle of a take, and the read entries hold up to three reads of one slot.
 
 The memory interface writes every new frame with one AWID, so two writes to a
 reused slot complete in order. A frame stays in the write buffer until its
-response is OKAY, and a write that ends in an error is retried from there. A
-read waits for every write of its slot that the memory interface began to
-take before the read (see Reads behind writes below). Reads use 16 AXI IDs, one burst each, never crossing 4 KB, and an ID is
-reused only after its RLAST. Each port's retransmit queue is also the reorder
-buffer of the reads issued for that port. A read takes a queue entry and the
-payload words of its frame when the pop is accepted, so RREADY stays high and
-frames reach the port in pop order. The read tag is the queue entry, which
+response is OKAY, and a write that ends in an error is retried from there.
+The buffer is four banks of 256 words, and each word is written a cycle after
+it is taken, from a register copy of the address per bank, so the intake
+decision never drives the 32 buffer macros directly. A read waits for every
+write of its slot that the memory interface began to take before the read
+(see Reads behind writes below). Reads use 16 AXI IDs, one burst each, never
+crossing 4 KB, and an ID is reused only after its RLAST. Each port's
+retransmit queue is also the reorder buffer of the reads issued for that
+port. A read takes a queue entry and the payload words of its frame when the
+pop is accepted, so RREADY stays high and frames reach the port in pop
+order. The read tag is the queue entry, which
 carries the port. A returning frame whose metadata word does not match its
 request (sequence number, destination and slot) is never sent. A read error
 is retried. A write or read that keeps failing marks the entry as having no
@@ -348,7 +352,9 @@ slot that began before it:
   metadata word offered but not yet taken, gets a flag on its context. Only
   one frame enters at a time, so the next metadata word taken is that
   frame's. The flag is cleared then, and from the next cycle the frame's
-  record takes part in the compare.
+  record takes part in the compare. This covers every pop of the frame
+  because the splicer offers the metadata word no later than the record
+  (both leave its output stage together).
 - A staged read that meets a record or still has its flag goes to a park
   queue of 16 contexts, and the next read is staged behind it. Each event
   that can end a wait (a metadata word taken, a frame ended) lets every

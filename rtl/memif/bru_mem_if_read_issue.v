@@ -379,7 +379,7 @@ module bru_mem_if_read_issue #(
   // PARKED READS
   // A read that still has a write ahead of it leaves the staged place for the park queue, so
   // reads of other slots go past it. Parked reads are checked again only after a frame has
-  // ended or been recorded, once each. The one more than the queue count covers a read
+  // ended or been recorded, once each. One round more than the queue holds covers a read
   // checked before the event and parked after it.
   reg [CONTEXT_COUNT_W-1:0] park_rounds_reg;
   reg park_turn_reg;  // a parked read goes before a new one

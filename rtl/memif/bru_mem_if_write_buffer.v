@@ -49,6 +49,10 @@ module bru_mem_if_write_buffer #(
   localparam FRAME_W = $clog2(FRAMES);
   localparam FRAME_POINTER_W = FRAME_W + 1;
   localparam FRAME_WORDS_W = 9;  // a maximum frame is 281 words
+  localparam BANKS = 4;
+  localparam BANK_W = 2;
+  localparam BANK_WORDS = WORDS / BANKS;
+  localparam BANK_ADDRESS_W = ADDRESS_W - BANK_W;
   localparam RETRY_W = 2;
   localparam SLOT_OFFSET_W = 28;  // slot number shifted by up to 14
   localparam BASE_LOW_W = 14;  // the DRAM base is aligned to 16 KB
@@ -136,20 +140,77 @@ module bru_mem_if_write_buffer #(
   assign s_frame_data_ready = !rst && word_space_reg && !payload_closed_reg &&
       !(s_frame_desc_valid && s_frame_desc_ready);
 
-  bru_ram_1r1w #(
-      .WIDTH(BRU_DATA_W),
-      .DEPTH(WORDS)
-  ) buffer_ram (
-      .clk(clk),
-      .rst(rst),
-      .write_enable(data_accept || desc_accept),
-      .write_address(desc_accept ? frame_start_reg[ADDRESS_W-1:0] :
-                                   write_pointer_reg[ADDRESS_W-1:0]),
-      .write_data(desc_accept ? s_frame_desc : s_frame_data),
-      .read_enable(word_read),
-      .read_address(word_address),
-      .read_data(word_data)
-  );
+  // BUFFER WRITE
+  // Words are written a cycle after they are taken, from registers, with one enable and
+  // address copy per bank of a quarter of the words. The intake decision then never drives the
+  // 32 macro pins of the buffer in its own cycle, and each copy loads only with its own bank, so
+  // synthesis keeps the copies apart. A word is read no earlier than five cycles after it is
+  // taken, so the later write is never missed.
+  wire buffer_write = data_accept || desc_accept;
+  wire [ADDRESS_W-1:0] buffer_address = desc_accept ? frame_start_reg[ADDRESS_W-1:0] :
+      write_pointer_reg[ADDRESS_W-1:0];
+  reg [BANKS-1:0] store_enable_reg;
+  reg [BANKS*BANK_ADDRESS_W-1:0] store_address_reg;
+  reg [BRU_DATA_W-1:0] store_data_reg;
+  reg [BANK_W-1:0] read_bank_reg;
+  reg [BRU_DATA_W-1:0] read_word;
+  wire [BANKS*BRU_DATA_W-1:0] bank_data;
+  integer read_bank;
+
+  always @(posedge clk) begin
+    store_data_reg <= desc_accept ? s_frame_desc : s_frame_data;
+    if (word_read) begin
+      read_bank_reg <= word_address[ADDRESS_W-1:BANK_ADDRESS_W];
+    end
+  end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_INDEX = bank;
+      wire bank_hit = buffer_write && buffer_address[ADDRESS_W-1:BANK_ADDRESS_W] == BANK_INDEX;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          store_enable_reg[bank] <= 1'b0;
+        end else begin
+          store_enable_reg[bank] <= bank_hit;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (bank_hit) begin
+          store_address_reg[bank*BANK_ADDRESS_W+:BANK_ADDRESS_W] <=
+              buffer_address[BANK_ADDRESS_W-1:0];
+        end
+      end
+
+      bru_ram_1r1w #(
+          .WIDTH(BRU_DATA_W),
+          .DEPTH(BANK_WORDS)
+      ) buffer_ram (
+          .clk          (clk),
+          .rst          (rst),
+          .write_enable (store_enable_reg[bank]),
+          .write_address(store_address_reg[bank*BANK_ADDRESS_W+:BANK_ADDRESS_W]),
+          .write_data   (store_data_reg),
+          .read_enable  (word_read),
+          .read_address (word_address[BANK_ADDRESS_W-1:0]),
+          .read_data    (bank_data[bank*BRU_DATA_W+:BRU_DATA_W])
+      );
+    end
+  endgenerate
+
+  always @* begin
+    read_word = {BRU_DATA_W{1'b0}};
+    for (read_bank = 0; read_bank < BANKS; read_bank = read_bank + 1) begin
+      if (read_bank_reg == read_bank[BANK_W-1:0]) begin
+        read_word = bank_data[read_bank*BRU_DATA_W+:BRU_DATA_W];
+      end
+    end
+  end
+
+  assign word_data = read_word;
 
   // FRAME RECORDS
   reg [FRAMES*ADDRESS_W-1:0] record_start_reg;
