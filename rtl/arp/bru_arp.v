@@ -73,10 +73,7 @@ module bru_arp #(
 
   input wire clk;
   input wire rst;
-  // The ARP timers run on the microsecond count alone.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire s_tick;
-  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */ input wire s_tick;  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BRU_TIME_W-1:0] s_time_us;
   input wire [PORTS-1:0] cfg_port_enable;
   input wire [PORTS*MAC_ADDR_W-1:0] cfg_port_mac;

@@ -143,7 +143,17 @@ module bru_arp_table #(
   reg [NUM_DESTS-1:0] stale_reg;  // the server MAC became known and is not yet sent
 
   // ROW WRITE
-  // The row is registered first, and the old entries are read and replaced in the next cycle.
+  // The row is registered twice. The old pair addresses are read from RAM in between, and the
+  // old entries are replaced in the second cycle.
+  reg commit_valid_reg;
+  reg [DEST_INDEX_W-1:0] commit_dest_reg;
+  reg commit_enable_reg;
+  reg [BRU_PORT_W-1:0] commit_port_reg;
+  reg [IP_W-1:0] commit_server_ip_reg;
+  reg [MAC_ADDR_W-1:0] commit_server_mac_reg;
+  reg [IP_W-1:0] commit_standby_ip_reg;
+  reg [MAC_ADDR_W-1:0] commit_standby_mac_reg;
+  reg commit_standby_valid_reg;
   reg row_valid_reg;
   reg [DEST_INDEX_W-1:0] row_dest_reg;
   reg row_enable_reg;
@@ -158,33 +168,42 @@ module bru_arp_table #(
 
   always @(posedge clk) begin
     if (rst) begin
+      commit_valid_reg <= 1'b0;
       row_valid_reg <= 1'b0;
       row_done_valid_reg <= 1'b0;
     end else begin
-      row_valid_reg <= cfg_dest_we;
+      commit_valid_reg <= cfg_dest_we;
+      row_valid_reg <= commit_valid_reg;
       row_done_valid_reg <= row_valid_reg;
     end
-    row_dest_reg <= cfg_dest_index[DEST_INDEX_W-1:0];
-    row_enable_reg <= cfg_dest_enable;
-    row_port_reg <= cfg_dest_port;
-    row_server_ip_reg <= cfg_dest_server_ip;
-    row_server_mac_reg <= cfg_dest_server_mac;
-    row_standby_ip_reg <= cfg_dest_standby_ip;
-    row_standby_mac_reg <= cfg_dest_standby_mac;
-    row_standby_valid_reg <= cfg_dest_standby_valid;
+    commit_dest_reg <= cfg_dest_index[DEST_INDEX_W-1:0];
+    commit_enable_reg <= cfg_dest_enable;
+    commit_port_reg <= cfg_dest_port;
+    commit_server_ip_reg <= cfg_dest_server_ip;
+    commit_server_mac_reg <= cfg_dest_server_mac;
+    commit_standby_ip_reg <= cfg_dest_standby_ip;
+    commit_standby_mac_reg <= cfg_dest_standby_mac;
+    commit_standby_valid_reg <= cfg_dest_standby_valid;
+    row_dest_reg <= commit_dest_reg;
+    row_enable_reg <= commit_enable_reg;
+    row_port_reg <= commit_port_reg;
+    row_server_ip_reg <= commit_server_ip_reg;
+    row_server_mac_reg <= commit_server_mac_reg;
+    row_standby_ip_reg <= commit_standby_ip_reg;
+    row_standby_mac_reg <= commit_standby_mac_reg;
+    row_standby_valid_reg <= commit_standby_valid_reg;
     row_done_dest_reg <= row_dest_reg;
   end
 
-  // The old addresses of the pair come from a RAM copy read with the write strobe. A row write
-  // to the same destination in the cycle before is forwarded, because the RAM returns the old
-  // word then.
+  // A row write to the same destination in the read cycle is forwarded, because the RAM
+  // returns the old word then.
   reg row_bypass_reg;
   reg [PAIR_IP_W-1:0] row_bypass_ip_reg;
   wire [PAIR_IP_W-1:0] row_ram_ip;
   wire [PAIR_IP_W-1:0] pair_ip_write;
 
   always @(posedge clk) begin
-    row_bypass_reg <= row_valid_reg && row_dest_reg == cfg_dest_index[DEST_INDEX_W-1:0];
+    row_bypass_reg <= row_valid_reg && row_dest_reg == commit_dest_reg;
     row_bypass_ip_reg <= pair_ip_write;
   end
 
@@ -515,7 +534,7 @@ module bru_arp_table #(
       .write_address(row_dest_reg),
       .write_data   (pair_ip_write),
       .read_enable  (1'b1),
-      .read_address (cfg_dest_index[DEST_INDEX_W-1:0]),
+      .read_address (commit_dest_reg),
       .read_data    (row_ram_ip)
   );
 
