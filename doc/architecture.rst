@@ -882,17 +882,38 @@ banked read-modify-write updates and latches the high half of a 64-bit counter
 on a read of the low half. The interrupt output is the OR of the masked sticky
 status bits.
 
-``bru_arp`` keeps the server and standby address of every destination in
-flops, 64 entries, and a pointer walks them one per cycle to send requests,
-repeats and refreshes and to declare failures. A reply is compared with all
-entries at once, so received ARP frames never queue behind the walk and the
-parsers' hand-off is free again within four cycles. Each port has one request
-slot and one answer slot, and an answer that finds its slot full is dropped
-and counted rather than waited for, so the receive path never waits on
-transmission. The unit sends the server MAC to the builders and raises a
-destination's resolved bit only after the MAC has gone out. A failover commit
-that moves a known standby address into the server fields keeps the
-destination resolved, so the replay is not held up by ARP.
+``bru_arp`` holds the server and standby address of every destination as a
+pair of entries, 64 in all. Flip-flops keep only what is needed for all
+entries at once: the IPv4 address, state and flags of each entry and the port
+of each destination, for the reply compare and for row writes. The timers and
+attempt counts are in one RAM, the MACs in two (one per side of the pair) and
+the pair addresses in two more copies, read by row writes and by requests. All
+of them sit behind ``bru_ram_1r1w`` and are built from register file macros. A
+pointer walks the entries one per cycle. It reads the timer, compares the
+deadline and acts two cycles later, sending requests, repeats and refreshes
+and declaring failures. Deadlines are kept in microseconds. An action on an
+entry that a row write or a reply touches in those two cycles is dropped and
+taken again a round later.
+
+A reply is compared with all entries at once, so received ARP frames never
+queue behind the walk and the parsers' hand-off is free again within four
+cycles. The reply MAC is parked in one of 64 reply slots (a sixth RAM), and
+the matching entries are marked with the slot number. At its next visit the
+walk copies the MAC into the entry and restarts the refresh timer, so the
+refresh still falls within the millisecond after the reply. The slots are
+reused in turn. A parser hands over at most one frame per eight cycles, so 64
+replies take longer than a walk round. A static MAC of a row write goes
+straight to its MAC RAM, and a walk copy into the same RAM in that cycle waits
+a round. A failover commit swaps the roles of the two entries of the pair
+instead of copying the MAC.
+
+Each port has one request slot and one answer slot, and an answer that finds
+its slot full is dropped and counted rather than waited for, so the receive
+path never waits on transmission. The walk sends the server MAC to the
+builders when it visits the server entry, and the unit raises a destination's
+resolved bit only after the MAC has gone out. A failover commit that moves a
+known standby address into the server fields keeps the destination resolved,
+so the replay is not held up by ARP.
 
 Failover pulses from the loss monitor are always taken. Each sets a pending
 bit of its destination, and the commit engine swaps the pending rows one at a

@@ -1256,29 +1256,38 @@ cleared, and a restart raises no dead-report event and no failover pulse.
 bru_arp
 -------
 
-Parameter ``NUM_DESTS`` (32). The unit keeps two entries per destination in
-flops, the server address in entry 2 d and the standby address in entry
-2 d + 1. An entry holds its IP address, port, MAC, a known and a static bit,
-a state (off, start, probe, resolved, hold), an attempt count and a 32-bit
-deadline. The deadline counts microseconds (``s_time_us``) in the probe state
-and milliseconds in the resolved and hold states, from a millisecond counter
-that divides ``s_tick`` by 1,000.
+Parameter ``NUM_DESTS`` (32). The unit keeps two entries per destination,
+2 d and 2 d + 1, and a flip bit per destination names the entry that holds
+the server address. Flip-flops hold the IP address, state (off, start,
+probe, resolved, hold), reply slot number and known, static, learn and
+restart bits of each entry, and the port of each destination. The attempt
+count and 32-bit deadline of every entry are in a timer RAM, the MACs in two
+RAMs (one per side of the pair) and the IP addresses of each pair in two RAM
+copies. Deadlines count microseconds (``s_time_us``), and the refresh time is
+``REFRESH_MS`` x 1,000 µs, formed with shifts and subtracts. ``s_tick`` is
+not used.
 
-- **Scan.** A pointer visits one entry per cycle in three stages: read,
-  deadline compare, action. An entry due for a request waits for its port's
-  request slot and is seen again 2 x ``NUM_DESTS`` cycles later. A row write
-  or a reply that touches the entry while it is in these stages cancels the
-  action.
+- **Walk.** A pointer visits one entry per cycle in three stages: timer read,
+  deadline compare with the MAC, IP and reply slot reads, then action. An
+  entry due for a request waits for its port's request slot and is seen again
+  2 x ``NUM_DESTS`` cycles later. A row write or a reply that touches the
+  entry in the last two stages cancels the action.
 - **Replies.** The parsers' frames are decoded into a holding register per
   port and served round robin, one per cycle, so ``s_arp_ready`` is low at
   most three cycles per frame. A reply is compared with every live entry at
-  once, and the matching entries take its MAC in the next cycle. A reply
-  skips the entries of a row write in either of those cycles.
-- **Row writes.** The row is registered, then the old entries of the
-  destination are read and replaced in the next cycle. A row write goes
-  before a reply, and a reply before the scan.
-- **Updates.** A pending bit per destination is served by a rotating pointer,
-  one update per cycle, with the MAC read when it is sent.
+  once. In the next cycle the matching entries become resolved and known and
+  are marked with the next of 64 reply slots, which takes the MAC. At its
+  next visit the walk copies the MAC into the entry and restarts the refresh
+  deadline. A reply skips the entries of a row write in either of those
+  cycles.
+- **Row writes.** The row is registered twice, and the old pair addresses are
+  read from RAM in between, with a row write of the same destination in the
+  read cycle forwarded. The old entries are replaced in the second cycle, and
+  static MACs are written to the MAC RAMs then. A walk MAC copy into the same
+  RAM in that cycle waits a round. A failover commit flips the pair. A row
+  write goes before a reply, and a reply before the walk.
+- **Updates.** A pending bit per destination is served when the walk visits
+  the server entry, with the MAC read there or taken from the reply slot.
   ``m_dest_resolved`` is held low while a newly known MAC waits to be sent.
 - **Senders.** Each port has a request slot and an answer slot, and sends
   one 60-byte frame of eight beats at a time, answer first. A port therefore
