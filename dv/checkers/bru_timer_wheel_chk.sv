@@ -18,26 +18,37 @@ module bru_timer_wheel_chk #(
     // list internals
     input logic                 clearing,
     input logic [         31:0] wheel_time,
+    input logic                 advance,
     input logic [          2:0] stage1_op,
     input logic [         13:0] stage1_node,
     input logic [          9:0] stage1_bucket,
     input logic [          9:0] due_bucket,
     input logic                 remove_is_head,
+    input logic                 remove_is_tail,
     input logic                 unlink,
+    input logic [         13:0] add_node,
     input logic [          9:0] add_bucket,
     input logic                 add_active,
+    input logic                 pending_valid,
     input logic [  BUCKETS-1:0] occupied,
     input logic [          2:0] queue_count,
     input logic                 queue_push
 );
 
-  localparam logic [2:0] OP_ARM = 3'd1;
-  localparam logic [2:0] OP_LINK = 3'd2;
-  localparam logic [2:0] OP_POP = 3'd4;
-  localparam logic [2:0] OP_CASCADE = 3'd5;
+  localparam logic [2:0] OP_NONE = 3'd0;
+  localparam logic [2:0] OP_READ_ARM = 3'd1;
+  localparam logic [2:0] OP_READ_CANCEL = 3'd2;
+  localparam logic [2:0] OP_UNLINK_ARM = 3'd3;
+  localparam logic [2:0] OP_UNLINK_CANCEL = 3'd4;
+  localparam logic [2:0] OP_LINK = 3'd5;
+  localparam logic [2:0] OP_POP = 3'd6;
+  localparam logic [2:0] OP_CASCADE = 3'd7;
+  localparam logic [9:0] LIST_NONE = 10'h3ff;
 
   logic clocked = 1'b0;
   always_ff @(posedge clk) clocked <= 1'b1;
+
+  wire walk = stage1_op == OP_POP || stage1_op == OP_CASCADE;
 
   // HANDSHAKES
   expire_held :
@@ -74,10 +85,35 @@ module bru_timer_wheel_chk #(
   ) <= 32'd1)
   else $error("bru_timer_wheel_chk: wheel time jumped");
 
+  // Level 0 holds the current block from the wheel time on and the next block. A bucket of the
+  // current block behind the wheel, or a cascade source bucket of the current block or frame,
+  // would hold timers that the wheel has passed.
+  logic [511:0] behind;
+  always_comb begin
+    for (int index = 0; index < 512; index++) begin
+      behind[index] = (index[8] == wheel_time[8]) && (index[7:0] < wheel_time[7:0]);
+    end
+  end
+
+  no_timer_behind_wheel :
+  assert property (@(posedge clk) disable iff (rst || clearing) (occupied[511:0] & behind) == '0)
+  else
+    $error("bru_timer_wheel_chk: a level-0 bucket behind wheel time %0d holds timers", wheel_time);
+
+  no_timer_in_passed_source :
+  assert property (@(posedge clk) disable iff (rst || clearing)
+      !occupied[{3'b100, wheel_time[14:8]}] && !occupied[{4'b1010, wheel_time[19:14]}])
+  else $error("bru_timer_wheel_chk: a cascade source of the current block or frame holds timers");
+
+  // A cascaded node is linked in the cycle after its removal. The block does not end before.
+  block_waits_for_link :
+  assert property (@(posedge clk) disable iff (rst || clearing)
+      pending_valid && (&wheel_time[7:0]) |-> !advance)
+  else $error("bru_timer_wheel_chk: wheel left a block with a cascaded node unlinked");
+
   // LISTS
   walk_takes_head :
-  assert property (@(posedge clk) disable iff (rst)
-      stage1_op == OP_POP || stage1_op == OP_CASCADE |-> remove_is_head)
+  assert property (@(posedge clk) disable iff (rst) walk |-> remove_is_head)
   else $error("bru_timer_wheel_chk: pop or cascade of node %0d that is not a head", stage1_node);
 
   pop_from_due_bucket :
@@ -85,17 +121,41 @@ module bru_timer_wheel_chk #(
       stage1_op == OP_POP |-> stage1_bucket == due_bucket)
   else $error("bru_timer_wheel_chk: pop from bucket %0d, due %0d", stage1_bucket, due_bucket);
 
-  cascade_moves :
+  cascade_links_next :
   assert property (@(posedge clk) disable iff (rst)
-      stage1_op == OP_CASCADE |-> add_bucket != stage1_bucket && add_bucket != due_bucket)
-  else $error("bru_timer_wheel_chk: cascade into bucket %0d", add_bucket);
+      stage1_op == OP_CASCADE |=> pending_valid && add_node == $past(
+      stage1_node
+  ) && add_bucket != $past(
+      stage1_bucket
+  ) && add_bucket != due_bucket)
+  else $error("bru_timer_wheel_chk: cascade of node %0d not linked below", $past(stage1_node));
 
-  link_after_arm :
+  // A pending link shares its cycle only with steps that write no RAM and remove from another
+  // bucket.
+  pending_link_alone :
+  assert property (@(posedge clk) disable iff (rst) pending_valid |->
+      (stage1_op == OP_NONE || stage1_op == OP_READ_ARM || stage1_op == OP_READ_CANCEL ||
+       (stage1_op == OP_CASCADE && stage1_bucket != add_bucket)))
+  else
+    $error(
+        "bru_timer_wheel_chk: pending link of node %0d meets stage-1 op %0d", add_node, stage1_op
+    );
+
+  arm_sequence :
   assert property (@(posedge clk) disable iff (rst)
-      stage1_op == OP_ARM |=> stage1_op == OP_LINK && $stable(
+      stage1_op == OP_READ_ARM |=> stage1_op == OP_UNLINK_ARM && $stable(
+      stage1_node
+  ) ##1 stage1_op == OP_LINK && $stable(
       stage1_node
   ))
-  else $error("bru_timer_wheel_chk: arm of node %0d not followed by its link", stage1_node);
+  else $error("bru_timer_wheel_chk: arm of node %0d not unlinked and linked in turn", stage1_node);
+
+  cancel_sequence :
+  assert property (@(posedge clk) disable iff (rst)
+      stage1_op == OP_READ_CANCEL |=> stage1_op == OP_UNLINK_CANCEL && $stable(
+      stage1_node
+  ))
+  else $error("bru_timer_wheel_chk: cancel of node %0d not unlinked", stage1_node);
 
   link_in_range :
   assert property (@(posedge clk) disable iff (rst) add_active |-> add_bucket < 10'(BUCKETS))
@@ -103,19 +163,99 @@ module bru_timer_wheel_chk #(
 
   // The payload RAM has no bypass, so a walk never reads a node linked in the cycle before.
   walk_not_after_link :
-  assert property (@(posedge clk) disable iff (rst)
-      stage1_op == OP_POP || stage1_op == OP_CASCADE |-> $past(
+  assert property (@(posedge clk) disable iff (rst) walk && $past(
       stage1_op
-  ) != OP_LINK)
-  else $error("bru_timer_wheel_chk: walk read right behind a link");
+  ) == OP_LINK |-> $past(
+      stage1_node
+  ) != stage1_node)
+  else $error("bru_timer_wheel_chk: walk read of node %0d right behind its link", stage1_node);
 
-  // LINKED NODE COUNT
-  // Every link adds one node and every unlink or pop takes one, so empty buckets mean no node.
-  int linked = 0;
+  // A placement is at most one step old when the link lands.
+  no_step_during_link :
+  assert property (@(posedge clk) disable iff (rst) stage1_op == OP_LINK |-> !advance)
+  else $error("bru_timer_wheel_chk: wheel stepped during a link");
+
+  // MEMBERSHIP MODEL
+  // The bucket of every node, kept from the list steps. An unlink must name the bucket that
+  // holds its node, and a bucket is occupied exactly while it holds a node.
+  localparam int LIMBO = 1024;  // cascaded, link pending
+  int member[NUM_SLOTS];
+  int count[BUCKETS];
+  int linked;
+  int touched_remove;
+  int touched_add;
+
   always_ff @(posedge clk) begin
-    if (rst) linked <= 0;
-    else linked <= linked + int'(stage1_op == OP_LINK) - int'(unlink) - int'(stage1_op == OP_POP);
+    touched_remove <= -1;
+    touched_add <= -1;
+    if (rst || clearing) begin
+      for (int node = 0; node < NUM_SLOTS; node++) member[node] <= int'(LIST_NONE);
+      for (int index = 0; index < BUCKETS; index++) count[index] <= 0;
+      linked <= 0;
+    end else begin
+      if (unlink || walk) begin
+        count[stage1_bucket] <= count[stage1_bucket] - 1;
+        member[stage1_node] <= (stage1_op == OP_CASCADE) ? LIMBO : int'(LIST_NONE);
+        touched_remove <= int'(stage1_bucket);
+      end
+      if (add_active) begin
+        count[add_bucket] <= count[add_bucket] + 1;
+        member[add_node] <= int'(add_bucket);
+        touched_add <= int'(add_bucket);
+      end
+      linked <= linked + int'(stage1_op == OP_LINK) - int'(unlink) - int'(stage1_op == OP_POP);
+    end
   end
+
+  unlink_from_own_bucket :
+  assert property (@(posedge clk) disable iff (rst || clearing)
+      stage1_op == OP_UNLINK_ARM || stage1_op == OP_UNLINK_CANCEL |->
+      int'(stage1_bucket) == member[stage1_node])
+  else
+    $error(
+        "bru_timer_wheel_chk: unlink of node %0d from bucket %0d, model %0d",
+        stage1_node,
+        stage1_bucket,
+        member[stage1_node]
+    );
+
+  walk_from_own_bucket :
+  assert property (@(posedge clk) disable iff (rst || clearing)
+      walk |-> int'(stage1_bucket) == member[stage1_node])
+  else
+    $error(
+        "bru_timer_wheel_chk: walk takes node %0d of bucket %0d from bucket %0d",
+        stage1_node,
+        member[stage1_node],
+        stage1_bucket
+    );
+
+  tail_is_last :
+  assert property (@(posedge clk) disable iff (rst || clearing)
+      walk |-> remove_is_tail == (count[stage1_bucket] == 1))
+  else
+    $error(
+        "bru_timer_wheel_chk: bucket %0d ends at node %0d with %0d nodes",
+        stage1_bucket,
+        stage1_node,
+        count[stage1_bucket]
+    );
+
+  occupied_matches_remove :
+  assert property (@(posedge clk) disable iff (rst || clearing) touched_remove >= 0 |->
+      occupied[touched_remove] == (count[touched_remove] != 0))
+  else
+    $error(
+        "bru_timer_wheel_chk: bucket %0d occupied %0d with %0d nodes",
+        touched_remove,
+        occupied[touched_remove],
+        count[touched_remove]
+    );
+
+  occupied_matches_add :
+  assert property (@(posedge clk) disable iff (rst || clearing) touched_add >= 0 |->
+      occupied[touched_add] && count[touched_add] != 0)
+  else $error("bru_timer_wheel_chk: bucket %0d empty after a link", touched_add);
 
   linked_in_range :
   assert property (@(posedge clk) disable iff (rst) linked >= 0 && linked <= NUM_SLOTS)
@@ -123,7 +263,7 @@ module bru_timer_wheel_chk #(
 
   empty_wheel_has_no_node :
   assert property (@(posedge clk) disable iff (rst || clearing)
-      occupied == '0 && stage1_op != OP_LINK && stage1_op != OP_ARM |-> linked == 0)
+      occupied == '0 && !pending_valid |-> linked == 0)
   else $error("bru_timer_wheel_chk: %0d nodes linked with every bucket empty", linked);
 
   // OUTPUT QUEUE

@@ -52,13 +52,16 @@ module bru_timer_wheel_lists (
   localparam [SPACE_W-1:0] SPACE_ZERO = 0;
 
   // OPERATIONS
+  // An arm takes three stage-1 cycles (read, unlink, link) and a cancel two (read, unlink).
   localparam OP_W = 3;
   localparam [OP_W-1:0] OP_NONE = 3'd0;
-  localparam [OP_W-1:0] OP_ARM = 3'd1;  // unlink half of an arm
-  localparam [OP_W-1:0] OP_LINK = 3'd2;  // link half of an arm
-  localparam [OP_W-1:0] OP_CANCEL = 3'd3;
-  localparam [OP_W-1:0] OP_POP = 3'd4;
-  localparam [OP_W-1:0] OP_CASCADE = 3'd5;
+  localparam [OP_W-1:0] OP_READ_ARM = 3'd1;
+  localparam [OP_W-1:0] OP_READ_CANCEL = 3'd2;
+  localparam [OP_W-1:0] OP_UNLINK_ARM = 3'd3;
+  localparam [OP_W-1:0] OP_UNLINK_CANCEL = 3'd4;
+  localparam [OP_W-1:0] OP_LINK = 3'd5;
+  localparam [OP_W-1:0] OP_POP = 3'd6;
+  localparam [OP_W-1:0] OP_CASCADE = 3'd7;
 
   input wire clk;
   input wire rst;
@@ -107,13 +110,23 @@ module bru_timer_wheel_lists (
   // STAGE 1 REGISTERS
   reg [OP_W-1:0] s1_op_reg;
   reg [SLOT_W-1:0] s1_node_reg;
-  reg [LIST_W-1:0] s1_bucket_reg;
+  reg [LIST_W-1:0] s1_bucket_reg;  // bucket the stage-1 operation removes from or links into
   reg s1_level2_reg;
   reg [PAYLOAD_W-1:0] s1_payload_reg;
 
+  // Word of a node read for an arm or a cancel, applied in the following cycle
+  reg [SLOT_W-1:0] held_next_reg;
+  reg [SLOT_W-1:0] held_prev_reg;
+
+  // Cascaded node whose link into the level below follows one cycle after its removal
+  reg pending_valid_reg;
+  reg [SLOT_W-1:0] pending_node_reg;
+  reg [LIST_W-1:0] pending_bucket_reg;
+
   // BUCKET STATE
-  reg [SLOT_W-1:0] head_reg[0:BUCKETS-1];
-  reg [SLOT_W-1:0] tail_reg[0:BUCKETS-1];
+  // Heads and tails are separate registers per bucket, read through flat vectors.
+  wire [BUCKETS*SLOT_W-1:0] heads;
+  wire [BUCKETS*SLOT_W-1:0] tails;
   reg [BUCKETS-1:0] occupied_reg;
 
   // WHEEL TIME
@@ -125,8 +138,14 @@ module bru_timer_wheel_lists (
   wire [LIST_W-1:0] level2_source = {LEVEL2_TAG, level2_source_index};
 
   // NODE RAMS
-  wire read_enable;
-  wire [SLOT_W-1:0] read_address;
+  // Walks read only the next and payload RAMs. The previous-link and bucket RAMs are read for
+  // arms and cancels alone, so the walk address reaches half the macros.
+  wire fetch_enable;
+  wire [SLOT_W-1:0] fetch_address;
+  wire walk_enable;
+  wire [SLOT_W-1:0] walk_address;
+  wire next_read_enable;
+  wire [SLOT_W-1:0] next_read_address;
   reg next_write_enable;
   reg [SLOT_W-1:0] next_write_address;
   reg [SLOT_W-1:0] next_write_data;
@@ -151,8 +170,8 @@ module bru_timer_wheel_lists (
       .write_enable (next_write_enable),
       .write_address(next_write_address),
       .write_data   (next_write_data),
-      .read_enable  (read_enable),
-      .read_address (read_address),
+      .read_enable  (next_read_enable),
+      .read_address (next_read_address),
       .read_data    (next_read_data)
   );
 
@@ -165,8 +184,8 @@ module bru_timer_wheel_lists (
       .write_enable (prev_write_enable),
       .write_address(prev_write_address),
       .write_data   (prev_write_data),
-      .read_enable  (read_enable),
-      .read_address (read_address),
+      .read_enable  (fetch_enable),
+      .read_address (fetch_address),
       .read_data    (prev_read_data)
   );
 
@@ -179,8 +198,8 @@ module bru_timer_wheel_lists (
       .write_enable (list_write_enable),
       .write_address(list_write_address),
       .write_data   (list_write_data),
-      .read_enable  (read_enable),
-      .read_address (read_address),
+      .read_enable  (fetch_enable),
+      .read_address (fetch_address),
       .read_data    (list_read_data)
   );
 
@@ -193,13 +212,13 @@ module bru_timer_wheel_lists (
       .write_enable (payload_write_enable),
       .write_address(s1_node_reg),
       .write_data   (s1_payload_reg),
-      .read_enable  (read_enable),
-      .read_address (read_address),
+      .read_enable  (walk_enable),
+      .read_address (walk_address),
       .read_data    (payload_read_data)
   );
 
   // WRITE BYPASS
-  // A node read in the cycle that stage 1 writes it returns the old word, so the write of that
+  // A node read in the cycle that its word is written returns the old word, so the write of that
   // cycle is kept and replaces the read word in the next cycle.
   reg next_bypass_valid_reg;
   reg [SLOT_W-1:0] next_bypass_address_reg;
@@ -242,53 +261,61 @@ module bru_timer_wheel_lists (
   wire [14:0] node_deadline = payload_read_data[DEADLINE_LSB+:15];  // bucket bits only
 
   // STAGE 1 DECODE
-  wire s1_arm = (s1_op_reg == OP_ARM);
+  wire s1_read = (s1_op_reg == OP_READ_ARM) || (s1_op_reg == OP_READ_CANCEL);
+  wire s1_unlink_arm = (s1_op_reg == OP_UNLINK_ARM);
+  wire s1_unlink_cancel = (s1_op_reg == OP_UNLINK_CANCEL);
   wire s1_link = (s1_op_reg == OP_LINK);
-  wire s1_cancel = (s1_op_reg == OP_CANCEL);
   wire s1_pop = (s1_op_reg == OP_POP);
   wire s1_cascade = (s1_op_reg == OP_CASCADE);
-  wire s1_unlink = (s1_arm || s1_cancel) && (node_list != LIST_NONE);
+  wire s1_unlink = (s1_unlink_arm || s1_unlink_cancel) && (s1_bucket_reg != LIST_NONE);
 
   // REMOVE SIDE
-  // An arm or cancel unlinks the node from the list named in its RAM word. A pop or a cascade
-  // always takes the head of a known bucket.
+  // Every removal names its bucket in a register: the walked bucket for a pop or a cascade, and
+  // the bucket read in the cycle before for an unlink. A walk always takes the head.
   wire remove_active = s1_unlink || s1_pop || s1_cascade;
-  wire [LIST_W-1:0] remove_bucket = (s1_arm || s1_cancel) ? node_list : s1_bucket_reg;
-  wire remove_is_head = (head_reg[remove_bucket] == s1_node_reg);
-  wire remove_is_tail = (tail_reg[remove_bucket] == s1_node_reg);
+  wire [SLOT_W-1:0] remove_head = heads[s1_bucket_reg*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] remove_tail = tails[s1_bucket_reg*SLOT_W+:SLOT_W];
+  wire remove_is_head = (remove_head == s1_node_reg);
+  wire remove_is_tail = (remove_tail == s1_node_reg);
+  wire [SLOT_W-1:0] remove_next = s1_unlink ? held_next_reg : node_next;
 
   // ADD SIDE
+  // The link of an arm, or the pending link of the node cascaded in the cycle before. The two
+  // never meet, because a link follows an unlink and a pending link follows a cascade.
+  wire add_active = s1_link || pending_valid_reg;
+  wire [SLOT_W-1:0] add_node = pending_valid_reg ? pending_node_reg : s1_node_reg;
+  wire [LIST_W-1:0] add_bucket = pending_valid_reg ? pending_bucket_reg : s1_bucket_reg;
+  wire add_occupied = occupied_reg[add_bucket];
+  wire [SLOT_W-1:0] add_tail = tails[add_bucket*SLOT_W+:SLOT_W];
+
   // A level-1 bucket drains into level 0 and a level-2 bucket into level 1, by deadline bits.
   wire [LIST_W-1:0] cascade_target = s1_level2_reg ? {LEVEL1_TAG, node_deadline[14:8]} :
       {1'b0, node_deadline[8:0]};
-  wire add_active = s1_link || s1_cascade;
-  wire [LIST_W-1:0] add_bucket = s1_link ? s1_bucket_reg : cascade_target;
-  wire add_occupied = occupied_reg[add_bucket];
-  wire [SLOT_W-1:0] add_tail = tail_reg[add_bucket];
 
   // RAM WRITES
+  // An unlink never shares a cycle with a link, so each RAM takes at most one write.
   always @* begin
     next_write_enable = 1'b0;
-    next_write_address = node_prev;
-    next_write_data = node_next;
+    next_write_address = held_prev_reg;
+    next_write_data = held_next_reg;
     if (s1_unlink && !remove_is_head) begin
       next_write_enable = 1'b1;
     end else if (add_active && add_occupied) begin
       next_write_enable = 1'b1;
       next_write_address = add_tail;
-      next_write_data = s1_node_reg;
+      next_write_data = add_node;
     end
   end
 
   always @* begin
     prev_write_enable = 1'b0;
-    prev_write_address = node_next;
-    prev_write_data = node_prev;
+    prev_write_address = held_next_reg;
+    prev_write_data = held_prev_reg;
     if (s1_unlink && !remove_is_tail) begin
       prev_write_enable = 1'b1;
-    end else if (add_active) begin
-      prev_write_enable = add_occupied;
-      prev_write_address = s1_node_reg;
+    end else if (add_active && add_occupied) begin
+      prev_write_enable = 1'b1;
+      prev_write_address = add_node;
       prev_write_data = add_tail;
     end
   end
@@ -300,25 +327,31 @@ module bru_timer_wheel_lists (
     if (clear_reg) begin
       list_write_enable  = 1'b1;
       list_write_address = clear_index_reg;
-    end else if (s1_arm || s1_cancel || s1_pop) begin
+    end else if (s1_unlink || s1_pop) begin
       list_write_enable = 1'b1;
     end else if (add_active) begin
-      list_write_enable = 1'b1;
-      list_write_data   = add_bucket;
+      list_write_enable  = 1'b1;
+      list_write_address = add_node;
+      list_write_data    = add_bucket;
     end
   end
 
   assign payload_write_enable = s1_link;
 
   // BUCKET UPDATES
-  // An operation removes from one bucket and adds to another, never both on one bucket. Head
-  // and tail are meaningful only while the bucket is occupied.
+  // A cycle removes from one bucket and adds to another, never both on one bucket. Head and tail
+  // are meaningful only while the bucket is occupied, and a walk that empties its bucket leaves
+  // the tail as it was.
+  wire head_remove = remove_active && remove_is_head;
+  wire tail_remove = s1_unlink && remove_is_tail;
+  wire head_add = add_active && !add_occupied;
+
   always @(posedge clk) begin
     if (rst) begin
       occupied_reg <= {BUCKETS{1'b0}};
     end else begin
       if (remove_active && remove_is_head && remove_is_tail) begin
-        occupied_reg[remove_bucket] <= 1'b0;
+        occupied_reg[s1_bucket_reg] <= 1'b0;
       end
       if (add_active) begin
         occupied_reg[add_bucket] <= 1'b1;
@@ -326,18 +359,62 @@ module bru_timer_wheel_lists (
     end
   end
 
-  always @(posedge clk) begin
-    if (remove_active && remove_is_head) begin
-      head_reg[remove_bucket] <= node_next;
-    end
-    if (remove_active && remove_is_tail) begin
-      tail_reg[remove_bucket] <= node_prev;
-    end
-    if (add_active) begin
-      tail_reg[add_bucket] <= s1_node_reg;
-      if (!add_occupied) begin
-        head_reg[add_bucket] <= s1_node_reg;
+  genvar bucket;
+  generate
+    for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin : g_bucket
+      localparam [LIST_W-1:0] INDEX = bucket;
+      reg [SLOT_W-1:0] head_reg;
+      reg [SLOT_W-1:0] tail_reg;
+      wire removed = (s1_bucket_reg == INDEX);
+      wire added = (add_bucket == INDEX);
+
+      always @(posedge clk) begin
+        if (head_add && added) begin
+          head_reg <= add_node;
+        end else if (head_remove && removed) begin
+          head_reg <= remove_next;
+        end
       end
+
+      always @(posedge clk) begin
+        if (add_active && added) begin
+          tail_reg <= add_node;
+        end else if (tail_remove && removed) begin
+          tail_reg <= held_prev_reg;
+        end
+      end
+
+      assign heads[bucket*SLOT_W+:SLOT_W] = head_reg;
+      assign tails[bucket*SLOT_W+:SLOT_W] = tail_reg;
+    end
+  endgenerate
+
+  // PENDING LINK
+  always @(posedge clk) begin
+    if (rst) begin
+      pending_valid_reg <= 1'b0;
+    end else begin
+      pending_valid_reg <= s1_cascade;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_cascade) begin
+      pending_node_reg   <= s1_node_reg;
+      pending_bucket_reg <= cascade_target;
+    end
+  end
+
+  // HELD NODE WORD
+  // The pending link of this cycle is not in the word just read, so it is merged here.
+  wire pending_is_node = pending_valid_reg && (pending_node_reg == s1_node_reg);
+  wire pending_after_node = pending_valid_reg && occupied_reg[pending_bucket_reg] &&
+      (add_tail == s1_node_reg);
+
+  always @(posedge clk) begin
+    if (s1_read) begin
+      held_next_reg <= pending_after_node ? pending_node_reg : node_next;
+      held_prev_reg <= pending_is_node ? add_tail : node_prev;
     end
   end
 
@@ -345,7 +422,7 @@ module bru_timer_wheel_lists (
   assign m_expire_valid = s1_pop;
   assign m_expire_slot = s1_node_reg;
   assign {m_expire_deadline, m_expire_dest, m_expire_pos, m_expire_epoch} = payload_read_data;
-  assign m_kill_valid = s1_cancel;
+  assign m_kill_valid = s1_unlink_cancel;
   assign m_kill_slot = s1_node_reg;
 
   // WALK CONTINUATION
@@ -355,54 +432,59 @@ module bru_timer_wheel_lists (
   wire cascade_continues = s1_cascade && !remove_is_tail;
 
   // BACKGROUND CANDIDATES
-  // Pops and cascades issue only behind an idle stage, a pop or a cascade, whose effect on the
-  // bucket heads is known without the RAM word.
-  wire foreground_in_stage1 = s1_arm || s1_link || s1_cancel;
-  wire background_allowed = !clear_reg && !foreground_in_stage1;
+  // Pops and cascades do not issue behind a read or an unlink, which may change a bucket head. A
+  // link only appends to a bucket that is neither due nor, if it was empty, open for a cascade.
+  // A walk starts from a head only when no cascade is in stage 1, so a pending link never meets
+  // a removal from its own bucket, and a pop never follows a cascade, whose pending link takes
+  // the bucket RAM write. Pops go first, so a cascade walk gives way for one cycle when the due
+  // bucket has expiries.
+  wire background_allowed = !clear_reg && !s1_read && !s1_unlink_arm && !s1_unlink_cancel;
   wire [SPACE_W-1:0] space_needed = s1_pop ? SPACE_ONE : SPACE_ZERO;
   wire expire_room = (s_expire_space > space_needed);
-  wire pop_available = background_allowed && expire_room &&
-      (s1_pop ? pop_continues : occupied_reg[due_bucket]);
-  wire [SLOT_W-1:0] pop_address = s1_pop ? node_next : head_reg[due_bucket];
+  wire pop_wanted = expire_room && (s1_pop ? pop_continues : occupied_reg[due_bucket]);
+  wire pop_available = background_allowed && !s1_cascade && pop_wanted;
+  wire [SLOT_W-1:0] pop_address = s1_pop ? node_next : heads[due_bucket*SLOT_W+:SLOT_W];
 
-  wire level1_open = occupied_reg[level1_source] && !(s1_cascade && (s1_bucket_reg == level1_source));
-  wire level2_open = occupied_reg[level2_source] && !(s1_cascade && (s1_bucket_reg == level2_source));
-  reg cascade_available;
+  wire level1_open = occupied_reg[level1_source];
+  wire level2_open = occupied_reg[level2_source];
+  reg cascade_wanted;
   reg [LIST_W-1:0] cascade_source;
   reg cascade_level2;
   reg [SLOT_W-1:0] cascade_address;
 
   always @* begin
-    cascade_available = 1'b0;
-    cascade_source = level1_source;
-    cascade_level2 = 1'b0;
-    cascade_address = head_reg[level1_source];
-    if (cascade_continues) begin
-      cascade_available = 1'b1;
-      cascade_source = s1_bucket_reg;
-      cascade_level2 = s1_level2_reg;
+    cascade_wanted  = 1'b0;
+    cascade_source  = level1_source;
+    cascade_level2  = 1'b0;
+    cascade_address = heads[level1_source*SLOT_W+:SLOT_W];
+    if (s1_cascade) begin
+      cascade_wanted  = cascade_continues && !pop_wanted;
+      cascade_source  = s1_bucket_reg;
+      cascade_level2  = s1_level2_reg;
       cascade_address = node_next;
     end else if (level1_open) begin
-      cascade_available = 1'b1;
+      cascade_wanted = 1'b1;
     end else if (level2_open) begin
-      cascade_available = 1'b1;
-      cascade_source = level2_source;
-      cascade_level2 = 1'b1;
-      cascade_address = head_reg[level2_source];
+      cascade_wanted  = 1'b1;
+      cascade_source  = level2_source;
+      cascade_level2  = 1'b1;
+      cascade_address = heads[level2_source*SLOT_W+:SLOT_W];
     end
-    cascade_available = cascade_available && background_allowed;
   end
+
+  wire cascade_available = background_allowed && cascade_wanted;
 
   // WHEEL TIME ADVANCE
   // The wheel steps to the next tick once the due bucket is empty. It leaves a 256-tick block
-  // only when both cascade sources are empty. It holds while an arm is between its placement
-  // and its link, so a placement is never more than one step old.
+  // only when both cascade sources are empty. It holds while an arm is linked, so a placement is
+  // never more than one step old. At the end of a block it also holds while a cascaded node
+  // waits for its link, which may go to the next cascade source.
   wire time_behind = (wheel_time_reg != s_time_us);
   wire block_end = &wheel_time_reg[7:0];
   wire sources_empty = !occupied_reg[level1_source] && !occupied_reg[level2_source];
   wire advance_wanted = !clear_reg && time_behind && !occupied_reg[due_bucket] &&
       (!block_end || sources_empty);
-  wire advance = advance_wanted && !s1_arm && !s1_link;
+  wire advance = advance_wanted && !s1_link && !(block_end && pending_valid_reg);
 
   always @(posedge clk) begin
     if (clear_reg) begin
@@ -412,39 +494,52 @@ module bru_timer_wheel_lists (
     end
   end
 
-  // ARM PLACEMENT
+  // ARM RANGE
   // Level 0 holds the current and the next 256-tick block, level 1 the current and the next
-  // 16,384-tick frame and level 2 the 62 frames after them. A deadline further out waits. An
-  // arm can reach this stage after the wheel has passed its deadline, because time moves while
-  // it waits in the deadline pipeline. It goes to the bucket of the next tick, which the wheel
-  // cannot pass before the link.
-  wire [BRU_TIME_W-1:0] deadline_distance = s_op_deadline - wheel_time_reg;
+  // 16,384-tick frame and level 2 the 62 frames after them. A deadline further out waits.
+  wire [BRU_TIME_W-1:0] op_distance = s_op_deadline - wheel_time_reg;
+  wire [FRAME_W-1:0] op_frame_distance = s_op_deadline[BRU_TIME_W-1:14] -
+      wheel_time_reg[BRU_TIME_W-1:14];
+  wire arm_in_range = op_distance[BRU_TIME_W-1] || (op_frame_distance <= FRAME_LAST);
+
+  // ARM PLACEMENT
+  // The bucket is chosen in the unlink cycle. An arm can get there after the wheel has passed
+  // its deadline, because time moves while it waits in the deadline pipeline. It goes to the
+  // bucket of the next tick, which the wheel cannot pass before the link.
+  wire [BRU_TIME_W-1:0] arm_deadline = s1_payload_reg[PAYLOAD_W-1-:BRU_TIME_W];
+  wire [BRU_TIME_W-1:0] deadline_distance = arm_deadline - wheel_time_reg;
   wire overdue = deadline_distance[BRU_TIME_W-1] || (deadline_distance == {BRU_TIME_W{1'b0}});
   wire [8:0] next_index = wheel_time_reg[8:0] + 9'd1;
-  wire [BLOCK_W-1:0] block_distance = s_op_deadline[BRU_TIME_W-1:8] - wheel_time_reg[BRU_TIME_W-1:8];
-  wire [FRAME_W-1:0] frame_distance = s_op_deadline[BRU_TIME_W-1:14] -
+  wire [BLOCK_W-1:0] block_distance = arm_deadline[BRU_TIME_W-1:8] - wheel_time_reg[BRU_TIME_W-1:8];
+  wire [FRAME_W-1:0] frame_distance = arm_deadline[BRU_TIME_W-1:14] -
       wheel_time_reg[BRU_TIME_W-1:14];
   wire place_level0 = (block_distance <= BLOCK_ONE);
   wire place_level1 = (frame_distance <= FRAME_ONE);
-  wire place_level2 = (frame_distance <= FRAME_LAST);
-  wire arm_in_range = overdue || place_level2;
   wire [LIST_W-1:0] arm_bucket = overdue ? {1'b0, next_index} :
-      place_level0 ? {1'b0, s_op_deadline[8:0]} :
-      place_level1 ? {LEVEL1_TAG, s_op_deadline[14:8]} : {LEVEL2_TAG, s_op_deadline[19:14]};
+      place_level0 ? {1'b0, arm_deadline[8:0]} :
+      place_level1 ? {LEVEL1_TAG, arm_deadline[14:8]} : {LEVEL2_TAG, arm_deadline[19:14]};
 
   // ISSUE
+  // The unlink and the link of an arm, and the unlink of a cancel, follow their read directly.
+  // Arms and cancels take turns with pops and cascades when both wait, so after an arm or a
+  // cancel the stage may stay idle for a cycle until a walk can start.
   reg prefer_background_reg;
-  wire foreground_available = s_op_valid && !clear_reg && !s1_arm &&
-      (s_op_cancel || arm_in_range) && !(advance_wanted && s1_link);
-  wire background_available = pop_available || cascade_available;
-  wire issue_link = s1_arm;
-  wire issue_foreground = foreground_available && (!background_available || !prefer_background_reg);
-  wire issue_pop = !issue_link && !issue_foreground && pop_available;
-  wire issue_cascade = !issue_link && !issue_foreground && !pop_available && cascade_available;
+  wire issue_unlink = s1_read;
+  wire issue_link = s1_unlink_arm;
+  wire foreground_available = s_op_valid && !clear_reg && !s1_read && !s1_unlink_arm &&
+      (s_op_cancel || arm_in_range);
+  wire background_wanted = !clear_reg && ((!s1_cascade && pop_wanted) || cascade_wanted);
+  wire issue_foreground = foreground_available && (!background_wanted || !prefer_background_reg);
+  wire issue_pop = !issue_foreground && pop_available;
+  wire issue_cascade = !issue_foreground && !pop_available && cascade_available;
 
-  assign s_op_ready   = issue_foreground;
-  assign read_enable  = issue_foreground || issue_pop || issue_cascade;
-  assign read_address = issue_foreground ? s_op_slot : issue_pop ? pop_address : cascade_address;
+  assign s_op_ready = issue_foreground;
+  assign fetch_enable = issue_foreground;
+  assign fetch_address = s_op_slot;
+  assign walk_enable = issue_pop || issue_cascade;
+  assign walk_address = issue_pop ? pop_address : cascade_address;
+  assign next_read_enable = fetch_enable || walk_enable;
+  assign next_read_address = issue_foreground ? s_op_slot : walk_address;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -459,10 +554,12 @@ module bru_timer_wheel_lists (
   always @(posedge clk) begin
     if (rst) begin
       s1_op_reg <= OP_NONE;
+    end else if (issue_unlink) begin
+      s1_op_reg <= (s1_op_reg == OP_READ_ARM) ? OP_UNLINK_ARM : OP_UNLINK_CANCEL;
     end else if (issue_link) begin
       s1_op_reg <= OP_LINK;
     end else if (issue_foreground) begin
-      s1_op_reg <= s_op_cancel ? OP_CANCEL : OP_ARM;
+      s1_op_reg <= s_op_cancel ? OP_READ_CANCEL : OP_READ_ARM;
     end else if (issue_pop) begin
       s1_op_reg <= OP_POP;
     end else if (issue_cascade) begin
@@ -472,10 +569,14 @@ module bru_timer_wheel_lists (
     end
   end
 
+  // The unlink takes the bucket just read, with the pending link of this cycle merged in.
   always @(posedge clk) begin
-    if (issue_foreground) begin
-      s1_node_reg <= s_op_slot;
+    if (issue_unlink) begin
+      s1_bucket_reg <= pending_is_node ? pending_bucket_reg : node_list;
+    end else if (issue_link) begin
       s1_bucket_reg <= arm_bucket;
+    end else if (issue_foreground) begin
+      s1_node_reg <= s_op_slot;
       s1_payload_reg <= {s_op_deadline, s_op_dest, s_op_pos, s_op_epoch};
     end else if (issue_pop) begin
       s1_node_reg   <= pop_address;

@@ -387,6 +387,8 @@ module tb_timer_wheel;
     foreach (current[slot]) begin
       if (current[slot].armed && int'(s_time_us - current[slot].deadline) > margin) begin
         lost++;
+        if (lost <= 4)
+          $display("%s: slot %0d due %0d not fired", phase, slot, current[slot].deadline);
       end
     end
     if (lost != 0) fail($sformatf("%s: %0d timers past their deadline did not fire", phase, lost));
@@ -748,6 +750,64 @@ module tb_timer_wheel;
     wait_drivers();
   endtask
 
+  // DIRECTED: CANCELS AND RE-ARMS MEETING A CASCADE
+  // One lane arms a level-1 bucket, so its list holds the arm order. Just as the wheel enters
+  // the block before it, the same slots are cancelled or re-armed in list order, in pairs
+  // swapped, or odd ones first, starting a few cycles apart from round to round. The walk and
+  // the stream then meet on the node just cascaded and on the tail it is linked behind.
+  task automatic cascade_crossing();
+    localparam int NODES = 48;
+    set_rto(26, 40);
+    write_row(26, 65535, 0);
+    for (int round = 0; round < 12; round++) begin
+      int slots[$];
+      int order[$];
+      int unsigned start;
+      int unsigned boundary;
+      time_paused = 1'b1;
+      @(negedge clk);
+      start = s_time_us;
+      boundary = (start | 32'hff) + 1;
+      if (boundary - start < 32) boundary += 256;
+      set_rto(25, boundary + 256 + 17 - start);
+      write_row(25, 65535, 0);
+      for (int index = 0; index < NODES; index++) begin
+        arm_t request;
+        request.slot = free_slot();
+        request.dest = 25;
+        request.retries = 0;
+        request.group = -1;
+        slots.push_back(request.slot);
+        arm_queue[0].push_back(request);
+      end
+      wait_drivers();
+      time_paused = 1'b0;
+      for (int index = 0; index < NODES; index++) begin
+        case (round % 3)
+          0: order.push_back(index);
+          1: order.push_back(index ^ 1);
+          default: order.push_back((index < NODES / 2) ? 2 * index + 1 : 2 * (index - NODES / 2));
+        endcase
+      end
+      wait_time(boundary - 1);
+      repeat (round) @(negedge clk);
+      foreach (order[index]) begin
+        if ((round / 3) % 2 == 0) begin
+          cancel(slots[order[index]]);
+        end else begin
+          arm_t request;
+          request.slot = slots[order[index]];
+          request.dest = 26;
+          request.retries = 0;
+          request.group = -1;
+          arm_queue[0].push_back(request);
+        end
+      end
+      wait_drivers();
+    end
+    wait_all("cascade crossing");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_traffic(int arms, int gap, int max_rto, int ready);
     ready_percent = ready;
@@ -830,6 +890,7 @@ module tb_timer_wheel;
       cancel_held();
       tick_every_other_cycle();
       cancel_races();
+      cascade_crossing();
       random_traffic(4000, 6, 400, 80);
       // reset in mid-traffic, then an arm in the first cycle after the reset
       random_traffic(300, 2, 100, 60);
@@ -843,6 +904,8 @@ module tb_timer_wheel;
       wait_all("final random");
     end
 
+    // the late pulse follows its expiry by three cycles
+    repeat (4) @(negedge clk);
     if (late_pulses != late_expiries) begin
       fail($sformatf(
            "m_stat_late pulsed %0d times for %0d late expiries", late_pulses, late_expiries));
