@@ -6,11 +6,12 @@ YOSYS ?= yosys
 RUMUR ?= rumur
 BUILD ?= build
 JOBS ?= 2
+COVERAGE ?= 0
 
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model synth synth-units clean $(addprefix test-,$(UNIT_TESTS) top)
+.PHONY: all lint lint-verilator lint-slang test elab coverage mutants model synth synth-units clean $(addprefix test-,$(UNIT_TESTS) top)
 
 all: lint test elab mutants
 
@@ -26,15 +27,22 @@ lint-slang:
 # UNIT AND TOP-LEVEL TESTS
 # Each dv/unit/<name> holds tb_<name>.sv, a sources.f file list and an
 # optional seeds file; dv/top/tests.txt lists the top-level tests and seeds.
+# COVERAGE=1 builds and runs them with coverage counters for `make coverage`.
 test:
-	scripts/run_tests.sh $(if $(wildcard dv/top/tests.txt),top) $(UNIT_TESTS)
+	COVERAGE=$(COVERAGE) scripts/run_tests.sh $(if $(wildcard dv/top/tests.txt),top) $(UNIT_TESTS)
 
 $(addprefix test-,$(UNIT_TESTS) top): test-%:
-	scripts/run_tests.sh $*
+	COVERAGE=$(COVERAGE) scripts/run_tests.sh $*
 
 # ELABORATION
 elab:
 	scripts/elab.sh $(RTL_F) bru_top
+
+# COVERAGE
+# Lines and branches of rtl/ and the test plan's cover points, from the data of
+# the last `make COVERAGE=1 test`.
+coverage:
+	scripts/coverage.sh
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, each on a copy of the tree.

@@ -27,13 +27,18 @@ slots() { # wait until fewer than $1 background jobs run
 tb_top() { [ "$1" = top ] && echo tb_top || echo "tb_$1"; }
 tb_list() { [ "$1" = top ] && echo dv/top/sources.f || echo "dv/unit/$1/sources.f"; }
 
-build_tb() { # <name>
+# COVERAGE=1 adds line, branch and cover-point counters to every build and run.
+coverage_flags=()
+[ "${COVERAGE:-0}" = 1 ] && coverage_flags=(--coverage-line --coverage-user)
+
+build_tb() { # <name> <compile jobs>
   local dir=$build/$1
   mkdir -p "$dir"
+  rm -f "$dir"/coverage_*.dat
   # Initial-value code runs once, so it is compiled without optimization.
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --build-jobs 2 \
-    -MAKEFLAGS "OPT_SLOW=-O0" \
+    --x-assign unique --x-initial unique --build-jobs "$2" "${coverage_flags[@]}" \
+    -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
     -Irtl/include -Idv/tb -Mdir "$dir" --top-module "$(tb_top "$1")" \
     -f "$(tb_list "$1")" >"$dir/build.log" 2>&1; then
     echo "FAIL $1 (build, see $dir/build.log)" >"$results/$1.build"
@@ -44,7 +49,8 @@ run_one() { # <test name> <binary> <seed> [plusargs]
   local name=$1 bin=$2 seed=$3 log verdict
   shift 3
   log=$(dirname "$bin")/$name.seed$seed.log
-  timeout 1200 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" >"$log" 2>&1
+  timeout 1200 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$(dirname "$bin")/coverage_$name.seed$seed.dat" "$@" >"$log" 2>&1
   if grep -q "^TEST .* PASS" "$log" && ! grep -qE "^TEST .* FAIL|%Error|Assertion failed" "$log"; then
     verdict="PASS $name seed $seed"
   elif [ -f "$known" ] && grep -q "^$name " "$known"; then
@@ -56,9 +62,17 @@ run_one() { # <test name> <binary> <seed> [plusargs]
 }
 
 # BUILD
+# The top-level testbench is the longest build, so it starts first with
+# half of the jobs, and the unit testbenches share the rest.
 for name in "$@"; do
-  slots $(((jobs + 1) / 2))
-  build_tb "$name" &
+  if [ "$name" = top ]; then
+    build_tb top $(((jobs + 1) / 2)) &
+  fi
+done
+for name in "$@"; do
+  [ "$name" = top ] && continue
+  slots $(((jobs + 3) / 4 + 1))
+  build_tb "$name" 2 &
 done
 wait
 

@@ -10,3 +10,5 @@ dv/checkers/bru_slot_alloc_chk.sv
 dv/checkers/bru_slot_alloc_bind.sv
 -Idv/unit/slot_alloc
 dv/unit/slot_alloc/tb_slot_alloc.sv
+dv/checkers/bru_cover.sv
+dv/checkers/bru_cover_bind.sv

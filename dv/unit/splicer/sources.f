@@ -16,3 +16,5 @@ dv/checkers/bru_splicer_chk.sv
 dv/checkers/bru_splicer_bind.sv
 dv/unit/splicer/splicer_models.sv
 dv/unit/splicer/tb_splicer.sv
+dv/checkers/bru_cover.sv
+dv/checkers/bru_cover_bind.sv

@@ -14,3 +14,5 @@ dv/checkers/bru_fifo_bind.sv
 dv/checkers/bru_window_chk.sv
 dv/checkers/bru_window_bind.sv
 dv/unit/window/tb_window.sv
+dv/checkers/bru_cover.sv
+dv/checkers/bru_cover_bind.sv
