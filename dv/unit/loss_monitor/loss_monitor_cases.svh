@@ -341,8 +341,9 @@ task automatic case_restart();
 endtask
 
 // A restart replaces a failover still waiting in the monitor. A restart row that arrives
-// while the destination's failover is offered is dropped, because that failover moves the
-// epoch first, and the row written again with the next parity after the take restarts it.
+// while the destination's failover is offered, or after that failover's take with the parity
+// of the epoch before it, is dropped, because that failover moves the epoch first, and the row
+// written again with the next parity after the take restarts it.
 task automatic case_restart_replaces();
   int errors_before = errors;
   int offered;
@@ -386,6 +387,11 @@ task automatic case_restart_replaces();
          ));
   if (dst[offered].state != ST_HALTED || dst[offered].epoch != epoch_offered + 8'd1)
     fail("restart_replaces: failover of the halted destination changed its state");
+
+  // the first row again, judged before the failover's take, is dropped too
+  row_write(offered, 1, 0, 3125, 0, 0, 200, 8'd0, 1, !epoch_offered[0]);
+  wait_cycles(10);
+  if (m_replay_valid) fail("restart_replaces: a restart row of the old parity was taken");
 
   // the row again, with the parity after the failover
   row_write(offered, 1, 0, 3125, 0, 0, 200, 8'd0, 1, epoch_offered[0]);
