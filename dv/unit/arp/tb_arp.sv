@@ -922,6 +922,30 @@ module tb_arp;
     $display("random_traffic: done");
   endtask
 
+  // Other attempt counts, and a zero count that acts as one.
+  task automatic attempt_counts();
+    int settings[2] = '{5, 0};
+    foreach (settings[i]) begin
+      int dest = 26 + i;
+      int attempts = settings[i] == 0 ? 1 : settings[i];
+      int fails = fail_count[dest];
+      key_t key = key_of(0, server_ip_of(dest));
+      add_host(0, server_ip_of(dest), server_mac_of(dest), 0, 1);
+      cfg_arp_attempts <= 4'(settings[i]);
+      write_row(dest, make_row(1, 0, server_ip_of(dest)));
+      idle(attempts * (RETRY_US + 1) * TICK_CYCLES + (attempts + 1) * LATE_CYCLES + SETTLE);
+      if (fail_count[dest] != fails + 1)
+        fail($sformatf("attempt_counts: %0d failures with count %0d", fail_count[dest] - fails,
+                       settings[i]));
+      if (!request_times.exists(key) || request_times[key].size() != attempts)
+        fail($sformatf("attempt_counts: %0d requests with count %0d",
+                       request_times.exists(key) ? request_times[key].size() : 0, settings[i]));
+      write_row(dest, make_row(0, 0, server_ip_of(dest)));
+    end
+    cfg_arp_attempts <= 4'(ATTEMPTS);
+    $display("attempt_counts: done");
+  endtask
+
   task automatic check_counts();
     int requests = 0;
     foreach (requests_seen[p]) requests += requests_seen[p];
@@ -954,6 +978,7 @@ module tb_arp;
     flood();
     shared_and_malformed();
     random_traffic(1500);
+    attempt_counts();
     check_counts();
     mid_traffic_reset();
     if (errors == 0) $display("TEST arp PASS");
