@@ -33,6 +33,7 @@ module bru_arp #(
     m_ctl_tlast,
     m_mac_update_valid,
     m_mac_update_dest,
+    m_mac_update_ip,
     m_mac_update_mac,
     m_dest_resolved,
     m_stat_request,
@@ -102,6 +103,7 @@ module bru_arp #(
   output wire [PORTS-1:0] m_ctl_tlast;
   output wire m_mac_update_valid;
   output wire [BRU_DEST_W-1:0] m_mac_update_dest;
+  output wire [IP_W-1:0] m_mac_update_ip;
   output wire [MAC_ADDR_W-1:0] m_mac_update_mac;
   output wire [NUM_DESTS-1:0] m_dest_resolved;
   output wire m_stat_request;
@@ -299,6 +301,7 @@ module bru_arp #(
       .m_request_ip          (request_ip),
       .m_mac_update_valid    (mac_update_valid),
       .m_mac_update_dest     (m_mac_update_dest),
+      .m_mac_update_ip       (m_mac_update_ip),
       .m_mac_update_mac      (m_mac_update_mac),
       .m_dest_resolved       (dest_resolved),
       .m_stat_request        (stat_request),

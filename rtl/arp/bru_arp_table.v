@@ -27,6 +27,7 @@ module bru_arp_table #(
     m_request_ip,
     m_mac_update_valid,
     m_mac_update_dest,
+    m_mac_update_ip,
     m_mac_update_mac,
     m_dest_resolved,
     m_stat_request,
@@ -95,6 +96,7 @@ module bru_arp_table #(
   output wire [IP_W-1:0] m_request_ip;
   output wire m_mac_update_valid;
   output wire [BRU_DEST_W-1:0] m_mac_update_dest;
+  output wire [IP_W-1:0] m_mac_update_ip;
   output wire [MAC_ADDR_W-1:0] m_mac_update_mac;
   output wire [NUM_DESTS-1:0] m_dest_resolved;
   output wire m_stat_request;
@@ -519,6 +521,7 @@ module bru_arp_table #(
   // IP RAMS
   // Two copies of the pair addresses, one read by row writes and one by the walk for requests.
   wire [PAIR_IP_W-1:0] walk_ip;
+  wire [IP_W-1:0] walk_entry_ip = walk_side ? walk_ip[IP_W+:IP_W] : walk_ip[0+:IP_W];
 
   assign pair_ip_write = row_next_flip ? {row_server_ip_reg, row_standby_ip_reg} :
       {row_standby_ip_reg, row_server_ip_reg};
@@ -619,6 +622,7 @@ module bru_arp_table #(
   // the one it takes from a reply slot. Resolved is held low until a newly known MAC is sent.
   reg update_valid_reg;
   reg [DEST_INDEX_W-1:0] update_dest_reg;
+  reg [IP_W-1:0] update_ip_reg;
   reg [MAC_ADDR_W-1:0] update_mac_reg;
   reg [NUM_DESTS-1:0] resolved_reg;
   reg [NUM_DESTS-1:0] pending_set;
@@ -662,6 +666,7 @@ module bru_arp_table #(
       update_valid_reg <= walk_update;
     end
     update_dest_reg <= walk_dest;
+    update_ip_reg   <= walk_entry_ip;
     update_mac_reg  <= walk_mac;
   end
 
@@ -697,9 +702,10 @@ module bru_arp_table #(
   end
 
   assign m_request_valid = scan_send ? ({{(PORTS - 1) {1'b0}}, 1'b1} << scan_port) : {PORTS{1'b0}};
-  assign m_request_ip = walk_side ? walk_ip[IP_W+:IP_W] : walk_ip[0+:IP_W];
+  assign m_request_ip = walk_entry_ip;
   assign m_mac_update_valid = update_valid_reg;
   assign m_mac_update_dest = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, update_dest_reg};
+  assign m_mac_update_ip = update_ip_reg;
   assign m_mac_update_mac = update_mac_reg;
   assign m_dest_resolved = resolved_reg;
   assign m_stat_request = request_stat_reg;

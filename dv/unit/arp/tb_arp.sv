@@ -57,6 +57,7 @@ module tb_arp;
   logic [3:0] m_ctl_tlast;
   logic m_mac_update_valid;
   logic [4:0] m_mac_update_dest;
+  logic [31:0] m_mac_update_ip;
   logic [47:0] m_mac_update_mac;
   logic [NUM_DESTS-1:0] m_dest_resolved;
   logic m_stat_request, m_stat_reply, m_stat_answered, m_stat_limited;
@@ -97,6 +98,7 @@ module tb_arp;
       .m_ctl_tlast(m_ctl_tlast),
       .m_mac_update_valid(m_mac_update_valid),
       .m_mac_update_dest(m_mac_update_dest),
+      .m_mac_update_ip(m_mac_update_ip),
       .m_mac_update_mac(m_mac_update_mac),
       .m_dest_resolved(m_dest_resolved),
       .m_stat_request(m_stat_request),
@@ -493,6 +495,9 @@ module tb_arp;
         d = int'(m_mac_update_dest);
         update_mac[d] = m_mac_update_mac;
         update_count[d]++;
+        if (m_mac_update_ip != row[d].server_ip && cycle - row_written_at[d] >= SETTLE)
+          fail($sformatf("dest %0d: update for IP %h, server %h", d, m_mac_update_ip,
+                         row[d].server_ip));
         if (!mac_ok(d, m_mac_update_mac))
           fail($sformatf("dest %0d: update with MAC %h, expected %h", d, m_mac_update_mac,
                          expected_mac(d)));
