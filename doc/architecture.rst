@@ -909,11 +909,11 @@ instead of copying the MAC.
 
 Each port has one request slot and one answer slot, and an answer that finds
 its slot full is dropped and counted rather than waited for, so the receive
-path never waits on transmission. The walk sends the server MAC to the
-builders when it visits the server entry, and the unit raises a destination's
-resolved bit only after the MAC has gone out. A failover commit that moves a
-known standby address into the server fields keeps the destination resolved,
-so the replay is not held up by ARP.
+path never waits on transmission. The walk sends the server MAC with its IP
+address to the builders when it visits the server entry, and the unit raises
+a destination's resolved bit only after the MAC has gone out. A failover
+commit that moves a known standby address into the server fields keeps the
+destination resolved, so the replay is not held up by ARP.
 
 Failover pulses from the loss monitor are always taken. Each sets a pending
 bit of its destination, and the commit engine swaps the pending rows one at a

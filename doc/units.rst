@@ -1330,10 +1330,12 @@ not used.
      - 4, 4, 4 x 64, 4 x 8, 4
      - ARP frames to the builders' ``s_ctl_*``: eight beats, TKEEP 0x0f on
        the last
-   * - ``m_mac_update_valid``, ``m_mac_update_dest``, ``m_mac_update_mac``
+   * - ``m_mac_update_valid``, ``m_mac_update_dest``, ``m_mac_update_ip``,
+       ``m_mac_update_mac``
      - out
-     - 1, 5, 48
-     - server MAC of a destination, to every builder
+     - 1, 5, 32, 48
+     - server MAC of a destination and the server IP address it belongs to,
+       to every builder
    * - ``m_dest_resolved``
      - out
      - ``NUM_DESTS``
