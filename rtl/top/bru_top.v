@@ -397,6 +397,7 @@ module bru_top #(
   wire mac_update_valid;
   wire [BRU_DEST_W-1:0] mac_update_dest;
   wire [MAC_W-1:0] mac_update_mac;
+  wire [IP_W-1:0] mac_update_ip;
   wire stat_arp_request;
   wire stat_arp_reply;
   wire stat_arp_answered;
@@ -598,6 +599,7 @@ module bru_top #(
       .m_ctl_tlast(ctl_tlast),
       .m_mac_update_valid(mac_update_valid),
       .m_mac_update_dest(mac_update_dest),
+      .m_mac_update_ip(mac_update_ip),
       .m_mac_update_mac(mac_update_mac),
       .m_dest_resolved(dest_resolved),
       .m_stat_request(stat_arp_request),
@@ -1148,6 +1150,7 @@ module bru_top #(
           .cfg_dest_server_parity(cfg_dest_server_parity),
           .s_mac_update_valid(mac_update_valid),
           .s_mac_update_dest(mac_update_dest),
+          .s_mac_update_ip(mac_update_ip),
           .s_mac_update_mac(mac_update_mac),
           .s_dest_base(dest_base),
           .s_dest_epoch(dest_epoch),
