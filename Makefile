@@ -11,7 +11,7 @@ COVERAGE ?= 0
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage mutants model synth synth-units clean $(addprefix test-,$(UNIT_TESTS) top)
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal mutants model synth synth-units clean $(addprefix test-,$(UNIT_TESTS) top)
 
 all: lint test elab mutants
 
@@ -43,6 +43,11 @@ elab:
 # the last `make COVERAGE=1 test`.
 coverage:
 	scripts/coverage.sh
+
+# FORMAL
+# SymbiYosys proofs of formal/*.sby at small sizes, JOBS at a time.
+formal:
+	BUILD=$(BUILD) JOBS=$(JOBS) scripts/formal.sh
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, each on a copy of the tree.

@@ -7,6 +7,7 @@ bind bru_fifo bru_fifo_chk #(
     .rst    (rst),
     .s_valid(s_valid),
     .s_ready(s_ready),
+    .s_data (s_data),
     .m_valid(m_valid),
     .m_ready(m_ready),
     .m_data (m_data),

@@ -7,6 +7,7 @@ module bru_fifo_chk #(
     input logic                       rst,
     input logic                       s_valid,
     input logic                       s_ready,
+    input logic [          WIDTH-1:0] s_data,
     input logic                       m_valid,
     input logic                       m_ready,
     input logic [          WIDTH-1:0] m_data,
@@ -56,6 +57,30 @@ module bru_fifo_chk #(
   count_step :
   assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> count == count_expected)
   else $error("bru_fifo_chk: count %0d, expected %0d from push and pop", count, count_expected);
+
+  ready_when_room :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && count != COUNT_FULL |-> s_ready)
+  else $error("bru_fifo_chk: s_ready low with count %0d below depth", count);
+
+  // ORDER
+  // A queue of the accepted words: every word leaves once, in order and unchanged.
+  logic [WIDTH-1:0] accepted[$];
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      accepted.delete();
+    end else begin
+      if (pop && accepted.size() != 0) void'(accepted.pop_front());
+      if (push) accepted.push_back(s_data);
+    end
+  end
+
+  order_kept :
+  assert property (@(posedge clk) disable iff (rst) pop |-> accepted.size() != 0 && m_data == accepted[0])
+  else $error("bru_fifo_chk: popped word differs from the oldest accepted word");
+
+  count_matches_words :
+  assert property (@(posedge clk) disable iff (rst) int'(count) == accepted.size())
+  else $error("bru_fifo_chk: count %0d, %0d words accepted and not popped", count, accepted.size());
 
   // OUTPUT HOLD
   output_hold :
