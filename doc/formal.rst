@@ -1,0 +1,210 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that random simulation reaches least
+often: word order and loss in the FIFOs, the wait bound of the round-robin
+arbiter, exclusive slot ownership and quotas in the slot allocator, and
+forwarding in the frame-state pipeline of the window tracker. Each proof runs
+on the unchanged RTL at a small size, through a harness in ``formal/`` that
+drives the unit from free inputs, states the environment as assumptions and
+checks immediate assertions. Yosys reads the RTL and the harness with
+``read_slang``. The same properties are written again as concurrent assertions
+in the bound checkers of ``dv/checkers/``, so the unit tests check them in
+Verilator at full size.
+
+``make formal`` runs every ``formal/*.sby``, ``JOBS`` at a time (2 by
+default), and prints ``PASS formal_<name>`` or ``FAIL formal_<name>: reason``
+per proof and a closing count. A failed, undecided or timed-out proof, or a
+missing tool, fails the target. ``FORMAL_TIMEOUT`` (1,200 s by default) limits
+each proof.
+
+Proofs
+------
+
+A full proof holds for every reachable state. A bounded proof holds for every
+input sequence of the stated number of cycles from reset, and says nothing
+about longer runs. Every proof starts with reset asserted, and reset may be
+asserted again at any cycle after that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit
+     - size
+     - mode
+     - engine
+     - run time
+   * - ``fifo_flop``
+     - ``bru_fifo``
+     - ``DEPTH`` 4, ``WIDTH`` 4
+     - full (PDR)
+     - ``abc pdr``
+     - 8 s
+   * - ``fifo_ram``
+     - ``bru_fifo``
+     - ``DEPTH`` 17 (RAM storage), ``WIDTH`` 2
+     - full (4-induction)
+     - ``smtbmc yices``
+     - 7 s
+   * - ``rr_arbiter``
+     - ``bru_rr_arbiter``
+     - ``COUNT`` 11 (two groups of the search)
+     - full (PDR)
+     - ``abc pdr``
+     - 7 s
+   * - ``slot_alloc``
+     - ``bru_slot_alloc``
+     - 16 slots, 2 destinations, ``WRITE_REFS`` 2, ``READ_REFS`` 3,
+       ``FIRST_REFS`` 1, 5-bit slot numbers
+     - bounded, 11 cycles
+     - ``abc bmc3``
+     - 89 s
+   * - ``slot_alloc_free_list``
+     - ``bru_slot_alloc_free_list``
+     - 16 slots, 6 free lanes, 5-bit slot numbers
+     - bounded, 11 cycles
+     - ``abc bmc3``
+     - 63 s
+   * - ``window_pipe``
+     - ``bru_window_pipe`` with ``bru_window_modify``
+     - full size (4,096 frame-state words, 256 due groups)
+     - bounded, 12 cycles
+     - ``smtbmc bitwuzla``
+     - 40 s
+
+The run times are those of one ``make formal`` run with ``JOBS=2``, which took
+1 minute 57 seconds in all, on a host shared with other jobs (load near 28 on
+8 cores).
+
+The slot number width is narrowed in the two allocator proofs: the proof
+copies ``bru_defs.vh`` into its work area and sets ``BRU_SLOT_W`` to 5 there,
+and the harness stops with an error if the width it was built for differs.
+The RTL files are read unchanged.
+
+FIFO
+~~~~
+
+The harness follows one pushed word, picked freely, with the number of words
+ahead of it. The word must reach the head at exactly that pop, with its own
+data, so no word is lost, duplicated or reordered. The count must stay within
+the depth, step by one push or pop, agree with ``m_valid``, and agree with
+``s_ready`` except in the first cycle after reset, when ``s_ready`` is still
+low. The RAM-backed FIFO needs helper invariants for induction: the count
+split into RAM, prefetch queue and read in flight, the pointer distance, and
+the place of the followed word in the queue, the read register or the RAM.
+
+Round-robin arbiter
+~~~~~~~~~~~~~~~~~~~
+
+The grant is one-hot or zero, granted only to a requester, valid exactly when
+some request is high, and ``grant_index`` names it. For every requester a
+counter holds the grants that others took (``advance`` with a grant) while its
+request stayed high, and it never reaches ``COUNT``: a held request is taken
+at the latest with the ``COUNT``-th taken grant. With ``advance`` high in every
+cycle, as in the drain arbiters of the allocator, this is a wait of at most
+``COUNT`` cycles. No assumption is placed on the requests.
+
+Slot allocator
+~~~~~~~~~~~~~~
+
+The harness keeps, for every slot, whether it is granted and not yet freed
+(owned), whether the environment has given it up (released with no write or
+read reference left), its references, its destination and whether its timer
+cancel is still due. The environment names only slots that it owns and obeys
+the reference rules of ``bru_slot_alloc`` in ``units.rst``: a cancel only of an
+unused allocation, a write done only with the write reference held, no read
+take after the release cycle, no more drops than references, at most three
+reads, and the release destination of the grant. The assertions are:
+
+- a grant hands out a slot that is neither owned nor waiting for its timer
+  cancel, and only while the destination holds fewer slots than the quota row
+  had in the cycle of the request;
+- a free lane carries a given-up slot, once;
+- a timer cancel names a freed slot whose cancel is due;
+- ``m_dest_occupancy`` never runs below the slots held, and the slots held
+  never exceed the quota unless software lowered the quota below them.
+
+The read half of the reference table has no backpressure, and the read path
+must keep its references within it. The harness assumes that a read take which
+needs a new entry finds one, as ``a_read_table`` of the checker asserts in
+simulation.
+
+The harness also asserts that a given-up slot is freed within ``WRITE_REFS +
+READ_REFS + 4`` cycles, but no slot can be given up early enough for that
+bound to be reached within 11 cycles, so the bound is checked only by
+``free_bound`` in simulation. The first slot can be handed out a second time
+only after all 16 have been handed out once, about 20 cycles after reset, so
+the bound of ``slot_alloc`` does not reach reuse either. ``slot_alloc_free_list`` takes the free
+list alone, with returns only of slots that are out and a take only when a
+slot is offered. It checks, for one slot picked freely, that the slot is
+never taken while out or while its cancel is due and that its timer cancel is
+sent only while due, and that the list, the prefetch queue and the slots out
+always add up to 16. Its harness also holds the induction invariants (where
+each slot sits in the ring, the prefetch queue and the cancel queue, and the
+queue and pointer relations), but neither k-induction with yices and bitwuzla
+nor PDR closed within 20 minutes, so the proof runs bounded. Reuse of a slot
+through the ring is therefore not proved; it is checked in simulation by
+``a_grant_fresh`` and ``grant_fresh`` of the checker.
+
+Window pipeline
+~~~~~~~~~~~~~~~
+
+``bru_window_pipe`` is the top of the proof and the harness is bound into it,
+so every pipeline input is free: any operation mix, any destination state and
+any read backpressure. A frame-state word and a due group are picked freely.
+The harness keeps the value that the modify stage last made for each, and the
+next operation on the same word or group must see exactly that value in the
+modify stage, whether it comes from the write stage, the late copy or the RAM.
+The summary bit of the group must equal the OR of the due word last written.
+The RAMs start with arbitrary contents, and the models start empty.
+
+The proof is bounded, but the bound covers the property well: what the modify
+stage sees depends only on the RAM contents, which are arbitrary at the start,
+and on the operations of the last six cycles. Twelve cycles from reset hold
+every order of up to six operations through the six stages, with same-word and
+same-group distances from one to five. Removing either the late entry
+forwarding or the group forwarding from the write stage makes the proof fail
+within nine cycles.
+
+Concurrent copies
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - assertions
+     - unit test
+   * - ``bru_fifo_chk``
+     - ``ready_when_room``, ``order_kept``, ``count_matches_words`` (with the
+       existing ``count_range``, ``count_step``, ``valid_when_filled``,
+       ``no_push_when_full``)
+     - ``test-lib_fifo`` and every unit with a FIFO
+   * - ``bru_rr_arbiter_chk`` (new)
+     - ``grant_one_hot``, ``grant_requested``, ``grant_when_requested``,
+       ``grant_index_match``, ``wait_bound``
+     - ``test-lib_arbiter``
+   * - ``bru_slot_alloc_chk``
+     - ``grant_fresh``, ``grant_under_quota``, ``response_held``,
+       ``cancel_after_free``, ``free_bound``, ``free_given_up``,
+       ``occupancy_not_low``, ``held_within_quota``
+     - ``test-slot_alloc``
+   * - ``bru_window_chk``
+     - ``entry_forwarded``, ``due_forwarded``, ``summary_current``
+     - ``test-window``
+
+The checkers model every slot, word and group at full size, where the proofs
+follow one. ``bru_rr_arbiter_chk`` is bound only in the arbiter's own unit test.
+
+What is left out
+----------------
+
+- Reuse of a slot through the free list ring, as described above.
+- The allocator proofs are bounded at 11 cycles and the pipeline proof at 12,
+  so a fault that needs a longer run from reset to show is not covered.
+- The free bound of the allocator is checked only in simulation.
+- The capacity of the read half of the reference table is assumed, not proved.
+- Liveness beyond the stated bounds (every request is eventually answered) is
+  not proved.
+- The other units have no formal proof.
