@@ -750,26 +750,31 @@ module tb_timer_wheel;
     wait_drivers();
   endtask
 
-  // DIRECTED: CANCELS AND RE-ARMS MEETING A CASCADE
+  // DIRECTED: CANCELS AND RE-ARMS MEETING A WALK
   // One lane arms a level-1 bucket, so its list holds the arm order. Just as the wheel enters
   // the block before it, the same slots are cancelled or re-armed in list order, in pairs
   // swapped, or odd ones first, starting a few cycles apart from round to round. The walk and
-  // the stream then meet on the node just cascaded and on the tail it is linked behind.
-  task automatic cascade_crossing();
+  // the stream then meet on the node just cascaded and on the tail it is linked behind. The
+  // last rounds do the same with cancels on a level-0 bucket as it falls due, so an unlink
+  // takes the head just before a pop starts from it.
+  task automatic walk_crossing();
     localparam int NODES = 48;
     set_rto(26, 40);
     write_row(26, 65535, 0);
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < 18; round++) begin
+      bit level0;
       int slots[$];
       int order[$];
       int unsigned start;
       int unsigned boundary;
+      level0 = (round >= 12);
       time_paused = 1'b1;
       @(negedge clk);
       start = s_time_us;
       boundary = (start | 32'hff) + 1;
       if (boundary - start < 32) boundary += 256;
-      set_rto(25, boundary + 256 + 17 - start);
+      if (level0) boundary = start + 30;
+      set_rto(25, level0 ? boundary - start : boundary + 256 + 17 - start);
       write_row(25, 65535, 0);
       for (int index = 0; index < NODES; index++) begin
         arm_t request;
@@ -790,9 +795,9 @@ module tb_timer_wheel;
         endcase
       end
       wait_time(boundary - 1);
-      repeat (round) @(negedge clk);
+      repeat (round % 12) @(negedge clk);
       foreach (order[index]) begin
-        if ((round / 3) % 2 == 0) begin
+        if (level0 || (round / 3) % 2 == 0) begin
           cancel(slots[order[index]]);
         end else begin
           arm_t request;
@@ -805,7 +810,7 @@ module tb_timer_wheel;
       end
       wait_drivers();
     end
-    wait_all("cascade crossing");
+    wait_all("walk crossing");
   endtask
 
   // RANDOM TRAFFIC
@@ -890,7 +895,7 @@ module tb_timer_wheel;
       cancel_held();
       tick_every_other_cycle();
       cancel_races();
-      cascade_crossing();
+      walk_crossing();
       random_traffic(4000, 6, 400, 80);
       // reset in mid-traffic, then an arm in the first cycle after the reset
       random_traffic(300, 2, 100, 60);
