@@ -500,7 +500,8 @@ Timers and RTT
 
 The wheel keeps one node per slot with previous and next links, its bucket,
 deadline, destination, window position and epoch, in four RAMs behind
-``bru_ram_1r1w``. Bucket heads, tails and occupancy bits are flops. The wheel
+``bru_ram_1r1w``. Bucket heads, tails and occupancy bits are flops, one
+register per bucket. The wheel
 has its own time ``W``, which follows ``TIME_US`` one tick per cycle. The
 bucket of ``W`` is the due bucket, and ``W`` steps once that bucket is empty.
 There are three levels:
@@ -530,20 +531,29 @@ happen unless ``W`` lags ``TIME_US`` by more than 59 frames.
 Arms and cancels pass a four-stage deadline pipeline (RTO and shift, shifted
 timeout clamped to ``RTO.MAX``, sum with the arm's ``TIME_US``), then a
 two-stage list pipeline. Stage 0 issues one operation and reads its node.
-Stage 1 applies it, with at most one write per RAM. The operations are:
+Stage 1 applies it, with at most one write per RAM. Stage 1 selects a head or
+tail only by a bucket number held in a register, never by a word just read
+from RAM. The operations are:
 
-- arm, in two cycles: unlink the node if it is linked, then link it at the
-  tail of its bucket;
-- cancel: unlink the node, and remove the slot's expiry from the output
-  queue if it waits there;
+- arm, in three cycles: read the node, unlink it from the bucket read if it
+  is linked, then link it at the tail of its bucket, chosen in the unlink
+  cycle;
+- cancel, in two cycles: read the node, then unlink it and remove the slot's
+  expiry from the output queue if it waits there;
 - pop: take the head of the due bucket and push it to the output queue;
-- cascade: take the head of a source bucket and link it in the level below.
+- cascade: take the head of a source bucket. The node is linked at the tail
+  of its bucket in the level below in the next cycle (the pending link).
+
+Walks read only the next and payload RAMs, and the previous and bucket RAMs
+are read for arms and cancels alone.
 
 A pop or cascade that did not empty its bucket hands the next node to the
 read port in the same cycle, so a bucket drains at one node per cycle
 (in ``make test-timer_wheel`` about 16,000 timers of one tick leave in as
 many cycles). Pops
-go ahead of cascades. Arms and cancels alternate with pops and cascades when
+go ahead of cascades. A pop cannot follow a cascade, whose pending link takes
+the bucket RAM write, so a cascade walk leaves one cycle idle when the due
+bucket has expiries. Arms and cancels alternate with pops and cascades when
 both wait, so neither side starves. An arm is never held by the expiry
 output, because a full output queue only stops the pops.
 
@@ -554,13 +564,21 @@ of that cycle (next, previous and bucket RAMs). These cases meet on one
 node or bucket:
 
 - An arm or cancel of a node that stage 1 is popping or cascading sees the
-  bypassed bucket and unlinks from where the node now is, or nothing.
-- A pop or cascade never issues behind an arm, link or cancel, so the walk
-  continuation is known without the RAM word and the payload RAM needs no
-  bypass.
-- ``W`` does not step while stage 1 holds an arm or link. A placement is then
-  at most one step old. A node placed for ``W - 1`` lands either in the due
-  bucket or in the new cascade source, and is still found.
+  bypassed bucket and unlinks from where the node now is, or nothing. Its read
+  also takes in the pending link of the same cycle, when its node is the one
+  linked or the tail it is linked behind.
+- A pending link shares its cycle only with a read, an idle stage or the
+  next cascade of the same walk, so the two never write one RAM or change one
+  bucket.
+- A pop or cascade never issues behind a read or an unlink. It may issue
+  behind a link, which never goes to the due bucket and reaches an open
+  cascade source only at its tail. The walk continuation is then known
+  without the RAM word, and the payload RAM needs no bypass.
+- ``W`` does not step while stage 1 holds a link, and the placement is chosen
+  one cycle before, so it is at most one step old. A node placed for
+  ``W - 1`` lands either in the due bucket or in the new cascade source, and
+  is still found. At the end of a block ``W`` also waits for a pending link,
+  which may go to the next cascade source.
 - An arm can reach the lists after ``W`` has passed its deadline, because
   time moves while it waits in the deadline pipeline. It is placed in the
   bucket of ``W + 1``, which ``W`` cannot pass before the link.
@@ -575,7 +593,7 @@ does not remove an expiry that has already left the lists.
 After reset the bucket RAM is cleared over ``NUM_SLOTS`` cycles (31 µs),
 while every ready is low. A lane's ready is low only while it holds an arm
 not yet taken. With all lanes, the cancel and an expiry drain busy, an arm
-waits about 15 cycles at most (9 measured by ``make test-timer_wheel``). With
+waits about 20 cycles at most (13 measured by ``make test-timer_wheel``). With
 the 533-cycle tick that test measures no expiry later than its deadline tick.
 
 Two paths need checking in synthesis: the node RAM's read data to the next
