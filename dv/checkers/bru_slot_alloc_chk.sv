@@ -261,6 +261,103 @@ module bru_slot_alloc_chk #(
     end
   end
 
+  // CONCURRENT OWNERSHIP AND QUOTA
+  // The properties of the formal proof, on the shadow state above: a slot is handed out only
+  // when nobody holds it and its last timer cancel is done, freed only after it is released
+  // with no reference left, freed within FREE_BOUND cycles of that, and a destination never
+  // holds more than its quota unless software lowered the quota below its holding.
+  localparam int FREE_BOUND = WRITE_REFS + READ_REFS + 4;
+
+  bit lowered[NUM_DESTS];
+  int unsigned free_age[int];
+  int unsigned oldest_free_age;
+  int touched[$];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      foreach (lowered[dest]) lowered[dest] <= 1'b0;
+    end else if (cfg_dest_we && int'(cfg_dest_quota) < quota_now[cfg_dest_index]) begin
+      lowered[cfg_dest_index] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_age.delete();
+      touched.delete();
+    end else begin
+      foreach (touched[index]) begin
+        automatic int slot = touched[index];
+        if (held[slot] && released[slot] && !write_ref[slot] && reads[slot] == 0 &&
+            !free_age.exists(
+                slot
+            )) begin
+          free_age[slot] = 0;
+        end
+      end
+      touched.delete();
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (release_valid[lane]) touched.push_back(int'(release_slot[lane*14+:14]));
+      end
+      for (int lane = 0; lane < DROP_LANES; lane++) begin
+        if (drop_valid[lane]) touched.push_back(int'(drop_slot[lane*14+:14]));
+      end
+      if (write_done_valid) touched.push_back(int'(write_done_slot));
+      if (cancel_valid) touched.push_back(int'(cancel_slot));
+      for (int lane = 0; lane < FREE_LANES; lane++) begin
+        if (free_valid[lane]) free_age.delete(int'(free_slot[lane*14+:14]));
+      end
+      oldest_free_age = 0;
+      foreach (free_age[slot]) begin
+        free_age[slot] = free_age[slot] + 1;
+        if (free_age[slot] > oldest_free_age) oldest_free_age = free_age[slot];
+      end
+    end
+  end
+
+  grant_fresh :
+  assert property (@(posedge clk) disable iff (rst)
+      grant |-> int'(grant_slot) < NUM_SLOTS && !held[grant_slot] && !awaiting_cancel[grant_slot])
+  else $error("slot %0d handed out while held or awaiting its cancel", grant_slot);
+
+  grant_under_quota :
+  assert property (@(posedge clk) disable iff (rst)
+      grant |-> held_count[grant_dest] < quota_used[grant_dest])
+  else $error("destination %0d granted at its quota", grant_dest);
+
+  response_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m_alloc_rsp_valid && m_alloc_rsp_ok |-> held[m_alloc_rsp_slot])
+  else $error("granted slot %0d is not held", m_alloc_rsp_slot);
+
+  cancel_after_free :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cancel_valid && m_cancel_ready |-> awaiting_cancel[m_cancel_slot])
+  else $error("timer cancel for slot %0d that was not freed", m_cancel_slot);
+
+  free_bound :
+  assert property (@(posedge clk) disable iff (rst) oldest_free_age < FREE_BOUND)
+  else $error("a released slot waited %0d cycles for its free", oldest_free_age);
+
+  for (genvar lane = 0; lane < FREE_LANES; lane++) begin : free_lane_check
+    free_given_up :
+    assert property (@(posedge clk) disable iff (rst)
+        free_valid[lane] |-> held[free_slot[lane*14+:14]] && released[free_slot[lane*14+:14]] &&
+        !write_ref[free_slot[lane*14+:14]] && reads[free_slot[lane*14+:14]] == 0)
+    else $error("slot %0d freed while held by a reference or not released", free_slot[lane*14+:14]);
+  end
+
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : quota_check
+    occupancy_not_low :
+    assert property (@(posedge clk) disable iff (rst) int'(occupancy[dest*15+:15]) >= held_count[dest])
+    else $error("destination %0d occupancy below its held slots", dest);
+
+    held_within_quota :
+    assert property (@(posedge clk) disable iff (rst) !lowered[dest] |-> held_count[dest] <= quota_now[dest])
+    else
+      $error("destination %0d holds %0d slots, quota %0d", dest, held_count[dest], quota_now[dest]);
+  end
+
   // OCCUPANCY OUTPUT
   logic clocked = 1'b0;
   always_ff @(posedge clk) clocked <= 1'b1;
