@@ -73,5 +73,14 @@ bind bru_window bru_window_chk #(
     .modify_release       (pipe.m_release),
     .modify_entry_word    (pipe.entry_r4),
     .modify_pop_hit       (pipe.m_pop_hit),
-    .modify_pop_held      (pipe.dest_pop_hold[pipe.r4_dest])
+    .modify_pop_held      (pipe.dest_pop_hold[pipe.r4_dest]),
+    .modify_word          (pipe.r4_word),
+    .modify_group         (pipe.r4_group),
+    .modify_due           (pipe.due_r4),
+    .modify_entry_new     (pipe.m_entry_word),
+    .modify_due_new       (pipe.m_due),
+    .write_valid          (pipe.r5_valid),
+    .write_group          (pipe.r5_group),
+    .write_due            (pipe.r5_due),
+    .summary              (pipe.summary_reg)
 );

@@ -80,7 +80,17 @@ module bru_window_chk #(
     input logic [                  3:0] modify_release,
     input logic [             4*34-1:0] modify_entry_word,
     input logic                         modify_pop_hit,
-    input logic                         modify_pop_held
+    input logic                         modify_pop_held,
+    // forwarding
+    input logic [                 11:0] modify_word,
+    input logic [                  7:0] modify_group,
+    input logic [                 63:0] modify_due,
+    input logic [             4*34-1:0] modify_entry_new,
+    input logic [                 63:0] modify_due_new,
+    input logic                         write_valid,
+    input logic [                  7:0] write_group,
+    input logic [                 63:0] write_due,
+    input logic [                255:0] summary
 );
 
   localparam int unsigned HALF_SEQ = 32'h8000_0000;
@@ -327,5 +337,63 @@ module bru_window_chk #(
         "bru_window_chk: release of slot %0d that is not recorded and unreleased",
         release_error_slot
     );
+
+  // FORWARDING
+  // Every operation is written back, so the modify stage must see exactly what it made for the
+  // same word or group last time. The RAMs are not reset, so neither are these models; the
+  // summary bits are, and so is their model. A mismatch is flagged in the cycle after.
+  logic [4*34-1:0] entry_model[int];
+  logic [63:0] due_model[int];
+  logic written_due[int];
+  logic entry_seen_ok;
+  logic due_seen_ok;
+  logic summary_ok;
+  int unsigned mismatch_word;
+  int unsigned mismatch_group;
+
+  always @(posedge clk) begin
+    entry_seen_ok <= 1'b1;
+    due_seen_ok   <= 1'b1;
+    summary_ok    <= 1'b1;
+    if (rst) begin
+      written_due.delete();
+    end else begin
+      if (modify_valid && entry_model.exists(
+              int'(modify_word)
+          ) && modify_entry_word != entry_model[int'(modify_word)]) begin
+        entry_seen_ok <= 1'b0;
+        mismatch_word <= modify_word;
+      end
+      if (modify_valid && due_model.exists(
+              int'(modify_group)
+          ) && modify_due != due_model[int'(modify_group)]) begin
+        due_seen_ok    <= 1'b0;
+        mismatch_group <= modify_group;
+      end
+      foreach (written_due[group]) begin
+        if (summary[group] != written_due[group]) begin
+          summary_ok     <= 1'b0;
+          mismatch_group <= group;
+        end
+      end
+      if (modify_valid) begin
+        entry_model[int'(modify_word)] = modify_entry_new;
+        due_model[int'(modify_group)]  = modify_due_new;
+      end
+      if (write_valid) written_due[int'(write_group)] = |write_due;
+    end
+  end
+
+  entry_forwarded :
+  assert property (@(posedge clk) disable iff (rst) entry_seen_ok)
+  else $error("bru_window_chk: modify stage saw a stale frame-state word %0d", mismatch_word);
+
+  due_forwarded :
+  assert property (@(posedge clk) disable iff (rst) due_seen_ok)
+  else $error("bru_window_chk: modify stage saw a stale due group %0d", mismatch_group);
+
+  summary_current :
+  assert property (@(posedge clk) disable iff (rst) summary_ok)
+  else $error("bru_window_chk: summary bit of group %0d differs from its due word", mismatch_group);
 
 endmodule
