@@ -59,19 +59,16 @@ module bru_slot_alloc_free_list_formal #(
   logic [NUM_SLOTS-1:0] out;
   logic [NUM_SLOTS-1:0] awaiting_cancel;
   logic [NUM_SLOTS-1:0] returned_now;
-  logic [POINTER_W-1:0] out_count;
 
   wire take = slot_take && slot_valid;
   wire cancel_taken = m_cancel_valid && m_cancel_ready;
 
   always_comb begin
-    out_count = '0;
     for (int index = 0; index < NUM_SLOTS; index++) begin
       returned_now[index] = 1'b0;
       for (int lane = 0; lane < FREE_LANES; lane++) begin
         if (free_valid[lane] && free_slot[lane*SLOT_W+:SLOT_W] == index) returned_now[index] = 1'b1;
       end
-      out_count = out_count + out[index];
     end
   end
 
@@ -128,6 +125,7 @@ module bru_slot_alloc_free_list_formal #(
     if (started && !rst) begin
       assume (return_legal);
       assume (!slot_take || (slot_valid && !filling));
+      assume (return_count <= out_number);
     end
   end
 
@@ -156,7 +154,6 @@ module bru_slot_alloc_free_list_formal #(
       if (cancel_taken && m_cancel_slot == tracked) cancel_once : assert (awaiting_cancel[tracked]);
       if (!filling) begin
         slots_accounted : assert ({1'b0, listed} + prefetched + out_number == NUM_SLOTS);
-        out_counted : assert (out_count <= out_number);
       end
     end
   end

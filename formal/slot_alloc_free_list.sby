@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 11
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 exec -expect-return 0 -- sed -i -e "s/^localparam BRU_SLOT_W = 14;/localparam BRU_SLOT_W = 5;/" bru_defs.vh
