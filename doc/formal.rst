@@ -40,13 +40,13 @@ asserted again at any cycle after that.
      - ``DEPTH`` 4, ``WIDTH`` 4
      - full (PDR)
      - ``abc pdr``
-     - 8 s
+     - 7 s
    * - ``fifo_ram``
      - ``bru_fifo``
      - ``DEPTH`` 17 (RAM storage), ``WIDTH`` 2
      - full (4-induction)
      - ``smtbmc yices``
-     - 7 s
+     - 6 s
    * - ``rr_arbiter``
      - ``bru_rr_arbiter``
      - ``COUNT`` 11 (two groups of the search)
@@ -59,22 +59,22 @@ asserted again at any cycle after that.
        ``FIRST_REFS`` 1, 5-bit slot numbers
      - bounded, 11 cycles
      - ``abc bmc3``
-     - 89 s
+     - 71 s
    * - ``slot_alloc_free_list``
      - ``bru_slot_alloc_free_list``
      - 16 slots, 6 free lanes, 5-bit slot numbers
-     - bounded, 11 cycles
-     - ``abc bmc3``
-     - 63 s
+     - full (2-induction)
+     - ``smtbmc bitwuzla``
+     - 114 s
    * - ``window_pipe``
      - ``bru_window_pipe`` with ``bru_window_modify``
      - full size (4,096 frame-state words, 256 due groups)
      - bounded, 12 cycles
      - ``smtbmc bitwuzla``
-     - 40 s
+     - 42 s
 
 The run times are those of one ``make formal`` run with ``JOBS=2``, which took
-1 minute 57 seconds in all, on a host shared with other jobs (load near 28 on
+2 minutes 7 seconds in all, on a host shared with other jobs (load near 28 on
 8 cores).
 
 The slot number width is narrowed in the two allocator proofs: the proof
@@ -135,17 +135,21 @@ READ_REFS + 4`` cycles, but no slot can be given up early enough for that
 bound to be reached within 11 cycles, so the bound is checked only by
 ``free_bound`` in simulation. The first slot can be handed out a second time
 only after all 16 have been handed out once, about 20 cycles after reset, so
-the bound of ``slot_alloc`` does not reach reuse either. ``slot_alloc_free_list`` takes the free
-list alone, with returns only of slots that are out and a take only when a
-slot is offered. It checks, for one slot picked freely, that the slot is
-never taken while out or while its cancel is due and that its timer cancel is
-sent only while due, and that the list, the prefetch queue and the slots out
-always add up to 16. Its harness also holds the induction invariants (where
-each slot sits in the ring, the prefetch queue and the cancel queue, and the
-queue and pointer relations), but neither k-induction with yices and bitwuzla
-nor PDR closed within 20 minutes, so the proof runs bounded. Reuse of a slot
-through the ring is therefore not proved; it is checked in simulation by
-``a_grant_fresh`` and ``grant_fresh`` of the checker.
+the bound of ``slot_alloc`` does not reach reuse either.
+
+``slot_alloc_free_list`` proves reuse in full on the free list alone. Its
+environment returns only slots that are out, never more than are out, each on
+one lane, and takes a slot only when one is offered after the fill, as the
+allocator does. For one slot picked freely it proves that the slot is never
+taken while out or while its timer cancel is due, and that its cancel is sent
+only while due. It also proves that the listed slots, the prefetched slots and
+the slots out always add up to 16. Induction needs the place of the picked
+slot (exactly one listed or prefetched place while it is free, none while it is
+out), that a listed place is clean exactly when the slot's cancel is done, the
+cancel queue as a copy of the ring from ``cancel_done``, and the pointer,
+queue and bank relations of the ring. Following one slot keeps the invariants
+free of relations between slots; a version that related every pair of places
+did not close within 20 minutes.
 
 Window pipeline
 ~~~~~~~~~~~~~~~
@@ -200,9 +204,10 @@ follow one. ``bru_rr_arbiter_chk`` is bound only in the arbiter's own unit test.
 What is left out
 ----------------
 
-- Reuse of a slot through the free list ring, as described above.
-- The allocator proofs are bounded at 11 cycles and the pipeline proof at 12,
-  so a fault that needs a longer run from reset to show is not covered.
+- The whole-allocator proof is bounded at 11 cycles and the pipeline proof at
+  12, so a fault that needs a longer run from reset to show is not covered.
+  Reuse is proved on the free list alone, with the allocator's use of it
+  (takes only when offered, returns only of held slots) as assumptions.
 - The free bound of the allocator is checked only in simulation.
 - The capacity of the read half of the reference table is assumed, not proved.
 - Liveness beyond the stated bounds (every request is eventually answered) is
