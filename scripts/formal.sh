@@ -18,7 +18,7 @@ slots() { # wait until fewer than $1 background jobs run
 }
 
 run_one() { # <proof name>
-  local name=$1 dir=$PWD/$build/$1 rc reason start
+  local name=$1 dir=$PWD/$build/$1 rc reason start status detail
   rm -rf "$dir"
   start=$(date +%s)
   (cd formal && timeout "$limit" sby -f -d "$dir" "$name.sby") >"$dir.log" 2>&1
@@ -30,8 +30,10 @@ run_one() { # <proof name>
   if [ $rc -eq 124 ]; then
     reason="time-out after $limit s"
   else
-    reason=$(grep -m1 -oE "failed assertion [^ ]+ at [^ ]+|DONE \([A-Z]+, rc=[0-9]+\)|ERROR: .*" "$dir.log" ||
-      echo "sby exit code $rc")
+    # UNKNOWN is an induction that did not close, FAIL a counterexample, ERROR a tool problem.
+    status=$(grep -m1 -oE "DONE \([A-Z]+" "$dir.log" | sed 's/DONE (//')
+    detail=$(grep -m1 -oE "failed assertion [^ ]+ at [^ ]+|ERROR: .*" "$dir.log")
+    reason="${status:-sby exit code $rc}${detail:+, $detail}"
   fi
   echo "FAIL formal_$name: $reason (see $dir.log)" >"$results/$name"
 }
