@@ -74,13 +74,13 @@ AXI4-Lite --> control (registers, shadow rows, counters, interrupt) --> every un
 
 The test command is
 
-    make lint test elab mutants
+    make COVERAGE=1 lint test elab coverage formal mutants
 
 which `.ci/run` runs after installing tshark and ccache. Each testbench is
-built once, seeds and tests run in parallel (`JOBS`, the core count in CI),
-and the mutant copies share a compiler cache. `make model` runs the two
-Murphi protocol models with rumur, and `make synth` and `make synth-units`
-run synthesis on ASAP7; none of these three is part of CI.
+built once with coverage counters, seeds and tests run in parallel (`JOBS`,
+the core count in CI), and the mutant copies share a compiler cache. `make
+model` runs the two Murphi protocol models with rumur, and `make synth` and
+`make synth-units` run synthesis on ASAP7; none of these three is part of CI.
 
 | target | what it runs |
 | --- | --- |
@@ -88,6 +88,8 @@ run synthesis on ASAP7; none of these three is part of CI.
 | `make test` | unit tests (`dv/unit/*`) and top-level tests (`dv/top/tests.txt`) on fixed seeds, assertions on, random initial state |
 | `make test-<name>` | one unit test, or `test-top` for the top-level tests |
 | `make elab` | Yosys `read_slang`, fails on any latch, combinational loop, undriven or multiply driven net |
+| `make coverage` | line and branch coverage of `rtl/` (Verilator's statement-block and branch counters) merged over every unit and top-level run of the last `make COVERAGE=1 test`, against 90%, and the test plan's cover points of `dv/coverage/cover_points.txt`, each to be hit at least once |
+| `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes (doc/formal.rst) |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test; one (m12) is waived on a comment line of the table with its reason |
 | `make model` | rumur on `model/bru_messages.m` and `model/bru_pipeline.m` |
 | `make synth-units`, `make synth` | ASAP7 synthesis and timing before placement, per unit and for `bru_top` |
