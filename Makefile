@@ -63,7 +63,7 @@ SYN_UNITS := bru_ingress bru_splicer bru_slot_alloc bru_mem_if bru_window bru_ti
   bru_egress_sched bru_pkt_builder bru_rx_parser bru_ctrl bru_loss_monitor bru_arp
 
 synth:
-	BUILD=$(BUILD) syn/synth_unit.sh bru_top
+	BUILD=$(BUILD) syn/synth_top.sh
 
 synth-units:
 	status=0; for unit in $(SYN_UNITS); do BUILD=$(BUILD) syn/synth_unit.sh $$unit || status=1; done; exit $$status
