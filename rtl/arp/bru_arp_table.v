@@ -141,7 +141,7 @@ module bru_arp_table #(
   reg [IP_W-1:0] ip_reg[0:ENTRIES-1];
   reg [BRU_PORT_W-1:0] port_reg[0:NUM_DESTS-1];
   reg [NUM_DESTS-1:0] flip_reg;  // the server of d is entry 2 d + 1
-  reg [NUM_DESTS-1:0] pending_reg;  // an update of the server MAC is to be sent
+  reg [ENTRIES-1:0] pending_reg;  // an update of the entry's MAC is to be sent
   reg [NUM_DESTS-1:0] stale_reg;  // the server MAC became known and is not yet sent
 
   // ROW WRITE
@@ -246,7 +246,6 @@ module bru_arp_table #(
   reg server_next_learn;
   reg server_next_restart;
   reg [STATE_W-1:0] server_next_state;
-  reg server_next_pending;
   reg server_next_stale;
   reg standby_next_known;
   reg standby_next_static;
@@ -258,27 +257,23 @@ module bru_arp_table #(
     server_next_static  = 1'b0;
     server_next_learn   = 1'b0;
     server_next_restart = 1'b0;
-    server_next_pending = 1'b0;
     server_next_stale   = 1'b0;
     if (server_static) begin
-      server_next_known   = 1'b1;
-      server_next_static  = 1'b1;
-      server_next_state   = STATE_OFF;
-      server_next_pending = 1'b1;
-      server_next_stale   = !server_known || stale_reg[row_dest_reg];
+      server_next_known  = 1'b1;
+      server_next_static = 1'b1;
+      server_next_state  = STATE_OFF;
+      server_next_stale  = !server_known || stale_reg[row_dest_reg];
     end else if (server_same) begin
       server_next_known   = server_known;
       server_next_learn   = learn_reg[row_server];
       server_next_restart = restart_reg[row_server];
       server_next_state   = server_kept_state;
-      server_next_pending = pending_reg[row_dest_reg];
       server_next_stale   = stale_reg[row_dest_reg];
     end else if (server_swap) begin
       server_next_known   = 1'b1;
       server_next_learn   = learn_reg[row_standby];
       server_next_restart = 1'b1;
       server_next_state   = swap_state;
-      server_next_pending = 1'b1;
       server_next_stale   = !server_known || stale_reg[row_dest_reg];
     end else begin
       server_next_known = 1'b0;
@@ -420,7 +415,6 @@ module bru_arp_table #(
   wire walk_blocked = walk_learn && row_mac_write[walk_side];
   wire walk_apply = walk_live && (walk_learn || walk_restart) && !walk_blocked;
   wire walk_server = walk_side == flip_reg[walk_dest];
-  wire walk_update = walk_live && !walk_blocked && walk_server && pending_reg[walk_dest];
   wire [MAC_ADDR_W-1:0] walk_mac = walk_learn ? slot_read_data : mac_read_data[walk_side];
 
   wire scan_live = walk_live && !walk_learn && !walk_restart;
@@ -438,6 +432,7 @@ module bru_arp_table #(
       (scan_start || (walk2_due_reg && !scan_off && !(scan_probe && scan_exhausted)));
   wire [ATTEMPT_W-1:0] scan_next_attempt = scan_probe ? walk2_attempt_reg + ATTEMPT_ONE :
       ATTEMPT_ONE;
+  wire walk_update = walk_live && !walk_blocked && pending_reg[walk2_entry_reg] && !scan_fail;
 
   // TIMER RAM
   reg timer_write;
@@ -568,6 +563,7 @@ module bru_arp_table #(
         static_reg[entry]  <= 1'b0;
         learn_reg[entry]   <= 1'b0;
         restart_reg[entry] <= 1'b0;
+        pending_reg[entry] <= 1'b0;
       end else if (row_touch[entry]) begin
         if (entry[0] == row_next_flip) begin
           state_reg[entry]   <= server_next_state;
@@ -575,18 +571,24 @@ module bru_arp_table #(
           static_reg[entry]  <= server_next_static;
           learn_reg[entry]   <= server_next_learn;
           restart_reg[entry] <= server_next_restart;
+          pending_reg[entry] <= server_next_known;
         end else begin
           state_reg[entry]   <= standby_next_state;
           known_reg[entry]   <= standby_next_known;
           static_reg[entry]  <= standby_next_static;
           learn_reg[entry]   <= standby_next_learn;
           restart_reg[entry] <= standby_next_restart;
+          pending_reg[entry] <= standby_next_known;
         end
       end else if (reply_hit[entry]) begin
-        state_reg[entry] <= STATE_RESOLVED;
-        known_reg[entry] <= 1'b1;
-        learn_reg[entry] <= 1'b1;
+        state_reg[entry]   <= STATE_RESOLVED;
+        known_reg[entry]   <= 1'b1;
+        learn_reg[entry]   <= 1'b1;
+        pending_reg[entry] <= 1'b1;
       end else if (walk2_entry_reg == entry[ENTRY_W-1:0]) begin
+        if (walk_update || scan_fail) begin
+          pending_reg[entry] <= 1'b0;
+        end
         if (walk_apply) begin
           learn_reg[entry]   <= 1'b0;
           restart_reg[entry] <= 1'b0;
@@ -617,44 +619,41 @@ module bru_arp_table #(
     end
   end
 
-  // SERVER MAC UPDATES
-  // The walk sends a pending update when it visits the server entry, with the MAC it read or
-  // the one it takes from a reply slot. Resolved is held low until a newly known MAC is sent.
+  // MAC UPDATES
+  // Every known entry of a written row and every entry a reply sets is marked pending, and the
+  // walk sends the update at its next visit, with the MAC it read or the one it takes from a
+  // reply slot. The row is resent even when its MACs are kept, because a session start or a
+  // restart can move the server address to the other builder entry. Resolved follows the
+  // server entry alone and is held low until a newly known server MAC is sent.
   reg update_valid_reg;
   reg [DEST_INDEX_W-1:0] update_dest_reg;
   reg [IP_W-1:0] update_ip_reg;
   reg [MAC_ADDR_W-1:0] update_mac_reg;
   reg [NUM_DESTS-1:0] resolved_reg;
-  reg [NUM_DESTS-1:0] pending_set;
   reg [NUM_DESTS-1:0] stale_set;
-  reg [NUM_DESTS-1:0] update_clear;
+  reg [NUM_DESTS-1:0] stale_clear;
   integer dest;
 
   always @* begin
     for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin
-      pending_set[dest] = reply_hit[2*dest+flip_reg[dest]];
-      stale_set[dest] = pending_set[dest] && !known_reg[2*dest+flip_reg[dest]];
-      update_clear[dest] = walk_update && walk_dest == dest[DEST_INDEX_W-1:0];
+      stale_set[dest]   = reply_hit[2*dest+flip_reg[dest]] && !known_reg[2*dest+flip_reg[dest]];
+      stale_clear[dest] = walk_update && walk_server && walk_dest == dest[DEST_INDEX_W-1:0];
     end
   end
 
   always @(posedge clk) begin
     for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin
       if (rst) begin
-        flip_reg[dest]    <= 1'b0;
-        pending_reg[dest] <= 1'b0;
-        stale_reg[dest]   <= 1'b0;
+        flip_reg[dest]  <= 1'b0;
+        stale_reg[dest] <= 1'b0;
       end else if (row_valid_reg && row_dest_reg == dest[DEST_INDEX_W-1:0]) begin
-        flip_reg[dest]    <= row_next_flip;
-        port_reg[dest]    <= row_port_reg;
-        pending_reg[dest] <= server_next_pending;
-        stale_reg[dest]   <= server_next_stale;
-      end else if (pending_set[dest]) begin
-        pending_reg[dest] <= 1'b1;
-        stale_reg[dest]   <= stale_reg[dest] || stale_set[dest];
-      end else if (update_clear[dest]) begin
-        pending_reg[dest] <= 1'b0;
-        stale_reg[dest]   <= 1'b0;
+        flip_reg[dest]  <= row_next_flip;
+        port_reg[dest]  <= row_port_reg;
+        stale_reg[dest] <= server_next_stale;
+      end else if (stale_set[dest]) begin
+        stale_reg[dest] <= 1'b1;
+      end else if (stale_clear[dest]) begin
+        stale_reg[dest] <= 1'b0;
       end
     end
   end

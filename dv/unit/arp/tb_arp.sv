@@ -17,6 +17,7 @@ module tb_arp;
   // LATE_CYCLES late
   localparam int FAIL_CYCLES = ATTEMPTS * (RETRY_US + 1) * TICK_CYCLES +
       (ATTEMPTS + 1) * LATE_CYCLES + SETTLE;
+  localparam int COMMIT_CYCLES = 2 * SCAN_CYCLES + 2 * SETTLE;  // a commit's updates come this soon
   localparam int WATCHDOG_CYCLES = 600000;
   localparam bit [47:0] RESET_REQUESTER = 48'h0200_00fa_0000;
 
@@ -121,14 +122,27 @@ module tb_arp;
     bit standby_valid;
   } row_t;
 
+  // The MAC each address of a row holds by the rules: a static MAC, or the last reply taken
+  // while the row was enabled, carried along by commits that keep the address or move the
+  // standby into the server fields. The one before stays valid for a while, and for good when
+  // the change met a commit, since the unit may have taken the reply before or after it.
+  typedef struct {
+    bit valid;
+    bit [47:0] mac;
+    bit old_valid;
+    bit [47:0] old;
+    longint changed_at;
+    bit sticky;
+  } learned_t;
+
+  localparam int SERVER = 0;
+  localparam int STANDBY = 1;
+
   row_t row[NUM_DESTS];
-  bit [47:0] previous_expected[NUM_DESTS];
+  row_t previous_row[NUM_DESTS];
+  learned_t learned[NUM_DESTS][2];
+  learned_t previous_learned[NUM_DESTS][2];
   longint row_written_at[NUM_DESTS];
-  bit swap_valid[NUM_DESTS];  // the MAC of a swapped-in standby may still be in use
-  bit [47:0] swap_mac[NUM_DESTS];
-  bit swap_any[NUM_DESTS];  // the old row was disabled, so its standby may hold any earlier MAC
-  key_t swap_key[NUM_DESTS];
-  longint swap_ended_at[NUM_DESTS];
   bit [47:0] host_mac[key_t];
   int host_drop[key_t];  // requests still to be ignored
   bit host_silent[key_t];
@@ -138,8 +152,10 @@ module tb_arp;
   longint replied_changed_at[key_t];
   longint request_times[key_t][$];
   longint unwanted_since[key_t];
-  bit [47:0] update_mac[NUM_DESTS];
+  bit [47:0] update_mac[NUM_DESTS];  // last update with the server address of the row
   int update_count[NUM_DESTS];
+  bit [47:0] sent_mac[key_t];  // last update per destination (bits 36:32) and IPv4 address
+  int sent_count[key_t];
   int fail_count[NUM_DESTS];
   longint fail_time[NUM_DESTS];
   bit [79:0] expected_answers[PORTS][$];  // requester MAC and IPv4 address
@@ -193,6 +209,90 @@ module tb_arp;
     return 0;
   endfunction
 
+  function automatic key_t sent_key(int dest, bit [31:0] ip);
+    return (key_t'(dest) << 32) | key_t'(ip);
+  endfunction
+
+  function automatic bit role_active(row_t value, int role);
+    return role == SERVER || value.standby_valid;
+  endfunction
+
+  function automatic bit [31:0] role_ip(row_t value, int role);
+    return role == SERVER ? value.server_ip : value.standby_ip;
+  endfunction
+
+  function automatic bit [47:0] role_static(row_t value, int role);
+    return role == SERVER ? value.server_mac : value.standby_mac;
+  endfunction
+
+  // The MAC that the rules give the standby address once its host has answered.
+  function automatic bit [47:0] expected_standby_mac(int dest);
+    key_t key = key_of(row[dest].port, row[dest].standby_ip);
+    if (row[dest].standby_mac != 0) return row[dest].standby_mac;
+    if (replied_mac.exists(key)) return replied_mac[key];
+    return 48'hdead_dead_dead;
+  endfunction
+
+  function automatic bit [47:0] sent_for(int dest, bit [31:0] ip);
+    key_t key = sent_key(dest, ip);
+    return sent_mac.exists(key) ? sent_mac[key] : 48'd0;
+  endfunction
+
+  function automatic int sent_number(int dest, bit [31:0] ip);
+    key_t key = sent_key(dest, ip);
+    return sent_count.exists(key) ? sent_count[key] : 0;
+  endfunction
+
+  // A MAC the unit may send for one address of a row. A reply just injected may reach the unit
+  // after a commit, so the latest reply for a learned address is always accepted.
+  function automatic bit role_ok(row_t value, learned_t record, int role, bit [47:0] mac);
+    key_t key = key_of(value.port, role_ip(value, role));
+    if (record.valid && mac == record.mac) return 1;
+    if (record.old_valid && (record.sticky || cycle - record.changed_at < 200) && mac == record.old)
+      return 1;
+    if (role_static(value, role) != 0) return 0;
+    if (replied_mac.exists(key) && mac == replied_mac[key]) return 1;
+    return replied_changed_at.exists(key) && cycle - replied_changed_at[key] < 200 &&
+        mac == replied_before[key];
+  endfunction
+
+  // An update names an address of the row, or of the row before while a commit settles, and
+  // carries a MAC that address may hold.
+  function automatic bit update_ok(int dest, bit [31:0] ip, bit [47:0] mac);
+    for (int role = 0; role < 2; role++) begin
+      if (role_active(row[dest], role) && role_ip(row[dest], role) == ip &&
+          role_ok(row[dest], learned[dest][role], role, mac))
+        return 1;
+      if (cycle - row_written_at[dest] < SETTLE && role_active(previous_row[dest], role) &&
+          role_ip(previous_row[dest], role) == ip &&
+          role_ok(previous_row[dest], previous_learned[dest][role], role, mac))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit update_ip_ok(int dest, bit [31:0] ip);
+    for (int role = 0; role < 2; role++) begin
+      if (role_active(row[dest], role) && role_ip(row[dest], role) == ip) return 1;
+      if (cycle - row_written_at[dest] < SETTLE && role_active(previous_row[dest], role) &&
+          role_ip(previous_row[dest], role) == ip)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void learn(int dest, int role, bit [47:0] mac);
+    if (learned[dest][role].valid && learned[dest][role].mac != mac) begin
+      learned[dest][role].old_valid = 1;
+      learned[dest][role].old = learned[dest][role].mac;
+      learned[dest][role].sticky = 0;
+    end
+    if (!learned[dest][role].valid || learned[dest][role].mac != mac)
+      learned[dest][role].changed_at = cycle;
+    learned[dest][role].valid = 1;
+    learned[dest][role].mac = mac;
+  endfunction
+
   // CLOCK AND TIME
   int tick_count = 0;
 
@@ -231,28 +331,79 @@ module tb_arp;
         a.standby_ip == b.standby_ip && a.standby_mac == b.standby_mac;
   endfunction
 
+  function automatic learned_t static_record(bit [47:0] mac);
+    learned_t record;
+    record.valid = 1;
+    record.mac = mac;
+    record.changed_at = cycle;
+    return record;
+  endfunction
+
+  // A commit keeps the MAC of an address it keeps, and a failover commit moves the standby's
+  // into the server fields when the standby is known. Whether it was known is not modelled, so
+  // the standby record that the other outcome would give stays valid as well.
+  function automatic void commit_learned(int dest, row_t value);
+    row_t old = row[dest];
+    learned_t none;
+    learned_t server_record;
+    learned_t standby_record;
+    learned_t kept_swap;
+    learned_t kept_plain;
+    bit same_port = value.port == old.port;
+    bit swap_candidate = 0;
+    for (int role = 0; role < 2; role++)
+      if (cycle - learned[dest][role].changed_at < 200) learned[dest][role].sticky = 1;
+    if (value.server_mac != 0) begin
+      server_record = static_record(value.server_mac);
+    end else if (same_port && value.server_ip == old.server_ip && old.server_mac == 0) begin
+      server_record = learned[dest][SERVER];
+    end else if (same_port && old.standby_valid && value.server_ip == old.standby_ip) begin
+      server_record = learned[dest][STANDBY];
+      swap_candidate = 1;
+    end else begin
+      server_record = none;
+    end
+    kept_swap = none;
+    kept_plain = none;
+    if (same_port && value.standby_ip == old.server_ip && old.server_mac == 0)
+      kept_swap = learned[dest][SERVER];
+    if (same_port && old.standby_valid && value.standby_ip == old.standby_ip && old.standby_mac == 0)
+      kept_plain = learned[dest][STANDBY];
+    if (!value.standby_valid) begin
+      standby_record = none;
+    end else if (value.standby_mac != 0) begin
+      standby_record = static_record(value.standby_mac);
+    end else if (swap_candidate) begin
+      standby_record = kept_swap;
+      if (kept_plain.valid) begin
+        standby_record.old_valid = 1;
+        standby_record.old = kept_plain.mac;
+        standby_record.sticky = 1;
+      end
+    end else begin
+      standby_record = kept_plain;
+    end
+    previous_row[dest] = old;
+    previous_learned[dest] = learned[dest];
+    learned[dest][SERVER] = server_record;
+    learned[dest][STANDBY] = standby_record;
+  endfunction
+
   task automatic write_row(int dest, row_t value);
-    key_t standby_key = key_of(row[dest].port, row[dest].standby_ip);
     // a repeated commit changes nothing the model tracks
     if (same_row(value, row[dest])) begin
+      for (int role = 0; role < 2; role++)
+        if (cycle - learned[dest][role].changed_at < 200) learned[dest][role].sticky = 1;
       row_queue.push_back({5'(dest), value.enable, value.port, value.server_ip, value.server_mac,
                            value.standby_ip, value.standby_mac, value.standby_valid});
       @(posedge clk);
       return;
     end
-    previous_expected[dest] = expected_mac(dest);
-    // A new server address equal to the old standby keeps the standby MAC if it was known.
-    swap_valid[dest] = 0;
-    swap_any[dest] = 0;
-    if (value.server_mac == 0 && row[dest].standby_valid && value.port == row[dest].port &&
-        value.server_ip == row[dest].standby_ip &&
-        !(value.server_ip == row[dest].server_ip && row[dest].server_mac == 0)) begin
-      swap_valid[dest] = row[dest].standby_mac != 0 || replied_mac.exists(standby_key);
-      swap_any[dest] = !row[dest].enable && row[dest].standby_mac == 0;
-      swap_mac[dest] = row[dest].standby_mac != 0 ? row[dest].standby_mac :
-          (replied_mac.exists(standby_key) ? replied_mac[standby_key] : 48'd0);
-      swap_key[dest] = key_of(value.port, value.server_ip);
-    end
+    if (trace)
+      $display("[%0d] row %0d enable %0d port %0d server %h %h standby %0d %h %h", cycle, dest,
+               value.enable, value.port, value.server_ip, value.server_mac, value.standby_valid,
+               value.standby_ip, value.standby_mac);
+    commit_learned(dest, value);
     for (int k = 0; k < 2; k++) begin
       key_t old_key = k == 0 ? key_of(row[dest].port, row[dest].server_ip) :
           key_of(row[dest].port, row[dest].standby_ip);
@@ -334,10 +485,13 @@ module tb_arp;
     replied_any[key][mac] = 1;
     host_replies++;
     last_reply_at = cycle;
-    for (int d = 0; d < NUM_DESTS; d++) begin
-      if (swap_valid[d] && swap_key[d] == key) begin
-        swap_valid[d] = 0;
-        swap_ended_at[d] = cycle;
+    if (cfg_port_enable[port]) begin
+      for (int d = 0; d < NUM_DESTS; d++) begin
+        if (!row[d].enable || row[d].port != 2'(port)) continue;
+        for (int role = 0; role < 2; role++)
+          if (role_active(row[d], role) && role_static(row[d], role) == 0 &&
+              role_ip(row[d], role) == ip)
+            learn(d, role, mac);
       end
     end
     inject(port, arp_frame(gratuitous ? 48'hffff_ffff_ffff : port_mac(port), mac, 2, mac, ip,
@@ -474,18 +628,6 @@ module tb_arp;
   // UPDATES, RESOLVED AND PULSES
   logic [NUM_DESTS-1:0] resolved_before = 0;
 
-  // A reply with the old MAC may still be queued when the host changes it.
-  function automatic bit mac_ok(int dest, bit [47:0] mac);
-    key_t key = key_of(row[dest].port, row[dest].server_ip);
-    return mac == expected_mac(dest) ||
-        (cycle - row_written_at[dest] < SETTLE && mac == previous_expected[dest]) ||
-        (row[dest].server_mac == 0 && replied_changed_at.exists(key) &&
-         cycle - replied_changed_at[key] < 200 && mac == replied_before[key]) ||
-        (row[dest].server_mac == 0 && (swap_valid[dest] || cycle - swap_ended_at[dest] < 200) &&
-         (mac == swap_mac[dest] ||
-          (swap_any[dest] && replied_any.exists(swap_key[dest]) && replied_any[swap_key[dest]].exists(mac))));
-  endfunction
-
   always @(posedge clk) begin
     if (rst) begin
       resolved_before <= 0;
@@ -493,19 +635,28 @@ module tb_arp;
       if (m_mac_update_valid) begin
         int d;
         d = int'(m_mac_update_dest);
-        update_mac[d] = m_mac_update_mac;
-        update_count[d]++;
-        if (m_mac_update_ip != row[d].server_ip && cycle - row_written_at[d] >= SETTLE)
-          fail($sformatf("dest %0d: update for IP %h, server %h", d, m_mac_update_ip,
-                         row[d].server_ip));
-        if (!mac_ok(d, m_mac_update_mac))
-          fail($sformatf("dest %0d: update with MAC %h, expected %h", d, m_mac_update_mac,
-                         expected_mac(d)));
+        sent_mac[sent_key(d, m_mac_update_ip)] = m_mac_update_mac;
+        sent_count[sent_key(d, m_mac_update_ip)]++;
+        if (m_mac_update_ip == row[d].server_ip) begin
+          update_mac[d] = m_mac_update_mac;
+          update_count[d]++;
+        end
+        if (trace)
+          $display("[%0d] update dest %0d IP %h MAC %h", cycle, d, m_mac_update_ip, m_mac_update_mac);
+        if (!update_ip_ok(d, m_mac_update_ip))
+          fail($sformatf("dest %0d: update for IP %h, server %h standby %0d %h", d, m_mac_update_ip,
+                         row[d].server_ip, row[d].standby_valid, row[d].standby_ip));
+        else if (!update_ok(d, m_mac_update_ip, m_mac_update_mac))
+          fail($sformatf("dest %0d: update for IP %h with MAC %h", d, m_mac_update_ip,
+                         m_mac_update_mac));
       end
       for (int d = 0; d < NUM_DESTS; d++) begin
-        if (m_dest_resolved[d] && !resolved_before[d] && !mac_ok(d, update_mac[d]))
+        if (m_dest_resolved[d] && !resolved_before[d] &&
+            !update_ok(d, row[d].server_ip, sent_for(d, row[d].server_ip)) &&
+            !(cycle - row_written_at[d] < SETTLE &&
+              update_ok(d, previous_row[d].server_ip, sent_for(d, previous_row[d].server_ip))))
           fail($sformatf("dest %0d: resolved before its MAC %h was sent (last sent %h)", d,
-                         expected_mac(d), update_mac[d]));
+                         expected_mac(d), sent_for(d, row[d].server_ip)));
       end
       resolved_before <= m_dest_resolved;
       if (m_err_arp_fail) begin
@@ -563,6 +714,33 @@ module tb_arp;
     return 48'h0200_0000_0000 | (48'(version) << 16) | (48'(dest) << 8) | 48'h0a;
   endfunction
 
+  function automatic bit [31:0] standby_ip_of(int dest);
+    return 32'h0a00_0000 | (32'(dest) << 8) | 32'd20;
+  endfunction
+
+  function automatic bit [47:0] standby_mac_of(int dest, int version = 0);
+    return 48'h0200_0000_0000 | (48'(version) << 16) | (48'(dest) << 8) | 48'h14;
+  endfunction
+
+  // More than count updates of the address have been seen, the last with the MAC. With hold
+  // set, the destination must stay resolved meanwhile.
+  task automatic wait_sent(int dest, bit [31:0] ip, bit [47:0] mac, int count, int limit,
+                           bit hold, string name);
+    int waited = 0;
+    while (!(sent_number(dest, ip) > count && sent_for(dest, ip) == mac)) begin
+      @(posedge clk);
+      if (hold && !m_dest_resolved[dest]) begin
+        fail($sformatf("%s: dest %0d resolved fell", name, dest));
+        return;
+      end
+      if (++waited > limit) begin
+        fail($sformatf("%s: dest %0d no update of %h with %h in %0d cycles (last %h)", name, dest,
+                       ip, mac, limit, sent_for(dest, ip)));
+        return;
+      end
+    end
+  endtask
+
   // One request for the key has been seen at each of the given gaps, each at least the retry
   // time and at most one microsecond and a scan round longer.
   task automatic check_retry_gaps(key_t key, int first, int count, string name);
@@ -582,13 +760,16 @@ module tb_arp;
   // SCENARIOS
   task automatic reset_model();
     for (int d = 0; d < NUM_DESTS; d++) begin
+      learned_t none;
       row[d] = make_row(0, 0, 0);
+      previous_row[d] = row[d];
+      learned[d][SERVER] = none;
+      learned[d][STANDBY] = none;
+      previous_learned[d] = learned[d];
       update_mac[d] = 0;
       row_written_at[d] = -1000;
-      swap_valid[d] = 0;
-      swap_any[d] = 0;
-      swap_ended_at[d] = -1000;
     end
+    sent_mac.delete();
     foreach (expected_answers[p]) expected_answers[p] = {};
   endtask
 
@@ -691,6 +872,7 @@ module tb_arp;
     wait_resolved(12, 1, 200, "static_rows");
     idle(4 * SCAN_CYCLES);
     if (request_times.exists(key_of(2, server_ip_of(13)))) fail("static_rows: static standby requested");
+    if (sent_for(12, server_ip_of(13)) != server_mac_of(13)) fail("static_rows: static standby MAC not sent");
     $display("static_rows: done");
   endtask
 
@@ -704,6 +886,7 @@ module tb_arp;
     for (int i = 0; i < 2000 && !request_times.exists(standby_key); i++) @(posedge clk);
     idle(reply_delay + 200);
     if (!request_times.exists(standby_key)) fail("standby_failover: standby not requested");
+    if (sent_for(11, server_ip_of(21)) != server_mac_of(21)) fail("standby_failover: standby MAC not sent");
     write_row(11, make_row(1, 2, server_ip_of(21)));
     for (int i = 0; i < 3 * NUM_DESTS; i++) begin
       @(posedge clk);
@@ -717,11 +900,91 @@ module tb_arp;
     wait_resolved(14, 1, 3000, "standby_failover");
     idle(FAIL_CYCLES);
     if (fail_count[14] != 1) fail($sformatf("standby_failover: %0d standby failures", fail_count[14]));
+    if (!m_dest_resolved[14]) fail("standby_failover: the standby failure unresolved the destination");
+    if (sent_number(14, server_ip_of(24)) != 0) fail("standby_failover: an unknown standby was sent");
     host_silent[key_of(3, server_ip_of(24))] = 0;
     write_row(14, make_row(1, 3, server_ip_of(24)));
     wait_resolved(14, 0, 10, "standby_failover");
     wait_resolved(14, 1, 3000, "standby_failover");
     $display("standby_failover: done");
+  endtask
+
+  // Standby MACs reach the builders with their own address, and resolved follows the server.
+  task automatic standby_updates();
+    key_t server_key = key_of(0, server_ip_of(13));
+    key_t standby_key = key_of(0, standby_ip_of(13));
+    int server_count;
+    int standby_count;
+    row_t plain = make_row(1, 0, server_ip_of(13), 0, 1, standby_ip_of(13));
+    row_t swapped = make_row(1, 0, standby_ip_of(13), 0, 1, server_ip_of(13));
+    row_t disabled = plain;
+    row_t static_standby = make_row(1, 2, server_ip_of(12), server_mac_of(12), 1, server_ip_of(13),
+                                    server_mac_of(13));
+    disabled.enable = 0;
+
+    // resolved standby, with the server answering only its third request
+    add_host(0, server_ip_of(13), server_mac_of(13), 2);
+    add_host(0, standby_ip_of(13), standby_mac_of(13));
+    write_row(13, plain);
+    wait_sent(13, standby_ip_of(13), standby_mac_of(13), 0, 2 * RETRY_US * TICK_CYCLES, 0,
+              "standby_updates");
+    if (m_dest_resolved[13] || sent_number(13, server_ip_of(13)) != 0)
+      fail("standby_updates: resolved by the standby");
+    wait_resolved(13, 1, 3000, "standby_updates");
+    if (update_mac[13] != server_mac_of(13)) fail("standby_updates: server MAC not sent");
+
+    // a gratuitous reply changes the standby MAC
+    standby_count = sent_number(13, standby_ip_of(13));
+    server_count = update_count[13];
+    host_mac[standby_key] = standby_mac_of(13, 1);
+    inject_reply(0, standby_ip_of(13), standby_mac_of(13, 1), 1);
+    wait_sent(13, standby_ip_of(13), standby_mac_of(13, 1), standby_count,
+              100 + 2 * SCAN_CYCLES, 1, "standby_updates");
+    if (update_count[13] != server_count) fail("standby_updates: the standby reply updated the server");
+
+    // a commit that keeps both addresses sends both again, also across a session stop
+    server_count = sent_number(13, server_ip_of(13));
+    standby_count = sent_number(13, standby_ip_of(13));
+    write_row(13, disabled);
+    write_row(13, plain);
+    wait_sent(13, server_ip_of(13), server_mac_of(13), server_count, COMMIT_CYCLES, 1,
+              "standby_updates");
+    wait_sent(13, standby_ip_of(13), standby_mac_of(13, 1), standby_count, COMMIT_CYCLES, 1,
+              "standby_updates");
+
+    // the failover commit swaps the pair and keeps the destination resolved
+    server_count = sent_number(13, server_ip_of(13));
+    standby_count = sent_number(13, standby_ip_of(13));
+    write_row(13, swapped);
+    wait_sent(13, standby_ip_of(13), standby_mac_of(13, 1), standby_count, COMMIT_CYCLES, 1,
+              "standby_updates");
+    wait_sent(13, server_ip_of(13), server_mac_of(13), server_count, COMMIT_CYCLES, 1,
+              "standby_updates");
+    idle(SCAN_CYCLES);
+    if (!m_dest_resolved[13]) fail("standby_updates: resolved fell at the swap");
+    if (update_mac[13] != standby_mac_of(13, 1)) fail("standby_updates: swapped server MAC");
+
+    // the old server, now the standby, changes its MAC
+    server_count = update_count[13];
+    standby_count = sent_number(13, server_ip_of(13));
+    host_mac[server_key] = server_mac_of(13, 1);
+    inject_reply(0, server_ip_of(13), server_mac_of(13, 1), 1);
+    wait_sent(13, server_ip_of(13), server_mac_of(13, 1), standby_count, 100 + 2 * SCAN_CYCLES, 1,
+              "standby_updates");
+    if (update_count[13] != server_count) fail("standby_updates: the new standby updated the server");
+
+    // a static standby is sent after every commit, also a repeated one
+    standby_count = sent_number(12, server_ip_of(13));
+    write_row(12, static_standby);
+    wait_sent(12, server_ip_of(13), server_mac_of(13), standby_count, COMMIT_CYCLES, 1,
+              "standby_updates");
+    standby_count = sent_number(12, server_ip_of(13));
+    static_standby.standby_mac = server_mac_of(13, 2);
+    write_row(12, static_standby);
+    wait_sent(12, server_ip_of(13), server_mac_of(13, 2), standby_count, COMMIT_CYCLES, 1,
+              "standby_updates");
+    if (update_mac[12] != server_mac_of(12)) fail("standby_updates: static server MAC");
+    $display("standby_updates: done");
   endtask
 
   task automatic own_requests();
@@ -919,10 +1182,21 @@ module tb_arp;
     foreach (host_drop[k]) host_drop[k] = 0;
     idle(((REFRESH_MS + 1) * 1000 + (ATTEMPTS + 2) * RETRY_US) * TICK_CYCLES + 4 * SCAN_CYCLES);
     for (int d = 21; d < NUM_DESTS; d++) begin
+      bit shared;
+      bit [47:0] mac;
       if (!row[d].enable) continue;
-      if (!m_dest_resolved[d]) fail($sformatf("random_traffic: dest %0d unresolved at the end", d));
-      else if (update_mac[d] != expected_mac(d))
-        fail($sformatf("random_traffic: dest %0d MAC %h, expected %h", d, update_mac[d], expected_mac(d)));
+      if (!m_dest_resolved[d]) begin
+        fail($sformatf("random_traffic: dest %0d unresolved at the end", d));
+        continue;
+      end
+      shared = row[d].standby_valid && row[d].standby_ip == row[d].server_ip;
+      mac = sent_for(d, row[d].server_ip);
+      if (mac != expected_mac(d) && !(shared && mac == expected_standby_mac(d)))
+        fail($sformatf("random_traffic: dest %0d MAC %h, expected %h", d, mac, expected_mac(d)));
+      mac = sent_for(d, row[d].standby_ip);
+      if (row[d].standby_valid && mac != expected_standby_mac(d) && !(shared && mac == expected_mac(d)))
+        fail($sformatf("random_traffic: dest %0d standby MAC %h, expected %h", d, mac,
+                       expected_standby_mac(d)));
     end
     $display("random_traffic: done");
   endtask
@@ -979,6 +1253,7 @@ module tb_arp;
     refresh_failure();
     static_rows();
     standby_failover();
+    standby_updates();
     own_requests();
     flood();
     shared_and_malformed();
