@@ -26,5 +26,8 @@ bind bru_arp_table bru_arp_table_chk #(
     .row_old_ip    (row_old_ip),
     .ip            (ip_reg),
     .request_valid (m_request_valid),
-    .request_ip    (m_request_ip)
+    .request_ip    (m_request_ip),
+    .known         (known_reg),
+    .flip          (flip_reg),
+    .resolved      (m_dest_resolved)
 );

@@ -26,7 +26,10 @@ module bru_arp_table_chk #(
     input logic [63:0] row_old_ip,
     input logic [31:0] ip[2*NUM_DESTS],
     input logic [3:0] request_valid,
-    input logic [31:0] request_ip
+    input logic [31:0] request_ip,
+    input logic [2*NUM_DESTS-1:0] known,
+    input logic [NUM_DESTS-1:0] flip,
+    input logic [NUM_DESTS-1:0] resolved
 );
 
   localparam int ENTRIES = 2 * NUM_DESTS;
@@ -93,6 +96,21 @@ module bru_arp_table_chk #(
   assert property (@(posedge clk) disable iff (rst)
     walk_update && !walk_learn |->
       !(mac_write_past[walk_side] && mac_write_address_past[walk_side] == walk_dest));
+
+  // UPDATES
+  // An update goes out only for a known entry, server or standby, with that entry's address.
+  a_update_known :
+  assert property (@(posedge clk) disable iff (rst) walk_update |-> known[walk2_entry]);
+
+  a_update_ip :
+  assert property (@(posedge clk) disable iff (rst) walk_update |-> request_ip == ip[walk2_entry]);
+
+  // resolved follows the server entry alone
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : resolved_checks
+    a_resolved_server :
+    assert property (@(posedge clk) disable iff (rst)
+      resolved[dest] && !$past(rst) |-> $past(flip[dest] ? known[2*dest+1] : known[2*dest]));
+  end
 
   // REPLY SLOTS
   // the slot read for an applied reply is still the entry's slot
