@@ -373,7 +373,8 @@ class bru_scoreboard extends bru_delivery_sink;
                      "%s: header length %0d, UDP payload %0d", who, h.length, p.payload_len));
     if (h.stream >= 64) bru_log::error($sformatf("%s: stream %0d", who, h.stream));
     // a retransmission read before its ack arrived is still sent, behind base
-    if (!(h.flags[BRU_FLAG_RETX] && bru_seq_lt(h.seq, h.base)) && (h.seq - h.base) >= cfg.dests[d].window)
+    if (!((h.flags[BRU_FLAG_RETX] || cfg.dests[d].replay_first) && bru_seq_lt(h.seq, h.base)) &&
+        (h.seq - h.base) >= cfg.dests[d].window)
       bru_log::error($sformatf("%s: %s outside the window %0d", who, h.sprint(), cfg.dests[d].window
                      ));
     if (cum_valid[d] && bru_seq_lt(cum[d], h.base))
@@ -439,7 +440,7 @@ class bru_scoreboard extends bru_delivery_sink;
     if (srv[d] != null && srv[d].epoch_seen && srv[d].epoch == h.epoch && srv[d].received(h.seq))
       tx_spurious[port]++;
     if (!tx_first[d].exists(h.seq)) begin
-      if (cum_valid[d] && !bru_seq_lt(h.seq, cum[d]))
+      if (cum_valid[d] && !bru_seq_lt(h.seq, cum[d]) && !cfg.dests[d].replay_first)
         bru_log::error($sformatf("port %0d TX: retransmission of a frame never sent: %s", port, h.sprint()));
       return;
     end

@@ -234,7 +234,7 @@ class bru_server;
                      "server %0d: retries %0d without RETX: %s", dest, h.retries, h.sprint()));
     // base is at most the server's cumulative point and within the window
     // only a retransmission may lag base, when its ack came during its read
-    if (bru_seq_lt(h.seq, h.base) && !h.flags[BRU_FLAG_RETX])
+    if (bru_seq_lt(h.seq, h.base) && !h.flags[BRU_FLAG_RETX] && !cfg.dests[dest].replay_first)
       bru_log::error($sformatf("server %0d: seq before base: %s", dest, h.sprint()));
     if (bru_seq_lt(cum, h.base)) begin
       bru_log::error($sformatf(

@@ -25,6 +25,8 @@ class bru_dest_cfg;
   int        inv_weight   = 0;  // INV_WEIGHT when nonzero, else from weight
   bit        standby_valid = 0;
   bit        restart_armed = 0;  // a halted row restarts at the standby fields' address
+  // after a failover or restart the replay may overtake a queued first copy
+  bit        replay_first   = 0;
   int        retry_limit  = 8;
   int        backoff_cap  = 4;
   int        rto_min_us   = 200;

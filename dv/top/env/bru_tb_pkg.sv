@@ -15,6 +15,7 @@ package bru_tb_pkg;
   `include "bru_network.svh"
   `include "bru_ref_model.svh"
   `include "bru_scoreboard.svh"
+  `include "bru_epoch_tap.svh"
   `include "bru_reg_driver.svh"
   `include "bru_ref_tx.svh"
   `include "bru_env.svh"

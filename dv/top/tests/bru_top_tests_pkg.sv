@@ -24,6 +24,8 @@ package bru_top_tests_pkg;
         "ack_during_read", "ack_at_expiry", "arp_own_ip", "arp_flood": return 800000;
         "failover_full_window", "failover_read_inflight", "failover_twice": return 900000;
         "silent_standby", "sack_hole_failover", "backoff_limit": return 900000;
+        "switch_pairing", "model_switch_before_epoch", "model_new_frame_across_failover": return 900000;
+        "restart_halted", "failover_refill", "failover_unresolved_standby": return 900000;
         default: return 300000;
       endcase
     endfunction
@@ -68,6 +70,12 @@ package bru_top_tests_pkg;
         "arp_mac_change": t_arp_mac_change();
         "arp_own_ip": t_arp_own_ip();
         "arp_flood": t_arp_flood();
+        "switch_pairing": t_switch_pairing();
+        "model_switch_before_epoch": t_model_switch_before_epoch();
+        "model_new_frame_across_failover": t_model_new_frame_across_failover();
+        "restart_halted": t_restart_halted();
+        "failover_refill": t_failover_refill();
+        "failover_unresolved_standby": t_failover_unresolved_standby();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
@@ -780,5 +788,6 @@ package bru_top_tests_pkg;
 
 `include "bru_top_retx_tests.svh"
 `include "bru_top_arp_tests.svh"
+`include "bru_top_failover_tests.svh"
   endclass
 endpackage
