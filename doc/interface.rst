@@ -626,11 +626,16 @@ acts as one. The failure of a standby address is reported like that of a
 server address, with the destination's index.
 
 A destination is resolved while the MAC of its server address is known, and
-only a resolved destination is scheduled. The packet builders take the server
-MAC from the ARP unit, which sends it whenever it becomes known or changes, and
-after every commit of a static row. A destination becomes resolved only after
-its newly known MAC has reached the builders. When the MAC of a resolved
-destination changes, frames already in the builder can leave with the old MAC.
+only a resolved destination is scheduled. The standby address has no part in
+this. The packet builders take the MACs of the server and of the standby from
+the ARP unit, each with its IP address. A MAC is sent whenever it becomes known
+or changes, and after every commit of the row while its address is known,
+static or learned, so the builders hold the standby's MAC before a failover
+switches to it. The update follows the commit, or the hand-over of the reply,
+within 4 x ``NUM_DESTS`` + 16 cycles, unless a later commit of the row or reply
+for the address replaces it. A destination becomes resolved only after its newly
+known server MAC has reached the builders. When a MAC in use changes, frames
+already in the builder can leave with the old MAC.
 
 A row commit applies as follows:
 

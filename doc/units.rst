@@ -1259,8 +1259,8 @@ bru_arp
 Parameter ``NUM_DESTS`` (32). The unit keeps two entries per destination,
 2 d and 2 d + 1, and a flip bit per destination names the entry that holds
 the server address. Flip-flops hold the IP address, state (off, start,
-probe, resolved, hold), reply slot number and known, static, learn and
-restart bits of each entry, and the port of each destination. The attempt
+probe, resolved, hold), reply slot number and known, static, learn, restart
+and pending bits of each entry, and the port of each destination. The attempt
 count and 32-bit deadline of every entry are in a timer RAM, the MACs in two
 RAMs (one per side of the pair) and the IP addresses of each pair in two RAM
 copies. Deadlines count microseconds (``s_time_us``), and the refresh time is
@@ -1286,9 +1286,14 @@ not used.
   static MACs are written to the MAC RAMs then. A walk MAC copy into the same
   RAM in that cycle waits a round. A failover commit flips the pair. A row
   write goes before a reply, and a reply before the walk.
-- **Updates.** A pending bit per destination is served when the walk visits
-  the server entry, with the MAC read there or taken from the reply slot.
-  ``m_dest_resolved`` is held low while a newly known MAC waits to be sent.
+- **Updates.** A reply sets the pending bit of every entry it matches, and a
+  row write sets it on every entry that is known after the write, server or
+  standby. The walk serves the bit at its next visit of the entry with the MAC
+  read there or taken from the reply slot, and the entry's IP address. A row
+  write resends kept MACs too, because a session start or a restart can move
+  the server address to the other entry in the builders.
+  ``m_dest_resolved`` follows the server entry and is held low while a newly
+  known server MAC waits to be sent.
 - **Senders.** Each port has a request slot and an answer slot, and sends
   one 60-byte frame of eight beats at a time, answer first. A port therefore
   puts out at most one ARP frame per eight cycles.
@@ -1334,8 +1339,8 @@ not used.
        ``m_mac_update_mac``
      - out
      - 1, 5, 32, 48
-     - server MAC of a destination and the server IP address it belongs to,
-       to every builder
+     - the MAC of a server or standby address of a destination and the IP
+       address it belongs to, to every builder
    * - ``m_dest_resolved``
      - out
      - ``NUM_DESTS``
