@@ -21,6 +21,7 @@ class bru_mac_model;
   // KNOBS
   int     tx_ready_ppm       = 1000000;  // extra backpressure
   bit     tx_line_rate       = 1;
+  int     tx_fifo_bytes      = 0;  // a transmit FIFO drained at line rate, 0 for none
   bit     rx_line_rate       = 1;
   int     rx_gap_ppm         = 0;  // random idle beats inside received frames
 
@@ -42,6 +43,8 @@ class bru_mac_model;
   longint first_tx_cycle     = -1;
   longint frame_start        = 0;  // cycle of the first beat of the frame in progress
   longint last_tx_cycle      = 0;
+  longint tx_stall_cycles    = 0;  // valid high and ready low
+  longint tx_idle_cycles     = 0;  // valid low between frames
 
   function new(virtual bru_mac_if vif, int port, bru_cfg cfg);
     this.vif  = vif;
@@ -150,6 +153,8 @@ class bru_mac_model;
   bit in_reset = 0;
   function void sample ();
     if (!vif.rst) begin
+      if (vif.tx_tvalid === 1'b1 && vif.tx_tready !== 1'b1) tx_stall_cycles++;
+      if (vif.tx_tvalid !== 1'b1 && tx_frame.size() == 0) tx_idle_cycles++;
       if (vif.tx_tvalid === 1'b1 && vif.tx_tready === 1'b1) tx_sample();
       rx_sample();
     end
@@ -167,7 +172,8 @@ class bru_mac_model;
     end
     rate = cfg.port_bytes_per_clk(port);
     tx_credit += rate;
-    if (tx_credit > rate) tx_credit = rate;
+    if (tx_credit > rate && tx_credit > real'(tx_fifo_bytes))
+      tx_credit = rate > real'(tx_fifo_bytes) ? rate : real'(tx_fifo_bytes);
     rx_credit += rate;
     if (rx_credit > rate) rx_credit = rate;
     vif.tx_tready = (!tx_line_rate || tx_credit > 0) && bru_chance(tx_ready_ppm);

@@ -48,6 +48,30 @@ class bru_tx_rec;
   bit [ 7:0] epoch;
 endclass
 
+// Probe records for the figure tests: one data frame on m_mac_tx, one read
+// burst at the DRAM port
+class bru_tx_probe;
+  longint    start;  // first beat
+  longint    stop;  // last beat
+  int        dest;
+  bit [31:0] seq;
+  bit [31:0] base;
+  bit        retx;
+  int        retries;
+  bit [31:0] time_us;
+  int        length;
+  int        bytes;  // Ethernet frame without FCS
+endclass
+
+class bru_rd_probe;
+  longint    ar;
+  longint    rlast = -1;
+  int        slot;
+  int        dest = -1;
+  bit [31:0] seq;
+  int        beats;
+endclass
+
 virtual class bru_failover_hook;
   pure virtual function void failover(int d, bit [31:0] base);
 endclass
@@ -67,6 +91,7 @@ class bru_scoreboard extends bru_delivery_sink;
   bit log_grants = 0;  // keep the destination and wire bytes of every data frame
   bit measure_latency = 0;  // deadline to first beat of each retransmission
   bit log_tx_times = 0;  // time field of every transmission of every frame
+  bit probe = 0;  // keep tx_probe and rd_probe records
   bru_failover_hook hook;
   bru_server srv[32];  // current server of each destination
   bit excused[32];  // destination halted on purpose, its events need not arrive
@@ -90,6 +115,7 @@ class bru_scoreboard extends bru_delivery_sink;
   longint grant_cycle[4][$];
   real retx_lat_ns[4][$];
   int retx_lat_dest[4][$];
+  bru_tx_probe tx_probe[4][$];
 
   // DESTINATION STATE
   bit cum_valid[32];
@@ -108,6 +134,7 @@ class bru_scoreboard extends bru_delivery_sink;
   longint dest_tx[32];
   longint dest_tx_new_bytes[32];
   longint dest_retx[32];
+  longint rx_new_bytes[32];  // payload of the first copy of each frame a server received
   longint max_tx_count[32];
   int tx_count[32][bit [31:0]];
   bit [31:0] tx_times[32][bit [31:0]][$];
@@ -120,6 +147,8 @@ class bru_scoreboard extends bru_delivery_sink;
   longint retx_bad = 0;
 
   bru_slot_st slots[int];
+  bru_rd_probe rd_probe[$];
+  bru_rd_probe rd_open[longint];  // by burst address
   longint slot_frames = 0;
   longint slot_checked = 0;
 
@@ -154,6 +183,7 @@ class bru_scoreboard extends bru_delivery_sink;
       grant_cycle[p].delete();
       retx_lat_ns[p].delete();
       retx_lat_dest[p].delete();
+      tx_probe[p].delete();
     end
     foreach (cum_valid[d]) begin
       cum_valid[d] = 0;
@@ -170,6 +200,7 @@ class bru_scoreboard extends bru_delivery_sink;
       dest_tx[d] = 0;
       dest_tx_new_bytes[d] = 0;
       dest_retx[d] = 0;
+      rx_new_bytes[d] = 0;
       max_tx_count[d] = 0;
     end
     foreach (open_scan[s]) open_scan[s] = 0;
@@ -177,6 +208,8 @@ class bru_scoreboard extends bru_delivery_sink;
     arp_last_us.delete();
     foreach (tx_times[d]) tx_times[d].delete();
     slots.delete();
+    rd_probe.delete();
+    rd_open.delete();
   endfunction
 
   // A destination's session starts: the server's cumulative point is known
@@ -398,6 +431,20 @@ class bru_scoreboard extends bru_delivery_sink;
       grant_bytes[port].push_back(h.length + 98);
       grant_cycle[port].push_back(macs[port] != null ? macs[port].frame_start : bru_cycle());
     end
+    if (probe) begin
+      bru_tx_probe t = new();
+      t.start = macs[port] != null ? macs[port].frame_start : bru_cycle();
+      t.stop = bru_cycle();
+      t.dest = d;
+      t.seq = h.seq;
+      t.base = h.base;
+      t.retx = h.flags[BRU_FLAG_RETX];
+      t.retries = h.retries;
+      t.time_us = h.time_us;
+      t.length = h.length;
+      t.bytes = f.size();
+      tx_probe[port].push_back(t);
+    end
     track_retx(port, d, h, f);
     while (rel_log[d].size() != 0 && bru_seq_lt(rel_log[d][0].seq, h.base)) void'(rel_log[d].pop_front());
     while (tx_order[d].size() != 0 && bru_seq_lt(tx_order[d][0], h.base)) begin
@@ -568,7 +615,10 @@ class bru_scoreboard extends bru_delivery_sink;
 
   virtual function void frame_copy(int dest, bru_data_hdr hdr, ref bytes_t f, input bit dup);
     bru_exp e;
-    if (!dup) return;
+    if (!dup) begin
+      rx_new_bytes[dest] += hdr.length;
+      return;
+    end
     e = ref_model.lookup(hdr.stream, hdr.event_no);
     if (e == null) begin
       bru_log::error($sformatf("server %0d: duplicate of an unknown event: %s", dest, hdr.sprint()
@@ -866,6 +916,18 @@ class bru_scoreboard extends bru_delivery_sink;
   function void ar_issue(longint addr, int len, int id);
     int n = slot_of(addr);
     bru_slot_st st;
+    if (probe) begin
+      bru_rd_probe r = new();
+      r.ar = bru_cycle();
+      r.slot = n;
+      r.beats = len + 1;
+      if (n >= 0 && slots.exists(n) && slots[n].has_frame) begin
+        r.dest = slots[n].dest;
+        r.seq  = slots[n].seq;
+      end
+      rd_probe.push_back(r);
+      rd_open[addr] = r;
+    end
     if (n < 0 || !check_slots) return;
     st = slot_state(n);
     if (!st.complete)
@@ -876,6 +938,10 @@ class bru_scoreboard extends bru_delivery_sink;
   function void read_done(longint addr, int len, int id, bit [1:0] resp);
     int n = slot_of(addr);
     bru_slot_st st;
+    if (rd_open.exists(addr)) begin
+      rd_open[addr].rlast = bru_cycle();
+      rd_open.delete(addr);
+    end
     if (n < 0 || !check_slots) return;
     st = slot_state(n);
     st.reads_out--;

@@ -170,31 +170,330 @@
       g.period = period;
     endfunction
 
+    // FIGURE PROBES
+    // Counters of a destination read over AXI4-Lite: expiries,
+    // retransmitted frames, backoffs, ignored acks and acks
+    task dest_stats(int d, output longint c[5]);
+      bit [63:0] v;
+      env.regs.stat_dest(d, BRU_STAT_DEST_EXPIRIES_LO_OFFSET, v);
+      c[0] = longint'(v);
+      env.regs.stat_dest(d, BRU_STAT_DEST_RETX_FRAMES_LO_OFFSET, v);
+      c[1] = longint'(v);
+      env.regs.stat_dest(d, BRU_STAT_DEST_BACKOFFS_LO_OFFSET, v);
+      c[2] = longint'(v);
+      env.regs.stat_dest(d, BRU_STAT_DEST_ACKS_IGNORED_LO_OFFSET, v);
+      c[3] = longint'(v);
+      env.regs.stat_dest(d, BRU_STAT_DEST_ACKS_LO_OFFSET, v);
+      c[4] = longint'(v);
+    endtask
+
+    task global_stat(int unsigned offset, output longint c);
+      bit [63:0] v;
+      env.regs.rd64(BRU_STAT_GLOBAL_BASE + offset, v);
+      c = longint'(v);
+    endtask
+
+    function real ns_of(longint cycles);
+      return real'(cycles) * real'(BRU_CLK_PS) / 1000.0;
+    endfunction
+
+    function real gbps_of(longint bytes, longint cycles);
+      return real'(bytes) * 8.0 / ns_of(cycles);
+    endfunction
+
+    // Value at percentile q of a sorted queue
+    function real pct(ref real v[$], input int q);
+      if (v.size() == 0) return 0.0;
+      return v[((v.size() - 1) * q) / 100];
+    endfunction
+
+    function string spread(string name, real v[$]);
+      v.sort();
+      if (v.size() == 0) return $sformatf("%s none", name);
+      return $sformatf("%s p50 %0.0f p90 %0.0f max %0.0f", name, pct(v, 50), pct(v, 90), v[$]);
+    endfunction
+
+    // XOFF cycles of each stream while xoff_on is set
+    longint xoff_count[64];
+    bit xoff_on = 0;
+    bit xoff_running = 0;
+
+    function void xoff_monitor();
+      foreach (xoff_count[s]) xoff_count[s] = 0;
+      if (xoff_running) return;
+      xoff_running = 1;
+      fork
+        forever begin
+          @(posedge env.ctl.clk);
+          if (xoff_on)
+            for (int s = 0; s < 64; s++)
+              if (env.link_vif[s/16].xoff[s%16] === 1'b1) xoff_count[s]++;
+        end
+      join_none
+    endfunction
+
+    // What port p did over cycles [t0, t1) for destination d, from the
+    // frames on m_mac_tx: first-transmission payload, retransmissions, wire
+    // bytes, cycles with no frame in progress, and cycles in which d's window
+    // was full (from a new frame that took seq - base to the window until the
+    // next new frame)
+    function void port_profile(int p, int d, longint t0, longint t1, output longint new_bytes,
+                               output int retx, output longint wire_bytes, output longint idle,
+                               output longint full, output int max_flight);
+      longint busy = 0;
+      longint full_from = -1;
+      new_bytes = 0;
+      retx = 0;
+      wire_bytes = 0;
+      full = 0;
+      max_flight = 0;
+      foreach (env.sb.tx_probe[p][i]) begin
+        bru_tx_probe t = env.sb.tx_probe[p][i];
+        longint a = t.start < t0 ? t0 : t.start;
+        longint b = t.stop >= t1 ? t1 - 1 : t.stop;
+        if (b >= a) busy += b - a + 1;
+        if (t.dest == d && !t.retx) begin
+          int flight = int'(t.seq - t.base) + 1;
+          if (full_from >= 0) begin
+            longint fa = full_from < t0 ? t0 : full_from;
+            longint fb = t.start > t1 ? t1 : t.start;
+            if (fb > fa) full += fb - fa;
+            full_from = -1;
+          end
+          if (t.start >= t0 && t.start < t1 && flight > max_flight) max_flight = flight;
+          if (flight >= env.cfg.dests[d].window) full_from = t.stop;
+        end
+        if (t.start < t0 || t.start >= t1) continue;
+        wire_bytes += t.bytes + 24;
+        if (t.retx) retx++;
+        else if (t.dest == d) new_bytes += t.length;
+      end
+      if (full_from >= 0 && full_from < t1) full += t1 - (full_from < t0 ? t0 : full_from);
+      idle = (t1 - t0) - busy;
+    endfunction
+
+    // RETRANSMISSION LATENCY BREAKDOWN
+    // For each retransmission on port p after from_cycle whose timeout is
+    // fixed (RTO.MIN equal to RTO.MAX): deadline (time field of the previous
+    // transmission plus RTO) to the AR of its slot, AR to the last R beat,
+    // last R beat to the first beat on m_mac_tx, and the frame in progress on
+    // the port when the data was back
+    function void retx_breakdown(string tag, int p, int dests_mask, longint from_cycle);
+      bru_tx_probe last[bit [39:0]];
+      int reads[bit [39:0]][$];
+      real to_ar[$];
+      real ar_to_r[$];
+      real r_to_tx[$];
+      real total[$];
+      real left[$];
+      real wait_after[$];
+      int unmatched = 0;
+      int overtaken = 0;
+      int with_frame = 0;
+      longint beats = 0;
+      longint cycles = 0;
+      string worst[$];
+      real worst_v[$];
+      real credit[$];
+      real credit_over[$];
+      int with_credit = 0;
+      foreach (env.sb.rd_probe[i]) begin
+        bru_rd_probe r = env.sb.rd_probe[i];
+        if (r.dest >= 0) reads[{8'(r.dest), r.seq}].push_back(i);
+      end
+      // The port's retransmit bucket rebuilt from the wire: empty after
+      // reset, RETX_SHARE / 256 of the port rate earned every us up to
+      // 9,038 bytes, a retransmission charged when it starts with credit
+      begin
+        real share = 26.0 / 256.0 * (env.cfg.ports[p].rate_gbps == 25 ? 3125.0 : 1250.0);
+        real bucket = 0.0;
+        longint ticks = 0;
+        foreach (env.sb.tx_probe[p][i]) begin
+          bru_tx_probe t = env.sb.tx_probe[p][i];
+          longint now_ticks = (t.start - env.sb.time_origin) / env.sb.cycles_per_us;
+          bucket += real'(now_ticks - ticks) * share;
+          if (bucket > 9038.0) bucket = 9038.0;
+          ticks = now_ticks;
+          credit.push_back(bucket);
+          if (t.retx && bucket > 0.0) bucket -= real'(t.length + 98);
+        end
+      end
+      foreach (env.sb.tx_probe[p][i]) begin
+        bru_tx_probe t = env.sb.tx_probe[p][i];
+        bit [39:0] key = {8'(t.dest), t.seq};
+        if (t.start >= from_cycle) begin
+          beats += (t.bytes + 7) / 8;
+          cycles += t.stop - t.start + 1;
+        end
+        if (t.retx && last.exists(key) && t.start >= from_cycle && dests_mask[t.dest] &&
+            t.retries == last[key].retries + 1 &&
+            env.cfg.dests[t.dest].rto_min_us == env.cfg.dests[t.dest].rto_max_us) begin
+          bru_tx_probe prev = last[key];
+          longint deadline = env.sb.time_origin +
+              (longint'(prev.time_us) + env.cfg.dests[t.dest].rto_max_us) * env.sb.cycles_per_us;
+          bru_rd_probe rd = null;
+          if (reads.exists(key))
+            foreach (reads[key][k]) begin
+              bru_rd_probe r = env.sb.rd_probe[reads[key][k]];
+              if (r.ar > prev.stop && r.ar <= t.start && r.rlast >= 0) rd = r;
+            end
+          if (rd == null) unmatched++;
+          else begin
+            bru_tx_probe busy = null;
+            int ahead = 0;
+            longint rem = 0;
+            foreach (env.sb.tx_probe[p][j]) begin
+              bru_tx_probe o = env.sb.tx_probe[p][j];
+              if (o.start <= rd.rlast && o.stop >= rd.rlast) busy = o;
+              if (o.start > rd.rlast && o.start < t.start) begin
+                if (ahead == 0) begin
+                  credit_over.push_back(credit[j]);
+                  if (credit[j] > 0.0) with_credit++;
+                end
+                ahead++;
+              end
+              if (o.start > t.start) break;
+            end
+            if (busy != null) begin
+              with_frame++;
+              rem = busy.stop - rd.rlast;
+            end
+            if (ahead != 0) overtaken++;
+            to_ar.push_back(ns_of(rd.ar - deadline));
+            ar_to_r.push_back(ns_of(rd.rlast - rd.ar));
+            r_to_tx.push_back(ns_of(t.start - rd.rlast));
+            total.push_back(ns_of(t.start - deadline));
+            left.push_back(ns_of(rem));
+            wait_after.push_back(ns_of(t.start - rd.rlast - rem));
+            worst.push_back($sformatf(
+                "%s: dest %0d seq %0h retry %0d: %0.0f ns = deadline to AR %0.0f + AR to last R %0.0f + last R to first beat %0.0f; at the last R %s, %0d frames started after it",
+                tag, t.dest, t.seq, t.retries, ns_of(t.start - deadline), ns_of(rd.ar - deadline),
+                ns_of(rd.rlast - rd.ar), ns_of(t.start - rd.rlast),
+                busy == null ? "no frame in progress" :
+                $sformatf("a %s frame of %0d bytes in progress for %0.0f ns more (%0d cycles for %0d beats)",
+                          busy.retx ? "resent" : "new", busy.bytes, ns_of(rem),
+                          busy.stop - busy.start + 1, (busy.bytes + 7) / 8),
+                ahead));
+            worst_v.push_back(ns_of(t.start - deadline));
+          end
+        end
+        last[key] = t;
+      end
+      $display("%s: %0d retransmissions broken down (%0d without a matching read); ns %s; %s; %s; %s",
+               tag, total.size(), unmatched, spread("deadline to AR", to_ar),
+               spread("AR to last R", ar_to_r), spread("last R to first beat", r_to_tx),
+               spread("deadline to first beat", total));
+      $display("%s: at the last R beat a frame was in progress for %0d of %0d, %s; %s; %0d overtaken by a frame that started after the data was back",
+               tag, with_frame, total.size(), spread("its remaining ns", left),
+               spread("ns from its end to the first beat", wait_after), overtaken);
+      $display("%s: the port's retransmit share had %s bytes of credit when the first overtaking frame started, above zero for %0d of %0d",
+               tag, spread("", credit_over), with_credit, overtaken);
+      $display("%s: frames on the port took %0.3f cycles per 64-bit beat (%0.1f Gb/s while a frame is in progress)",
+               tag, beats == 0 ? 0.0 : real'(cycles) / real'(beats),
+               cycles == 0 ? 0.0 : gbps_of(beats * 8, cycles));
+      // the slowest five
+      for (int n = 0; n < 5 && worst_v.size() != 0; n++) begin
+        int k = 0;
+        foreach (worst_v[i]) if (worst_v[i] > worst_v[k]) k = i;
+        $display("%s", worst[k]);
+        worst_v.delete(k);
+        worst.delete(k);
+      end
+    endfunction
+
     // GOODPUT UNDER LOSS
     // 1% random loss of data frames and of acks, a 50 us round trip (above 64
-    // frame times of 0.48 us), full load on all four ports. The spurious
-    // retransmissions are those of frames the server already held.
+    // frame times of 0.48 us), full load on all four ports. Goodput is the
+    // payload the servers receive for the first time (each byte once) per
+    // port over the measuring window. In-order release is printed too, but a
+    // hole holds up to an RTO plus an RTT of payload at either end of the
+    // window, so it is not the figure.
     task t_goodput_loss();
-      real gbps[4];
-      longint spurious[4];
-      longint retx[4];
-      full_load_map(1024);
-      // RTO is RTO.MAX until the first RTT sample, so a frame lost before it
-      // waits RTO.MAX, which must stay below the 490 us the window lasts
-      for (int d = 0; d < 4; d++) set_rto(d, 100, 200);
-      set_rtt(50, 4);
+      int rtt_us = 50;
+      int jitter_us = 4;
+      int rto_min = 100;
+      int rto_max = 200;
+      int window = 1024;
+      longint warm = 80000;  // 150 us
+      longint meas = 107000;  // 200 us
+      real frames_per_us = 3125.0 / (1400.0 + 98.0);
+      real hold_us;
+      int need_frames;
+      longint rx0[4];
+      longint rel0[4];
+      longint sp0[4];
+      longint idle0[4];
+      longint c0[4][5];
+      longint c1[4][5];
+      longint late0, late1;
+      longint t0, t1;
+      void'($value$plusargs("gp_window=%d", window));
+      void'($value$plusargs("gp_warm=%d", warm));
+      void'($value$plusargs("gp_meas=%d", meas));
+      // A hole holds base for RTO.MAX, a lost first retransmission for
+      // RTO.MAX more, plus the round trip and two retransmit latencies
+      hold_us = 2.0 * rto_max + real'(rtt_us + jitter_us / 2) + 4.0;
+      need_frames = int'(frames_per_us * hold_us) + 1;
+      $display("goodput_loss: window rule %0.2f frames/us x %0.0f us = %0d frames, window and quota %0d of the 4,096 per destination",
+               frames_per_us, hold_us, need_frames, window);
+      if (need_frames > window)
+        bru_log::error($sformatf("goodput_loss: window %0d below the %0d frames the rule needs", window, need_frames));
+      full_load_map(window);
+      for (int d = 0; d < 4; d++) set_rto(d, rto_min, rto_max);
+      set_rtt(rtt_us, jitter_us);
       set_loss(10000, 10000);
+      env.sb.probe = 1;
+      xoff_monitor();
       start_block();
       full_load_start();
-      repeat (150000) @(posedge env.ctl.clk);
-      measure_goodput(150000, gbps, spurious, retx);
+      repeat (warm) @(posedge env.ctl.clk);
+      for (int d = 0; d < 4; d++) dest_stats(d, c0[d]);
+      global_stat(BRU_STAT_GLOBAL_LATE_EXPIRIES_LO_OFFSET, late0);
+      t0 = bru_cycle();
+      xoff_on = 1;
+      foreach (rx0[p]) begin
+        rx0[p] = env.sb.rx_new_bytes[p];
+        rel0[p] = env.sb.rel_bytes[p];
+        sp0[p] = env.sb.tx_spurious[p];
+        idle0[p] = env.mac[p].tx_idle_cycles;
+      end
+      repeat (meas) @(posedge env.ctl.clk);
+      t1 = bru_cycle();
+      xoff_on = 0;
       for (int p = 0; p < 4; p++) begin
-        $display(
-            "goodput_loss: port %0d payload goodput %0.2f Gb/s (target 22.5), %0d retransmissions, %0d spurious, %0d frames lost, %0d acks lost",
-            p, gbps[p], retx[p], spurious[p], env.net[p].lost, env.net[p].acks_lost);
-        if (gbps[p] < 22.5)
-          bru_log::error($sformatf("port %0d goodput %0.2f Gb/s below the 22.5 Gb/s target", p,
-                                   gbps[p]));
+        real g = gbps_of(env.sb.rx_new_bytes[p] - rx0[p], t1 - t0);
+        longint new_bytes, wire_bytes, idle, full;
+        int retx, max_flight;
+        port_profile(p, p, t0, t1, new_bytes, retx, wire_bytes, idle, full, max_flight);
+        $display("goodput_loss: port %0d payload goodput %0.2f Gb/s (target 22.5) over %0.0f us; in-order release %0.2f Gb/s",
+                 p, g, ns_of(t1 - t0) / 1000.0, gbps_of(env.sb.rel_bytes[p] - rel0[p], t1 - t0));
+        $display("goodput_loss: port %0d first transmissions %0.2f Gb/s of payload, %0d retransmissions (%0d spurious), wire %0.1f%% of the line, %0d cycles with no frame in progress (%0d with valid low), window full %0d cycles, at most %0d frames in flight",
+                 p, gbps_of(new_bytes, t1 - t0), retx, env.sb.tx_spurious[p] - sp0[p],
+                 100.0 * real'(wire_bytes) / (real'(t1 - t0) * env.cfg.port_bytes_per_clk(p)), idle,
+                 env.mac[p].tx_idle_cycles - idle0[p], full, max_flight);
+      end
+      for (int d = 0; d < 4; d++) dest_stats(d, c1[d]);
+      global_stat(BRU_STAT_GLOBAL_LATE_EXPIRIES_LO_OFFSET, late1);
+      for (int d = 0; d < 4; d++) begin
+        longint xc = 0;
+        int ns = 0;
+        for (int s = 0; s < 64; s++)
+          if (env.cfg.streams[s].enable && env.cfg.streams[s].dest == d) begin
+            xc += xoff_count[s];
+            ns++;
+          end
+        $display("goodput_loss: destination %0d EXPIRIES %0d, RETX_FRAMES %0d, BACKOFFS %0d, ACKS_IGNORED %0d, ACKS %0d in the window; XOFF high %0.1f%% of the time on its %0d streams",
+                 d, c1[d][0] - c0[d][0], c1[d][1] - c0[d][1], c1[d][2] - c0[d][2],
+                 c1[d][3] - c0[d][3], c1[d][4] - c0[d][4],
+                 100.0 * real'(xc) / (real'(t1 - t0) * real'(ns)), ns);
+      end
+      $display("goodput_loss: LATE_EXPIRIES %0d in the window; network lost %0d %0d %0d %0d frames and %0d %0d %0d %0d acks in all",
+               late1 - late0, env.net[0].lost, env.net[1].lost, env.net[2].lost, env.net[3].lost,
+               env.net[0].acks_lost, env.net[1].acks_lost, env.net[2].acks_lost, env.net[3].acks_lost);
+      for (int p = 0; p < 4; p++) begin
+        real g = gbps_of(env.sb.rx_new_bytes[p] - rx0[p], t1 - t0);
+        if (g < 22.5)
+          bru_log::error($sformatf("port %0d goodput %0.2f Gb/s below the 22.5 Gb/s target", p, g));
       end
       need(env.net[0].lost != 0, "goodput_loss: the network lost no frame");
       drain(200000, "goodput_loss");
@@ -206,15 +505,23 @@
     // collect enough retransmissions in the run.
     task t_retx_latency(bit slow_port);
       string tag = slow_port ? "retx_latency_10g" : "retx_latency";
+      longint run = 250000;
+      int fifo = 0;
+      void'($value$plusargs("rl_run=%d", run));
+      void'($value$plusargs("mac_fifo=%d", fifo));
       full_load_map(1024);
       for (int d = 0; d < 4; d++) set_rto(d, 60, 60);
       if (slow_port) env.cfg.ports[3].rate_gbps = 10;
       set_rtt(20, 2);
       set_loss(30000, 10000);
+      foreach (env.mac[p]) env.mac[p].tx_fifo_bytes = fifo;
       env.sb.measure_latency = 1;
+      env.sb.probe = 1;
       start_block();
       full_load_start();
-      repeat (250000) @(posedge env.ctl.clk);
+      repeat (run) @(posedge env.ctl.clk);
+      for (int p = 0; p < 4; p++)
+        retx_breakdown($sformatf("%s port %0d (%0d Gb/s)", tag, p, env.cfg.ports[p].rate_gbps), p, -1, 0);
       latency_report($sformatf("%s 25 Gb/s ports", tag), slow_port ? 4'b0111 : 4'b1111, -1, 2000.0,
                      30);
       if (slow_port) latency_report($sformatf("%s 10 Gb/s port", tag), 4'b1000, -1, 2000.0, 5);
@@ -794,30 +1101,143 @@
     endtask
 
     // LOSS BACKOFF AND RECOVERY
-    // Destination 0 has an intake rate of 1,250 bytes per us on a 25 Gb/s
-    // port. Loss of 25% takes the loss rate past LOSS_BACKOFF, so the intake
-    // is halved, and once the loss stops the rate comes back.
+    // Loss of 25% takes the loss rate of destination 0 past LOSS_BACKOFF, so
+    // its intake rate is halved down to the floor, and once the loss stops
+    // and the loss rate has fallen below LOSS_BACKOFF the rate comes back.
+    // The loss rate falls only by transmissions (1/64 each), and at the floor
+    // of INTAKE.RATE >> 6 they are rare: at 1,250 bytes per us the floor
+    // sends one 1,400-byte frame per 77 us, and the 20 to 50 samples that the
+    // recovery needs take 1.5 to 4 ms. INTAKE.RATE is therefore 60,000 bytes
+    // per us, above the port rate, so the floor (937 bytes per us) is a
+    // third of the port and the recovery fits into the run.
+    //
+    // The loss rate rebuilt from the port, for the report and to check that
+    // the run is long enough: every transmission a sample of 0, and an expiry
+    // (a sample of 1) at the deadline of every transmission that was resent.
+    // The deadline is the time field plus min(RTO.MIN << retries, RTO.MAX),
+    // which holds while SRTT + 4 x RTTVAR stays below RTO.MIN.
+    function void loss_model(int d, ref longint marks[$], output int at_marks[$],
+                             output longint below_at);
+      int l = 0;
+      int i = 0;
+      int k = 0;
+      int m = 0;
+      int p = env.cfg.dests[d].port;
+      bru_tx_probe tx[$];
+      bru_tx_probe last[bit [31:0]];
+      longint exp_at[$];
+      at_marks.delete();
+      below_at = -1;
+      foreach (env.sb.tx_probe[p][n]) begin
+        bru_tx_probe t = env.sb.tx_probe[p][n];
+        if (t.dest != d) continue;
+        tx.push_back(t);
+        if (t.retx && last.exists(t.seq)) begin
+          int r = last[t.seq].retries;
+          longint rto = longint'(env.cfg.dests[d].rto_min_us) << (r < env.cfg.dests[d].backoff_cap ? r : env.cfg.dests[d].backoff_cap);
+          if (rto > env.cfg.dests[d].rto_max_us) rto = env.cfg.dests[d].rto_max_us;
+          exp_at.push_back(env.sb.time_origin + (longint'(last[t.seq].time_us) + rto) * env.sb.cycles_per_us);
+        end
+        last[t.seq] = t;
+      end
+      exp_at.sort();
+      while (i < tx.size() || k < exp_at.size()) begin
+        bit take_exp = k < exp_at.size() && (i >= tx.size() || exp_at[k] <= tx[i].start);
+        longint t = take_exp ? exp_at[k] : tx[i].start;
+        while (m < marks.size() && marks[m] <= t) begin
+          at_marks.push_back(l);
+          m++;
+        end
+        if (take_exp) begin
+          l += ((1 << 16) - l) >>> 6;
+          k++;
+        end else begin
+          l += (0 - l) >>> 6;
+          i++;
+        end
+        if ((l >> 8) >= env.cfg.dests[d].loss_backoff) below_at = -1;
+        else if (below_at < 0) below_at = t;
+      end
+      while (m < marks.size()) begin
+        at_marks.push_back(l);
+        m++;
+      end
+    endfunction
+
     task t_loss_backoff();
       real r[3];
-      longint lens[3] = '{80000, 150000, 150000};
+      longint lens[3] = '{60000, 150000, 150000};
+      longint ends[$];
+      longint bo[4];
+      longint ex[4];
+      longint tx_n[3];
+      longint retx_n[3];
+      longint c[5];
+      int at_marks[$];
+      longint below_at;
+      longint t_start;
+      longint meas = 50000;
+      void'($value$plusargs("lb_after=%d", lens[2]));
       map_streams(4, 1, 1);
-      env.cfg.dests[0].intake_mbps = 10000;
+      env.cfg.dests[0].intake_mbps = 480000;
+      void'($value$plusargs("lb_intake=%d", env.cfg.dests[0].intake_mbps));
       env.cfg.dests[0].loss_dead = 0;
       set_rto(0, 20, 200);
+      env.sb.probe = 1;
       start_block();
       full_load_start();
+      t_start = bru_cycle();
+      dest_stats(0, c);
+      bo[0] = c[2];
+      ex[0] = c[0];
       for (int ph = 0; ph < 3; ph++) begin
         longint b0;
         longint t0;
+        longint n0 = env.sb.dest_tx[0];
+        longint x0 = env.sb.dest_retx[0];
         set_loss(ph == 1 ? 250000 : 0, 0);
-        repeat (lens[ph] - 50000) @(posedge env.ctl.clk);
+        repeat (lens[ph] - meas) @(posedge env.ctl.clk);
         b0 = env.sb.dest_tx_new_bytes[0];
         t0 = bru_cycle();
-        repeat (50000) @(posedge env.ctl.clk);
-        r[ph] = real'(env.sb.dest_tx_new_bytes[0] - b0) * 8.0 / (real'(bru_cycle() - t0) * 1.876);
+        repeat (meas) @(posedge env.ctl.clk);
+        r[ph] = gbps_of(env.sb.dest_tx_new_bytes[0] - b0, bru_cycle() - t0);
+        ends.push_back(bru_cycle());
+        tx_n[ph] = env.sb.dest_tx[0] - n0;
+        retx_n[ph] = env.sb.dest_retx[0] - x0;
+        dest_stats(0, c);
+        bo[ph+1] = c[2];
+        ex[ph+1] = c[0];
+      end
+      loss_model(0, ends, at_marks, below_at);
+      for (int ph = 0; ph < 3; ph++)
+        $display("loss_backoff: phase %0d (%s): %0d transmissions, %0d of them resent, EXPIRIES %0d, BACKOFFS %0d, loss rate from the port %0d/256 at its end",
+                 ph, ph == 1 ? "25% loss" : "no loss", tx_n[ph], retx_n[ph], ex[ph+1] - ex[ph],
+                 bo[ph+1] - bo[ph], at_marks[ph] >> 8);
+      begin
+        string line = "";
+        longint bin_bytes[$];
+        int bin_us = 20;
+        foreach (env.sb.tx_probe[0][i]) begin
+          bru_tx_probe t = env.sb.tx_probe[0][i];
+          int b;
+          if (t.dest != 0 || t.retx || t.start < ends[0]) continue;
+          b = int'(ns_of(t.start - ends[0]) / 1000.0) / bin_us;
+          while (bin_bytes.size() <= b) bin_bytes.push_back(0);
+          bin_bytes[b] += t.length;
+        end
+        foreach (bin_bytes[b]) line = {line, $sformatf(" %0.1f", gbps_of(bin_bytes[b], longint'(real'(bin_us) * 1000.0 / 1.876)))};
+        $display("loss_backoff: new payload in Gb/s per %0d us from the start of the loss:%s", bin_us, line);
       end
       $display("loss_backoff: new-frame payload rate %0.2f Gb/s before the loss, %0.2f Gb/s at 25%% loss, %0.2f Gb/s after it",
                r[0], r[1], r[2]);
+      if (below_at >= 0)
+        $display("loss_backoff: the loss rate from the port fell below LOSS_BACKOFF (%0d/256) %0.0f us after the loss stopped, the rate is measured from %0.0f us",
+                 env.cfg.dests[0].loss_backoff, ns_of(below_at - ends[1]) / 1000.0,
+                 ns_of(lens[2] - meas) / 1000.0);
+      // 16 steps of INTAKE.RATE >> 4 at an SRTT below 2 us bring the rate back
+      if (below_at < 0 || below_at + 32 * 533 > ends[1] + lens[2] - meas)
+        bru_log::error("loss_backoff: the loss rate is not below LOSS_BACKOFF early enough for the recovery to be measured");
+      if (bo[2] == bo[1]) bru_log::error("loss_backoff: BACKOFFS did not count under 25% loss");
       if (r[1] > 0.6 * r[0]) bru_log::error("the intake rate was not backed off under 25% loss");
       if (r[2] < 0.9 * r[0]) bru_log::error("the intake rate did not recover after the loss stopped");
       drain(300000, "loss_backoff");
@@ -895,6 +1315,10 @@
     // timeout. The retransmissions of destinations 0 to 2, which lose 4% of
     // their frames, must still leave within 2 us of their deadlines.
     task t_stalled_retx_isolation();
+      longint run = 200000;
+      longint t_stall;
+      longint c[4][5];
+      void'($value$plusargs("si_run=%d", run));
       used.delete();
       for (int d = 0; d < 4; d++) begin
         env.cfg.dests[d].enable = 1;
@@ -911,15 +1335,24 @@
           env.cfg.streams[s].dest = d;
         end
       end
+      void'($value$plusargs("si_threshold=%d", env.cfg.dests[3].loss_backoff));
+      void'($value$plusargs("si_retx_rate=%d", env.cfg.dests[3].retx_rate));
       env.attach_servers();
       env.net[0].loss_ppm = 40000;
       env.sb.measure_latency = 1;
+      env.sb.probe = 1;
       start_block();
       full_load_start();
       repeat (20000) @(posedge env.ctl.clk);
-      env.servers[3].silent_from = bru_cycle();
-      repeat (200000) @(posedge env.ctl.clk);
-      $display("stalled_retx_isolation: stalled destination 3 resent %0d frames", env.sb.dest_retx[3]);
+      t_stall = bru_cycle();
+      env.servers[3].silent_from = t_stall;
+      repeat (run) @(posedge env.ctl.clk);
+      for (int d = 0; d < 4; d++) dest_stats(d, c[d]);
+      $display("stalled_retx_isolation: stalled destination 3 resent %0d frames, held at most %0d slots; EXPIRIES %0d %0d %0d %0d, BACKOFFS %0d %0d %0d %0d",
+               env.sb.dest_retx[3], env.sb.max_occupancy[3], c[0][0], c[1][0], c[2][0], c[3][0],
+               c[0][2], c[1][2], c[2][2], c[3][2]);
+      retx_breakdown("stalled_retx_isolation healthy destinations", 0, 32'h7, t_stall);
+      retx_breakdown("stalled_retx_isolation stalled destination", 0, 32'h8, t_stall);
       latency_report("stalled_retx_isolation healthy destinations", 4'b0001, 32'h7, 2000.0, 20);
       env.servers[3].silent_from = -1;
       drain(300000, "stalled_retx_isolation");
