@@ -596,9 +596,13 @@ not yet taken. With all lanes, the cancel and an expiry drain busy, an arm
 waits about 20 cycles at most (13 measured by ``make test-timer_wheel``). With
 the 533-cycle tick that test measures no expiry later than its deadline tick.
 
-Two paths need checking in synthesis: the node RAM's read data to the next
+Two paths were suspect in synthesis: the node RAM's read data to the next
 read address in a walk, and the 704-way head and tail select on the bucket
-read from RAM in an unlink. Neither has been timed yet.
+read from RAM in an unlink. The second is gone, because every select now
+takes its bucket from a register. The first stays within one cycle, since a
+registered walk address would halve the drain rate, and only the next and
+payload RAMs take it. The results are in the synthesis notes
+(``syn/synth_unit.sh bru_timer_wheel``).
 
 The builder arms a frame's timer when the frame leaves header insertion, with
 the epoch the frame is sent under. Because the allocator sends the cancel
