@@ -190,20 +190,21 @@ model that ``make model`` turns off to confirm the model still finds the case.
      - The queued first copy holds a slot reference until the builder has sent
        it and the wheel has taken its arm.
      - Message model (``NEW_FRAME_REFERENCE``). Not yet covered: the
-       directed case ``model_new_frame_across_failover.txt``, by the top-level
-       failover test with the allocator assertion.
+       top-level test ``model_new_frame_across_failover`` of the directed case
+       runs with the allocator assertions bound but does not reach the case
+       (README).
    * - 15
      - The server address switches to the standby before the epoch is
        bumped. A queued frame reaches the standby under the old epoch, the
        standby starts a session, the new epoch starts a second one, and the
        standby delivers a frame twice.
      - high, duplicate delivery
-     - The address and the epoch change in the same cycle, when the tracker
-       accepts the replay. The built block changes them a few cycles apart,
-       which the README lists as a known issue.
-     - Message model (``SWITCH_WITH_EPOCH``). Not yet covered: the directed
-       case ``model_switch_before_epoch.txt``, by the top-level failover test
-       checking the epoch of every frame to the standby in the pcap.
+     - The address changes with the epoch. Each builder keeps two address
+       entries per destination and picks one by the epoch's low bit
+       (rows 23 to 30 below).
+     - Message model (``SWITCH_WITH_EPOCH``) and the top-level tests
+       ``model_switch_before_epoch`` (the directed case) and
+       ``switch_pairing``, which check the epoch and address of every frame.
    * - 16
      - An operation enters the pipeline two cycles after another on the same
        word. Its read meets the other's write and returns the old word, so it
@@ -299,3 +300,90 @@ against the plan and the plan was changed.
      - Scheduler unit test (pop gating per destination, pops and cuts sharing
        the intake bucket). The top-level test ``stalled_retx_isolation``
        misses 2 µs for one of 22 retransmissions (README).
+
+The failover address switch and the restart of a HALTED destination were
+written into the architecture before they were built and read by a reviewer
+who had no part in them. The first version kept a switch bit per
+destination and discarded the first copies of a switching destination. The
+review broke it in the ways below, and the design was changed to two address
+entries per destination in each builder, chosen by the low bit of the epoch
+(doc/architecture.rst, Address switch). The rows name the case against the
+first version and what the built design does about it.
+
+.. list-table:: Faults found in the review of the failover address switch
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 23
+     - The replay mark ends before the swapped row is written while software
+       keeps committing rows. The destination is STANDBY again, gets a new
+       cut, and its first copy is discarded under the switch bit. That frame
+       was never marked, has no timer, and holds ``base`` for good.
+     - high, hang
+     - No first copy is discarded. The address follows the epoch in the
+       builder, and a waiting swap goes ahead of a waiting commit.
+     - Builder unit case (failover switches every later frame to the other
+       entry), control unit test ``test_swap_priority``, top-level
+       ``switch_pairing``.
+   * - 24
+     - A frame reserved before the tracker takes the replay but recorded
+       after the mark has passed its entry is discarded and never marked.
+     - high, hang
+     - As row 23, nothing is discarded, so a late record is sent under the
+       epoch it finds at issue, to that epoch's address.
+     - Top-level ``switch_pairing``. ``model_new_frame_across_failover``
+       does not reach its case yet (README).
+   * - 25
+     - ``ENABLE`` is cleared between the dead report and the take. The
+       replay is dropped and the switch bit is never cleared, so the next
+       session of the destination discards every first copy.
+     - high, hang
+     - No switch bit. A waiting failover or restart is dropped at session
+       stop and at session start, and a swap still pending in control is
+       not applied to a later session.
+     - Loss monitor unit case ``restart_disable`` and the control unit test
+       ``test_swap_in_commit``.
+   * - 26
+     - The builder read the IP address at issue and the epoch at launch, up
+       to a frame time apart, so a frame issued before a short switch left
+       with the new epoch and the old address.
+     - high, duplicate delivery
+     - The epoch and the address entry are read in the same stage (issue).
+     - Builder unit test, every frame checks that its epoch, IP address and
+       MAC were read together.
+   * - 27
+     - A restart commit reached the builders before the loss monitor raised
+       the switch bit, and retransmissions of the old epoch were not held, so
+       old-epoch frames went to the new server.
+     - high, duplicate delivery
+     - A restart row write loads only the entry of the next epoch, so frames
+       of the old epoch keep the old address until the epoch changes.
+     - Builder unit case (restart loads only the next entry), top-level
+       ``restart_halted``.
+   * - 28
+     - After a failover or restart to an unresolved address the pops were not
+       held, so the replay went out to a stale MAC and was lost.
+     - medium, target
+     - The pops of an unresolved destination are held, and the ARP unit
+       sends the builders the standby's MAC as well as the server's.
+     - Top-level ``failover_unresolved_standby``.
+   * - 29
+     - A restart commit while a failover replay still waits merged into one
+       pending bit, and which replay ran was undefined.
+     - high, hang
+     - A restart flag beside the failover bit, and a restart replaces a
+       waiting failover of the same destination.
+     - Loss monitor unit case ``restart_replaces``. It cannot be set up
+       reliably from the ports, because it needs a halt inside the few cycles
+       a failover waits.
+   * - 30
+     - Discarded first copies had to drain from the shared new-frame queue,
+       so other destinations' frames waited behind them.
+     - low
+     - Nothing is discarded.
+     - None needed.
