@@ -931,9 +931,13 @@ instead of copying the MAC.
 
 Each port has one request slot and one answer slot, and an answer that finds
 its slot full is dropped and counted rather than waited for, so the receive
-path never waits on transmission. The walk sends the server MAC with its IP
-address to the builders when it visits the server entry, and the unit raises
-a destination's resolved bit only after the MAC has gone out. A failover
+path never waits on transmission. Each entry has a pending bit, set when its
+MAC becomes known or changes and, while it is known, after every commit of
+its row. The walk sends the MAC of a pending entry with its IP address to the
+builders when it visits the entry, server and standby entries alike, because
+a row write moves an IP address between the builders' two entries without
+its MAC. The unit raises a destination's resolved bit only after the server
+entry's MAC has gone out. A failover
 commit that moves a known standby address into the server fields keeps the
 destination resolved, so the replay is not held up by ARP.
 

@@ -1481,7 +1481,8 @@ joins the units as follows:
   lane 4 the memory interface's ``m_read_drop``, which also drives
   ``s_err_read_fail`` of the control unit;
 - a destination is resolved when ``bru_arp`` says so, and the builders take
-  the server MAC address from ``bru_arp``'s updates;
+  the server and standby MAC addresses, each with its IP address, from
+  ``bru_arp``'s updates;
 - the builders' arms go to the four lanes of the timer wheel, the allocator's
   cancels to its cancel input and its expiries to the window tracker;
 - ``bru_rtt`` takes the tracker's RTT samples and the loss monitor's session
