@@ -68,6 +68,7 @@ AXI4-Lite --> control (registers, shadow rows, counters, interrupt) --> every un
 | doc/architecture.rst | microarchitecture |
 | doc/units.rst | ports between the units |
 | doc/design_review.rst | faults found in the plan, their fixes and the tests that cover them |
+| doc/formal.rst | the formal proofs, their sizes, depths and what they leave out |
 | model/README.rst | the two Murphi models, their sizes and what they leave out |
 | syn/README.rst | synthesis and timing on ASAP7 |
 | dv/top/README.rst | the top-level testbench and its tests |
