@@ -302,10 +302,10 @@ against the plan and the plan was changed.
        misses 2 µs for one of 22 retransmissions (README).
 
 The failover address switch and the restart of a HALTED destination were
-written into the architecture before they were built and read by a reviewer
-who had no part in them. The first version kept a switch bit per
-destination and discarded the first copies of a switching destination. The
-review broke it in the ways below, and the design was changed to two address
+written into the architecture and reviewed against the requirements before
+they were built. The first version kept a switch bit per destination and
+discarded the first copies of a switching destination. The review broke it
+in the ways below, and the design was changed to two address
 entries per destination in each builder, chosen by the low bit of the epoch
 (doc/architecture.rst, Address switch). The rows name the case against the
 first version and what the built design does about it.
