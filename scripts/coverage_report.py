@@ -108,7 +108,7 @@ def main():
         if not text or text.startswith("#"):
             continue
         name = text.split()[0]
-        hits = sum(count for point, count in points.items() if point.endswith(name))
+        hits = points.get("cover_" + name, 0)
         verdict = "PASS" if hits > 0 else "FAIL"
         print(f"{verdict} cover_{name} hit {hits} times")
         passed += verdict == "PASS"
