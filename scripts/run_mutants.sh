@@ -38,7 +38,7 @@ indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
-  out=$(cd "$copy" && BUILD=build JOBS=1 scripts/run_tests.sh "$test" 2>&1)
+  out=$(cd "$copy" && BUILD=build JOBS=1 FIRST_FAIL=1 scripts/run_tests.sh "$test" 2>&1)
   if echo "$out" | grep -q "^FAIL $test (build"; then
     verdict="NOBUILD $id ($kind $operator in $file:$line)"
   elif echo "$out" | grep -qE "^FAIL $test seed [0-9]+: .*(TEST|Assertion|%Error)"; then
@@ -50,8 +50,21 @@ PY
   rm -rf "$copy"
 }
 
-while IFS=$'\t' read -r id file line kind operator test old new; do
+# Mutants of the slowest testbenches to build start first, taking the build
+# times of the last `make test` where there are any.
+build_seconds() { # <test>
+  local seconds
+  seconds=$(grep -o "Walltime [0-9]*" "${BUILD:-build}/$1/build.log" 2>/dev/null | cut -d' ' -f2)
+  echo "${seconds:-0}"
+}
+order=$(while IFS=$'\t' read -r id file line kind operator test old new; do
   case "$id" in "" | \#*) continue ;; esac
+  printf '%s\t%s\n' "$(build_seconds "$test")" "$id"
+done <dv/mutants/table.tsv | sort -k1,1nr -s | cut -f2)
+
+for next in $order; do
+  row=$(awk -F'\t' -v id="$next" '$1 == id' dv/mutants/table.tsv)
+  IFS=$'\t' read -r id file line kind operator test old new <<<"$row"
   [ -n "$only" ] && [ "$only" != "$id" ] && continue
   # A survivor that no test can show is waived on a comment line of the table, with its reason.
   waiver=$(grep "^# waived $id: " dv/mutants/table.tsv | cut -d' ' -f4-)
@@ -61,7 +74,7 @@ while IFS=$'\t' read -r id file line kind operator test old new; do
   fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   mutant "$id" "$file" "$line" "$kind" "$operator" "$test" "$old" "$new" &
-done <dv/mutants/table.tsv
+done
 wait
 
 cat "$work"/*.verdict 2>/dev/null | sort -k2

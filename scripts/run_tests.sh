@@ -93,6 +93,11 @@ for name in "$@"; do
     [ -f "dv/unit/$name/seeds" ] && seeds=$(cat "dv/unit/$name/seeds")
     for seed in $seeds; do
       slots "$jobs"
+      # A mutant run (FIRST_FAIL=1) needs one failing seed, so it stops there.
+      if [ "${FIRST_FAIL:-0}" = 1 ]; then
+        wait
+        cat "$results/$name".seed* 2>/dev/null | grep -q "^FAIL " && break
+      fi
       run_one "$name" "$bin" "$seed" &
     done
   fi
