@@ -290,6 +290,17 @@ module bru_ingress #(
       .m_xoff             (m_xoff)
   );
 
+  // CUT STREAM REGISTER
+  // The stream is taken from a register to load the splicer's shared port with one flop per
+  // link in place of the ten gates that pick from it. The splicer raises s_cut_valid only on
+  // a stream it already drove in the cycle before, so the register holds the port's value
+  // whenever s_cut_valid is high.
+  reg [STREAM_W-1:0] cut_stream_reg;
+
+  always @(posedge clk) begin
+    cut_stream_reg <= s_cut_stream;
+  end
+
   // CUTS
   bru_ingress_cut #(
       .PAGES(PAGES)
@@ -311,7 +322,7 @@ module bru_ingress #(
       .stream_dest      (stream_dest),
       .s_cut_valid      (s_cut_valid),
       .s_cut_ready      (s_cut_ready),
-      .s_cut_stream     (s_cut_stream),
+      .s_cut_stream     (cut_stream_reg),
       .walk_room        (walk_room),
       .m_stream_ready   (m_stream_ready),
       .m_stream_dest    (m_stream_dest),

@@ -258,9 +258,21 @@ module bru_splicer_reserve (
   assign {cut_port, cut_dest, cut_stream, cut_pointer, cut_slot} = reserve_context;
   assign {cut_ok, cut_seq, cut_epoch, cut_pos} = reserve_response;
 
+  // Each ingress reads m_link_cut_stream through its own register, a cycle late, so the
+  // port keeps a light load. A head is therefore offered from its second cycle on the port.
+  reg head_shown_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_shown_reg <= 1'b0;
+    end else begin
+      head_shown_reg <= reserve_context_valid && !reserve_pop;
+    end
+  end
+
   wire              cut_head = reserve_context_valid && reserve_response_valid;
   wire [LINK_W-1:0] cut_link = cut_stream[BRU_STREAM_W-1:TDEST_W];
-  wire              cut_offer = cut_head && cut_ok && s_issue_room && !rst;
+  wire              cut_offer = cut_head && cut_ok && s_issue_room && head_shown_reg && !rst;
 
   genvar link;
   generate

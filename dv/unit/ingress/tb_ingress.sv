@@ -382,6 +382,7 @@ module tb_ingress;
   Frag frag_q[$];
   bit assembling[STREAMS];
   bit accepted;
+  bit cut_shown;  // s_cut_stream was chosen in the last cycle and waits for its request
   int cut_candidates[$];
   Frag new_frag;
   Frag data_frag;
@@ -532,6 +533,8 @@ module tb_ingress;
     if (rst_request) begin
       s_cut_valid  <= 1'b0;
       m_data_ready <= 1'b0;
+      cut_shown = 1'b0;
+      if (cut_force >= 0) s_cut_stream <= 4'(cut_force);
     end else begin
       accepted = !rst && s_cut_valid && s_cut_ready;
       if (accepted) begin
@@ -544,9 +547,11 @@ module tb_ingress;
       if (accepted && int'(s_cut_stream) == cut_force) begin
         cut_force = -1;
       end
+      // A stream is driven for a cycle before its request, as the splicer does.
       if (cut_force >= 0 && (rst || !s_cut_valid || accepted)) begin
-        s_cut_valid  <= 1'b1;
+        s_cut_valid  <= int'(s_cut_stream) == cut_force;
         s_cut_stream <= 4'(cut_force);
+        cut_shown = 1'b0;
       end else if (rst || !s_cut_valid || accepted) begin
         cut_candidates.delete();
         for (int s = 0; s < STREAMS; s++) begin
@@ -554,11 +559,17 @@ module tb_ingress;
             cut_candidates.push_back(s);
           end
         end
-        if (!hold && cut_candidates.size() != 0 && ($urandom % 100) >= cut_idle_percent) begin
-          s_cut_valid  <= 1'b1;
+        if (!hold && cut_shown && !accepted && int'(s_cut_stream) inside {cut_candidates}) begin
+          s_cut_valid <= 1'b1;
+          cut_shown = 1'b0;
+        end else if (!hold && cut_candidates.size() != 0 &&
+                     ($urandom % 100) >= cut_idle_percent) begin
+          s_cut_valid  <= 1'b0;
           s_cut_stream <= 4'(cut_candidates[$urandom%cut_candidates.size()]);
+          cut_shown = 1'b1;
         end else begin
           s_cut_valid <= 1'b0;
+          cut_shown = 1'b0;
         end
       end
 
@@ -1548,12 +1559,14 @@ its descriptor",
       model_quota[s]  = 0;
     end
     reset_counts();
+    // the stream of the first request is driven during reset
+    cut_force = 3;
+    settle(2);
     // first cycle after reset: row write, beat and cut request together
     @(negedge clk);
     rst_request = 1'b0;
     first_event = build_event(3, 8, KIND_OK, 0, 0, 1'b1);
     inject_beat = held_q[3].pop_front();
-    cut_force = 3;
     model_enable[3] = 1'b1;
     model_dest[3] = 12;
     model_quota[3] = 3072;
