@@ -189,6 +189,12 @@ descriptor becomes visible to the builder only once the tracker has accepted
 the record. Every later operation on the frame, an expiry in particular,
 therefore enters the tracker's pipeline after the record.
 
+Each ingress samples the shared cut stream in a register of its own to keep
+the load on that net small, so the splicer drives a cut's stream for one cycle
+before it raises the link's cut valid. Cuts can then follow each other every
+second cycle (266 million a second), more than the 149 million frames a second
+of four 25 Gb/s ports sending minimum 64-byte Ethernet frames.
+
 Slots and DRAM
 --------------
 

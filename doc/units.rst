@@ -286,7 +286,8 @@ rule of the interface holds while disabled streams keep their write page.
    * - ``s_cut_valid``, ``s_cut_ready``, ``s_cut_stream``
      - in, out, in
      - 1, 1, 4
-     - cut one frame from the stream's head event
+     - cut one frame from the stream's head event; ``s_cut_stream`` must
+       already hold its value in the cycle before ``s_cut_valid`` rises
    * - ``m_frag_valid``, ``m_frag_length``, ``m_frag_first``,
        ``m_frag_last``, ``m_frag_trunc``, ``m_frag_error``, ``m_frag_shift``
      - out
@@ -334,6 +335,12 @@ no earlier than five cycles after its beat, through the cut pipeline, so the
 later write is never seen at the ports. The 272 page links sit in register
 file macros for synthesis, as ``bru_ram_1r1w`` with ``FORCE_MACRO`` set.
 
+The cut logic reads the stream from a register that samples ``s_cut_stream``
+in every cycle, so the port drives one flop and not the ten or so gates that
+select by stream. That register equals the port whenever ``s_cut_valid`` is
+high because of the rule in the table above, and ``s_cut_ready`` still
+answers in the same cycle.
+
 bru_splicer
 -----------
 
@@ -364,7 +371,7 @@ No parameters.
      - out, in, out
      - 4, 4, 4
      - one ingress cut port per link (valid and ready per link, stream
-       shared)
+       shared); the stream is driven a cycle before a valid rises
    * - ``s_link_frag_valid``, ``s_link_frag_length``, ``s_link_frag_first``,
        ``s_link_frag_last``, ``s_link_frag_trunc``, ``s_link_frag_error``,
        ``s_link_frag_shift``
