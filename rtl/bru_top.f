@@ -5,6 +5,7 @@ rtl/lib/bru_fifo.v
 rtl/lib/bru_ram_1r1w.v
 rtl/lib/bru_rotator.v
 rtl/lib/bru_rr_arbiter.v
+rtl/lib/bru_dest_count.v
 rtl/alloc/bru_slot_alloc.v
 rtl/alloc/bru_slot_alloc_free_list.v
 rtl/alloc/bru_slot_alloc_refs.v

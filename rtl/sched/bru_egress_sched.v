@@ -72,6 +72,7 @@ module bru_egress_sched (
   localparam [FRAMES_W-1:0] FRAMES_FULL = QUEUE_FRAMES;
   localparam [FRAMES_W-1:0] FRAMES_ZERO = 0;
   localparam [BRU_PORT_W-1:0] OWN_PORT = PORT;
+  localparam [BRU_DEST_W:0] DEST_LIMIT = NUM_DESTS[BRU_DEST_W:0];
   localparam [INV_W-1:0] INV_RESET = 256;
   localparam [RATE_W-1:0] RATE_RESET = 3125;
   localparam [BURST_W-1:0] BURST_RESET = 16384;
@@ -167,16 +168,15 @@ module bru_egress_sched (
   reg write_valid_reg;
   reg [DEST_INDEX_W-1:0] write_dest_reg;
 
-  wire row_write;
-
-  generate
-    if (NUM_DESTS < (1 << BRU_DEST_W)) begin : index_check
-      assign row_write = cfg_dest_we && cfg_dest_index < NUM_DESTS;
-    end else begin : index_full
-      assign row_write = cfg_dest_we;
+  // Indices from NUM_DESTS up name no destination of this scheduler.
+  function dest_in_range;
+    input [BRU_DEST_W-1:0] index;
+    begin
+      dest_in_range = {1'b0, index} < DEST_LIMIT;
     end
-  endgenerate
+  endfunction
 
+  wire row_write = cfg_dest_we && dest_in_range(cfg_dest_index);
   wire [DEST_INDEX_W-1:0] row_dest = cfg_dest_index[DEST_INDEX_W-1:0];
 
   always @(posedge clk) begin
@@ -227,15 +227,6 @@ module bru_egress_sched (
   // A session of a destination of this port that the tracker takes fills its intake bucket.
   reg refill_valid_reg;
   reg [DEST_INDEX_W-1:0] refill_dest_reg;
-  wire refill_in_range;
-
-  generate
-    if (NUM_DESTS < (1 << BRU_DEST_W)) begin : refill_index_check
-      assign refill_in_range = s_refill_dest < NUM_DESTS;
-    end else begin : refill_index_full
-      assign refill_in_range = 1'b1;
-    end
-  endgenerate
 
   wire [DEST_INDEX_W-1:0] refill_dest = s_refill_dest[DEST_INDEX_W-1:0];
 
@@ -243,7 +234,7 @@ module bru_egress_sched (
     if (rst) begin
       refill_valid_reg <= 1'b0;
     end else begin
-      refill_valid_reg <= s_refill_valid && refill_in_range &&
+      refill_valid_reg <= s_refill_valid && dest_in_range(s_refill_dest) &&
           port_reg[refill_dest*BRU_PORT_W+:BRU_PORT_W] == OWN_PORT;
     end
   end
@@ -336,18 +327,8 @@ module bru_egress_sched (
   reg turn_grant_reg;
   reg [DEST_INDEX_W-1:0] m_cut_dest_reg;
 
-  wire pop_in_range;
-
-  generate
-    if (NUM_DESTS < (1 << BRU_DEST_W)) begin : pop_index_check
-      assign pop_in_range = s_pop_dest < NUM_DESTS;
-    end else begin : pop_index_full
-      assign pop_in_range = 1'b1;
-    end
-  endgenerate
-
   wire [DEST_INDEX_W-1:0] pop_dest = s_pop_dest[DEST_INDEX_W-1:0];
-  wire pop_own = s_pop_valid && pop_in_range && own_port[pop_dest];
+  wire pop_own = s_pop_valid && dest_in_range(s_pop_dest) && own_port[pop_dest];
   wire [NUM_DESTS-1:0] pop_hold = ({{(NUM_DESTS - 1) {1'b0}}, pop_own} << pop_dest) |
       ({{(NUM_DESTS - 1) {1'b0}}, pop_valid_reg} << pop_dest_reg);
 
@@ -693,10 +674,8 @@ module bru_egress_sched (
   // busy here until the builder returns its queue credit, which follows the descriptor.
   // Credits come back in the order of the cut results, so a queue of destinations names the
   // frame of each credit.
-  localparam [FRAMES_W-1:0] UNSENT_ONE = 1;
-  localparam [FRAMES_W-1:0] UNSENT_ZERO = 0;
-
   wire unsent_valid;
+  wire [NUM_DESTS-1:0] unsent;
   wire [DEST_INDEX_W-1:0] unsent_head;
 
   bru_fifo #(
@@ -720,37 +699,24 @@ module bru_egress_sched (
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  reg [NUM_DESTS*FRAMES_W-1:0] unsent_count_reg;
-  reg [NUM_DESTS*FRAMES_W-1:0] unsent_count_next;
-  reg [NUM_DESTS-1:0] unsent_next;
-  reg [NUM_DESTS-1:0] unsent_reg;
-  integer frame_dest;
-
-  always @* begin
-    for (frame_dest = 0; frame_dest < NUM_DESTS; frame_dest = frame_dest + 1) begin
-      unsent_count_next[frame_dest*FRAMES_W+:FRAMES_W] =
-          unsent_count_reg[frame_dest*FRAMES_W+:FRAMES_W] +
-          ((done_frame && done_dest_reg == frame_dest[DEST_INDEX_W-1:0]) ?
-          UNSENT_ONE : UNSENT_ZERO) -
-          ((credit_valid_reg && unsent_valid && unsent_head == frame_dest[DEST_INDEX_W-1:0]) ?
-          UNSENT_ONE : UNSENT_ZERO);
-      unsent_next[frame_dest] = unsent_count_next[frame_dest*FRAMES_W+:FRAMES_W] != UNSENT_ZERO;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      unsent_count_reg <= {(NUM_DESTS * FRAMES_W) {1'b0}};
-      unsent_reg       <= {NUM_DESTS{1'b0}};
-    end else begin
-      unsent_count_reg <= unsent_count_next;
-      unsent_reg       <= unsent_next;
-    end
-  end
+  bru_dest_count #(
+      .NUM_DESTS (NUM_DESTS),
+      .DEST_W    (DEST_INDEX_W),
+      .COUNT_W   (FRAMES_W),
+      .INCREMENTS(1)
+  ) unsent_count (
+      .clk              (clk),
+      .rst              (rst),
+      .s_increment_valid(done_frame),
+      .s_increment_dest (done_dest_reg),
+      .s_decrement_valid(credit_valid_reg && unsent_valid),
+      .s_decrement_dest (unsent_head),
+      .m_nonzero        (unsent)
+  );
 
   assign m_cut_valid = m_cut_valid_reg && !rst;
   assign m_cut_dest = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, m_cut_dest_reg};
-  assign m_dest_cut_busy = busy_reg | unsent_reg;
+  assign m_dest_cut_busy = busy_reg | unsent;
   assign m_dest_pop_allow = allow_reg & {NUM_DESTS{!rst}};
 
 endmodule

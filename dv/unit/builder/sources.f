@@ -2,6 +2,7 @@ rtl/lib/bru_ram_1r1w.v
 rtl/lib/bru_fifo.v
 rtl/lib/bru_axis_slice.v
 rtl/lib/bru_csum_add.v
+rtl/lib/bru_dest_count.v
 rtl/builder/bru_pkt_builder_inlet.v
 rtl/builder/bru_pkt_builder_share.v
 rtl/builder/bru_pkt_builder_queued.v

@@ -2,6 +2,7 @@
 rtl/lib/bru_fifo.v
 rtl/lib/bru_ram_1r1w.v
 rtl/lib/bru_rr_arbiter.v
+rtl/lib/bru_dest_count.v
 rtl/sched/bru_egress_sched_tags.v
 rtl/sched/bru_egress_sched_search.v
 rtl/sched/bru_egress_sched_charge.v
