@@ -38,6 +38,8 @@ module sched_rule_model #(
     input  logic [             4:0] s_pop_dest,
     input  logic [            13:0] s_pop_length,
     input  logic                    s_tick,
+    input  logic                    s_refill_valid,  // refills are not modelled
+    input  logic [             4:0] s_refill_dest,
     output logic [   NUM_DESTS-1:0] m_dest_cut_busy,
     output logic [   NUM_DESTS-1:0] m_dest_pop_allow
 );

@@ -3,111 +3,19 @@
 
 module tb_sched_rule;
 
-  localparam int PORT = 1;
-  localparam int OTHER_PORT = 2;
-  localparam int NUM_DESTS = 32;
-  localparam int CLK_MHZ = 533;
-  localparam int QUEUE_WORDS = 576;
-  localparam int QUEUE_FRAMES = 32;
-  localparam int OVERHEAD = 98;
-  localparam int MAX_PAYLOAD = 8940;
-  localparam int RESERVE_WORDS = 281;
-  localparam int MIX_FRAME = 1400 + OVERHEAD;  // largest frame of the event mix
+  `define SCHED_TB_RULE_MODEL
+  `include "sched_tb_common.svh"
+
   localparam int MIN_FRAME = 64 + OVERHEAD;
   localparam int WINDOW = 64;
-  localparam int RATE_25G = 3125;  // bytes per microsecond
-  localparam int RATE_10G = 1250;
-  localparam int FULL_INTAKE = 65535;
   localparam int WATCHDOG_CYCLES = 12_000_000;
   localparam int LIGHT = 60000;  // INV_WEIGHT of weight 1
   localparam int CASES = 12;
-
-  // MODEL PORTS
-  logic                    clk = 1'b0;
-  logic                    rst = 1'b1;
-  logic                    cfg_port_rate_25g;
-  logic                    cfg_dest_we;
-  logic [             4:0] cfg_dest_index;
-  logic                    cfg_dest_enable;
-  logic [             1:0] cfg_dest_port;
-  logic [            15:0] cfg_dest_inv_weight;
-  logic [            15:0] cfg_dest_intake_rate;
-  logic [            15:0] cfg_dest_intake_burst;
-  logic [            15:0] cfg_dest_retx_rate;
-  logic [NUM_DESTS*16-1:0] s_dest_intake_rate;
-  logic [   NUM_DESTS-1:0] s_dest_ready;
-  logic [   NUM_DESTS-1:0] s_dest_window_room;
-  logic [   NUM_DESTS-1:0] s_dest_quota_room;
-  logic [   NUM_DESTS-1:0] s_dest_resolved;
-  logic [   NUM_DESTS-1:0] s_dest_halted;
-  logic                    m_cut_valid;
-  logic                    m_cut_ready;
-  logic [             4:0] m_cut_dest;
-  logic                    s_cut_done_valid;
-  logic                    s_cut_done_ok;
-  logic [             4:0] s_cut_done_dest;
-  logic [            13:0] s_cut_done_length;
-  logic                    s_queue_credit_valid;
-  logic [             8:0] s_queue_credit_words;
-  logic                    s_retx_sent_valid;
-  logic [             4:0] s_retx_sent_dest;
-  logic [            13:0] s_retx_sent_length;
-  logic                    s_tick;
-  logic [   NUM_DESTS-1:0] m_dest_cut_busy;
-  logic [   NUM_DESTS-1:0] m_dest_pop_allow;
-
-  always #5 clk = !clk;
-
-  `include "sched_cycle_model.svh"
-
-  sched_rule_model #(
-      .PORT        (PORT),
-      .NUM_DESTS   (NUM_DESTS),
-      .CLK_MHZ     (CLK_MHZ),
-      .QUEUE_WORDS (QUEUE_WORDS),
-      .QUEUE_FRAMES(QUEUE_FRAMES)
-  ) model (
-      .clk                  (clk),
-      .rst                  (rst),
-      .cfg_port_rate_25g    (cfg_port_rate_25g),
-      .cfg_dest_we          (cfg_dest_we),
-      .cfg_dest_index       (cfg_dest_index),
-      .cfg_dest_enable      (cfg_dest_enable),
-      .cfg_dest_port        (cfg_dest_port),
-      .cfg_dest_inv_weight  (cfg_dest_inv_weight),
-      .cfg_dest_intake_burst(cfg_dest_intake_burst),
-      .cfg_dest_retx_rate   (cfg_dest_retx_rate),
-      .s_dest_intake_rate   (s_dest_intake_rate),
-      .s_dest_ready         (s_dest_ready),
-      .s_dest_window_room   (s_dest_window_room),
-      .s_dest_quota_room    (s_dest_quota_room),
-      .s_dest_resolved      (s_dest_resolved),
-      .s_dest_halted        (s_dest_halted),
-      .m_cut_valid          (m_cut_valid),
-      .m_cut_ready          (m_cut_ready),
-      .m_cut_dest           (m_cut_dest),
-      .s_cut_done_valid     (s_cut_done_valid),
-      .s_cut_done_ok        (s_cut_done_ok),
-      .s_cut_done_dest      (s_cut_done_dest),
-      .s_cut_done_length    (s_cut_done_length),
-      .s_queue_credit_valid (s_queue_credit_valid),
-      .s_queue_credit_words (s_queue_credit_words),
-      .s_retx_sent_valid    (s_retx_sent_valid),
-      .s_retx_sent_dest     (s_retx_sent_dest),
-      .s_retx_sent_length   (s_retx_sent_length),
-      .s_pop_valid          (s_pop_valid),
-      .s_pop_dest           (s_pop_dest),
-      .s_pop_length         (s_pop_length),
-      .s_tick               (s_tick),
-      .m_dest_cut_busy      (m_dest_cut_busy),
-      .m_dest_pop_allow     (m_dest_pop_allow)
-  );
 
   // LOSS MONITOR AND RETRANSMIT RATE
   // The effective intake rate is the row's rate, and the retransmit rate is set per test.
   int retx_rate_row[NUM_DESTS];
 
-  assign pop_gate = m_dest_pop_allow;
   assign cfg_dest_retx_rate = retx_rate_row[cfg_dest_index];
 
   always @(posedge clk) begin
@@ -415,7 +323,7 @@ module tb_sched_rule;
     foreach (dests[index]) bytes += case_bytes(which, dests[index], first, cycle);
     rate = real'(bytes) / real'(ticks - first_ticks);
     $display("minimum frames: %.1f wire bytes per us against %0d, closest grants %0d cycles apart",
-             rate, RATE_25G, model.grant_gap_min);
+             rate, RATE_25G, dut.grant_gap_min);
     if (rate < 0.99 * RATE_25G) fail("minimum frames: the port is not kept full");
     close_case("minimum frames, 64-byte payloads", which, first, share, 1'b1, MIN_FRAME);
     fixed_length = -1;
@@ -474,8 +382,8 @@ module tb_sched_rule;
     minimum_case(11);
 
     $display("decisions %0d, discarded after a grant %0d, grants %0d, closest grants %0d cycles apart",
-             model.decisions_launched, model.decisions_stale, model.grants_made,
-             model.grant_gap_min);
+             dut.decisions_launched, dut.decisions_stale, dut.grants_made,
+             dut.grant_gap_min);
     $display("ineligible grants %0d, grants without credit %0d, second cuts %0d",
              ineligible_grants, credit_violations, double_cuts);
     $display("case | frames | worst over | worst under | bound | target applies");

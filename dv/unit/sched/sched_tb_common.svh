@@ -1,0 +1,110 @@
+// Parameters, ports, clock and surroundings shared by the scheduler testbenches.
+
+  // PARAMETERS
+  localparam int PORT = 1;
+  localparam int OTHER_PORT = 2;
+  localparam int NUM_DESTS = 32;
+  localparam int CLK_MHZ = 533;
+  localparam int QUEUE_WORDS = 576;
+  localparam int QUEUE_FRAMES = 32;
+  localparam int OVERHEAD = 98;
+  localparam int MAX_PAYLOAD = 8940;
+  localparam int RESERVE_WORDS = 281;
+  localparam int MIX_FRAME = 1400 + OVERHEAD;  // largest frame of the event mix
+  localparam int RATE_25G = 3125;  // bytes per microsecond
+  localparam int RATE_10G = 1250;
+  localparam int FULL_INTAKE = 65535;
+
+  // PORTS
+  logic                    clk = 1'b0;
+  logic                    rst = 1'b1;
+  logic                    cfg_port_rate_25g;
+  logic                    cfg_dest_we;
+  logic [             4:0] cfg_dest_index;
+  logic                    cfg_dest_enable;
+  logic [             1:0] cfg_dest_port;
+  logic [            15:0] cfg_dest_inv_weight;
+  logic [            15:0] cfg_dest_intake_rate;
+  logic [            15:0] cfg_dest_intake_burst;
+  logic [            15:0] cfg_dest_retx_rate;
+  logic [NUM_DESTS*16-1:0] s_dest_intake_rate;
+  logic [   NUM_DESTS-1:0] s_dest_ready;
+  logic [   NUM_DESTS-1:0] s_dest_window_room;
+  logic [   NUM_DESTS-1:0] s_dest_quota_room;
+  logic [   NUM_DESTS-1:0] s_dest_resolved;
+  logic [   NUM_DESTS-1:0] s_dest_halted;
+  logic                    m_cut_valid;
+  logic                    m_cut_ready;
+  logic [             4:0] m_cut_dest;
+  logic                    s_cut_done_valid;
+  logic                    s_cut_done_ok;
+  logic [             4:0] s_cut_done_dest;
+  logic [            13:0] s_cut_done_length;
+  logic                    s_queue_credit_valid;
+  logic [             8:0] s_queue_credit_words;
+  logic                    s_retx_sent_valid;
+  logic [             4:0] s_retx_sent_dest;
+  logic [            13:0] s_retx_sent_length;
+  logic                    s_tick;
+  logic                    s_refill_valid = 1'b0;
+  logic [             4:0] s_refill_dest = '0;
+  logic [   NUM_DESTS-1:0] m_dest_cut_busy;
+  logic [   NUM_DESTS-1:0] m_dest_pop_allow;
+
+  // UNIT UNDER TEST
+  // A testbench that defines SCHED_TB_RULE_MODEL runs the cycle model of the excess rule in
+  // place of the RTL.
+`ifdef SCHED_TB_RULE_MODEL
+  sched_rule_model #(
+`else
+  bru_egress_sched #(
+`endif
+      .PORT        (PORT),
+      .NUM_DESTS   (NUM_DESTS),
+      .CLK_MHZ     (CLK_MHZ),
+      .QUEUE_WORDS (QUEUE_WORDS),
+      .QUEUE_FRAMES(QUEUE_FRAMES)
+  ) dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .cfg_port_rate_25g    (cfg_port_rate_25g),
+      .cfg_dest_we          (cfg_dest_we),
+      .cfg_dest_index       (cfg_dest_index),
+      .cfg_dest_enable      (cfg_dest_enable),
+      .cfg_dest_port        (cfg_dest_port),
+      .cfg_dest_inv_weight  (cfg_dest_inv_weight),
+      .cfg_dest_intake_burst(cfg_dest_intake_burst),
+      .cfg_dest_retx_rate   (cfg_dest_retx_rate),
+      .s_dest_intake_rate   (s_dest_intake_rate),
+      .s_dest_ready         (s_dest_ready),
+      .s_dest_window_room   (s_dest_window_room),
+      .s_dest_quota_room    (s_dest_quota_room),
+      .s_dest_resolved      (s_dest_resolved),
+      .s_dest_halted        (s_dest_halted),
+      .m_cut_valid          (m_cut_valid),
+      .m_cut_ready          (m_cut_ready),
+      .m_cut_dest           (m_cut_dest),
+      .s_cut_done_valid     (s_cut_done_valid),
+      .s_cut_done_ok        (s_cut_done_ok),
+      .s_cut_done_dest      (s_cut_done_dest),
+      .s_cut_done_length    (s_cut_done_length),
+      .s_queue_credit_valid (s_queue_credit_valid),
+      .s_queue_credit_words (s_queue_credit_words),
+      .s_retx_sent_valid    (s_retx_sent_valid),
+      .s_retx_sent_dest     (s_retx_sent_dest),
+      .s_retx_sent_length   (s_retx_sent_length),
+      .s_pop_valid          (s_pop_valid),
+      .s_pop_dest           (s_pop_dest),
+      .s_pop_length         (s_pop_length),
+      .s_tick               (s_tick),
+      .s_refill_valid       (s_refill_valid),
+      .s_refill_dest        (s_refill_dest),
+      .m_dest_cut_busy      (m_dest_cut_busy),
+      .m_dest_pop_allow     (m_dest_pop_allow)
+  );
+
+  always #5 clk = !clk;
+
+  `include "sched_cycle_model.svh"
+
+  assign pop_gate = m_dest_pop_allow;
