@@ -55,7 +55,21 @@ module bru_pkt_builder_chk (
     input logic         slice_out_data,
     input logic [ 31:0] m_dest_queued,
     input logic [  4:0] job_dest_next,
-    input logic [  4:0] slice_out_dest
+    input logic [  4:0] slice_out_dest,
+    // frame choice
+    input logic         choice_issue,
+    input logic         choice_issue_retx,
+    input logic         choice_withdraw,
+    input logic         choice_launch,
+    input logic         choice_valid,
+    input logic         choice_lookup,
+    input logic         choice_ready,
+    input logic         choice_retx,
+    input logic         choice_sums_valid,
+    input logic         choice_new_head_chosen,
+    input logic         retx_desc_valid,
+    input logic         retx_credit,
+    input logic         charge_valid
 );
 
   // RESET
@@ -249,6 +263,40 @@ module bru_pkt_builder_chk (
   assert property (@(posedge clk) disable iff (rst)
     s_new_data_valid && s_new_data_ready |-> !last_in)
   else $error("bru_pkt_builder_chk: word after last before the descriptor");
+
+  // FRAME CHOICE
+  // A new frame is popped from its queue only when it is launched, and it is the frame chosen.
+  // Until then it may be withdrawn, only for a retransmission with share credit and only once
+  // its sums are in, and that retransmission is issued in the next cycle.
+  a_withdraw_new_only :
+  assert property (@(posedge clk) disable iff (rst)
+    choice_withdraw |-> choice_valid && choice_ready && !choice_retx && !choice_launch)
+  else $error("bru_pkt_builder_chk: withdrawn choice was not a waiting new frame");
+
+  a_withdraw_for_credit :
+  assert property (@(posedge clk) disable iff (rst)
+    choice_withdraw |-> retx_desc_valid && retx_credit)
+  else $error("bru_pkt_builder_chk: new frame withdrawn without a retransmission with credit");
+
+  a_withdraw_then_retx :
+  assert property (@(posedge clk) disable iff (rst)
+    choice_withdraw |=> choice_issue && choice_issue_retx)
+  else $error("bru_pkt_builder_chk: no retransmission issued after a withdraw");
+
+  a_new_pop_at_launch :
+  assert property (@(posedge clk) disable iff (rst)
+    new_desc_pop |-> choice_launch && !choice_retx && choice_new_head_chosen)
+  else $error("bru_pkt_builder_chk: new descriptor popped other than the one launched");
+
+  a_sums_for_choice :
+  assert property (@(posedge clk) disable iff (rst)
+    (choice_lookup || choice_sums_valid) |-> choice_valid && !choice_ready)
+  else $error("bru_pkt_builder_chk: header lookup or sum outside its own choice");
+
+  a_charge_retx_issue :
+  assert property (@(posedge clk) disable iff (rst)
+    charge_valid |-> choice_issue && choice_issue_retx)
+  else $error("bru_pkt_builder_chk: share charged without a retransmission issued");
 
   // DISCARD DRAIN
   // Drained words follow those of the retransmission in progress, and the next

@@ -239,11 +239,19 @@ module bru_pkt_builder_header (
 
   // FRAME CHOICE
   // Retransmissions go first while the share bucket has credit, new frames otherwise. The
-  // section before insertion holds one frame, so a choice is made once per frame.
+  // section before insertion holds one frame. A new frame is read from the head of its queue at
+  // issue and popped only at launch, so until then it can be withdrawn for a retransmission
+  // with credit, which is issued in the next cycle. The withdraw waits for the static sums, so
+  // no lookup or sum of the withdrawn choice is still in flight.
   reg chosen_valid_reg;
+  reg chosen_ready_reg;
+  reg chosen_retx_reg;
+  wire launch;
   wire take_retx = s_retx_desc_valid && (s_retx_credit || !new_valid);
   wire take_new = new_valid && !take_retx;
   wire issue = !rst && !chosen_valid_reg && (take_retx || take_new);
+  wire withdraw = !rst && chosen_ready_reg && !chosen_retx_reg && !launch && s_retx_desc_valid &&
+      s_retx_credit;
   wire [DESC_W-1:0] desc = take_retx ? pack(s_retx_desc) : new_desc;
 
   wire [BRU_SEQ_W-1:0] desc_seq;
@@ -269,7 +277,7 @@ module bru_pkt_builder_header (
   wire [BRU_LEN_W-1:0] word_round = desc_length + WORD_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign new_ready = issue && take_new;
+  assign new_ready = launch && !chosen_retx_reg;
   assign s_retx_desc_ready = issue && take_retx;
   assign m_charge_valid = issue && take_retx && s_retx_credit;
   assign m_charge_length = desc_length;
@@ -412,8 +420,6 @@ module bru_pkt_builder_header (
 
   // BEFORE INSERTION
   reg chosen_lookup_reg;
-  reg chosen_ready_reg;
-  reg chosen_retx_reg;
   reg [BRU_SEQ_W-1:0] chosen_seq_reg;
   reg [BRU_EPOCH_W-1:0] chosen_epoch_reg;
   reg [BRU_EPOCH_W-1:0] chosen_send_epoch_reg;  // the destination's epoch at issue
@@ -438,7 +444,6 @@ module bru_pkt_builder_header (
   reg [UDP_PORT_W-1:0] chosen_udp_reg;
   reg [MAC_ADDRESS_W-1:0] chosen_mac_reg;
   reg chosen_stale_reg;
-  wire launch;
   wire static_udp_valid;
   wire static_ip_valid;
   wire [FIELD_W-1:0] static_udp_sum;
@@ -469,13 +474,13 @@ module bru_pkt_builder_header (
     end else begin
       if (issue) begin
         chosen_valid_reg <= 1'b1;
-      end else if (launch) begin
+      end else if (launch || withdraw) begin
         chosen_valid_reg <= 1'b0;
       end
       chosen_lookup_reg <= issue;
       if (static_udp_valid && static_ip_valid) begin
         chosen_ready_reg <= 1'b1;
-      end else if (launch) begin
+      end else if (launch || withdraw) begin
         chosen_ready_reg <= 1'b0;
       end
     end

@@ -17,6 +17,21 @@ module tb_builder;
   localparam int CONTROL_BYTES = 60;
   localparam int CONTROL_OVERTAKE = 2;  // data frames that may start after a control frame is in
   localparam int WAIT_BOUND = 16;  // cycles from a whole frame in the builder to its first beat
+  // A 10 Gb/s MAC takes a beat in 10,000 of every 34,112 cycles (64 bits at 533 MHz).
+  localparam int MAC_10G_STEP = 10_000;
+  localparam int MAC_10G_PERIOD = 64 * CYCLES_PER_US;
+  // RETRANSMIT LATENCY
+  // A 1,400-byte frame is 1,474 bytes or 185 beats at the MAC. A frame is launched into
+  // insertion when the frame ahead has 10 beats left to hand over, and the builder's output
+  // register holds two more, so a resend offered while the frame on the wire has more than 12
+  // beats left must follow that frame directly. Otherwise it may also follow the frame already
+  // launched. At the 10 Gb/s duty, k beats take at most ceil(k * 34,112 / 10,000) cycles, so the
+  // resend's first beat comes at most 4 cycles (1 beat) after the end of the frame on the wire,
+  // or 635 cycles (186 beats) after it when a frame was launched.
+  localparam int LATENCY_FRAME_BEATS = 185;
+  localparam int LATENCY_COMMIT_BEATS = 12;
+  localparam int LATENCY_DIRECT_CYCLES = 4;
+  localparam int LATENCY_FOLLOW_CYCLES = 635;
 
   typedef struct {
     longint cycle;
@@ -247,6 +262,9 @@ module tb_builder;
   int arm_ready_percent = 100;
   int new_gap_percent = 0;
   int retx_gap_percent = 0;
+  int retx_desc_gap_percent = 0;  // descriptor only, its words wait in the queue
+  bit mac_10g = 0;  // MAC ready at the 10 Gb/s duty instead of mac_ready_percent
+  int mac_phase = 0;
   int ctl_gap_percent = 0;
   bit credit_mode = 1;
   int time_period = 7;
@@ -313,6 +331,17 @@ module tb_builder;
   int max_overtake = 0;
   int pcap_status;
   int first_cycle_checks = 0;
+  int withdraws = 0;
+
+  // Resend probe: the cycle a retransmission is first offered, the beats of the frame on the
+  // wire not yet taken then, that frame's last beat and the resend's first beat
+  bit probe_armed = 0;
+  bit probe_wait_end = 0;
+  longint probe_offer;
+  int probe_left;
+  bit probe_credit;
+  longint probe_end;
+  longint retx_start_last = -1;
 
   // TIME AND WINDOW HISTORY
   // A value driven at edge n is first sampled by the design at edge n + 1.
@@ -685,8 +714,12 @@ module tb_builder;
       if (retx) share_retx_bytes += f.length + WIRE_OVERHEAD;
       else share_new_bytes += f.length + WIRE_OVERHEAD;
     end
-    if (retx) frames_retx++;
-    else frames_new++;
+    if (retx) begin
+      frames_retx++;
+      retx_start_last = start;
+    end else begin
+      frames_new++;
+    end
   endtask
 
   task automatic finish_frame(longint finish);
@@ -699,6 +732,7 @@ module tb_builder;
   // OBSERVE
   // Handshakes and pulses of the cycle that ends at this edge.
   task automatic observe();
+    bit frame_end_now;
     // queued frames per destination, as counted up to the previous edge
     if (!rst) begin
       queued_checks++;
@@ -764,12 +798,34 @@ module tb_builder;
     end
     if (measure_rate && rate_first >= 0 && !m_mac_tx_tvalid && oldest_waiting() <= cycle - WAIT_BOUND)
       builder_idle++;
+    frame_end_now = 0;
     if (m_mac_tx_tvalid && m_mac_tx_tready) begin
       if (measure_rate) rate_beats++;
       if (rx_bytes.size() == 0) rx_start = cycle;
       for (int i = 0; i < 8; i++) if (m_mac_tx_tkeep[i]) rx_bytes.push_back(m_mac_tx_tdata[8*i+:8]);
-      if (m_mac_tx_tlast) finish_frame(cycle);
+      if (m_mac_tx_tlast) begin
+        finish_frame(cycle);
+        frame_end_now = 1;
+      end
     end
+
+    // resend probe, after this cycle's beat
+    if (probe_armed && s_retx_desc_valid) begin
+      probe_armed  = 0;
+      probe_offer  = cycle;
+      probe_credit = dut.retx_credit;
+      if (frame_end_now) begin
+        probe_left = 0;
+        probe_end  = cycle;
+      end else begin
+        probe_left = LATENCY_FRAME_BEATS - rx_bytes.size() / 8;
+        probe_wait_end = 1;
+      end
+    end else if (probe_wait_end && frame_end_now) begin
+      probe_end = cycle;
+      probe_wait_end = 0;
+    end
+    if (!rst && dut.headers.withdraw) withdraws++;
 
     // arms
     if (m_arm_valid && m_arm_ready) begin
@@ -929,7 +985,8 @@ module tb_builder;
         end
       end
       if (retx_desc_queue.size() > 0) begin
-        retx_desc_valid = retx_desc_held || !chance(retx_gap_percent);
+        retx_desc_valid = retx_desc_held ||
+            (!chance(retx_gap_percent) && !chance(retx_desc_gap_percent));
         retx_desc = retx_desc_queue[0].meta();
       end
       if (retx_word_queue.size() > 0) begin
@@ -973,7 +1030,13 @@ module tb_builder;
     s_ctl_tdata <= ctl_data;
     s_ctl_tkeep <= ctl_keep;
     s_ctl_tlast <= ctl_last;
-    m_mac_tx_tready <= chance(mac_ready_percent);
+    if (mac_10g) begin
+      mac_phase += MAC_10G_STEP;
+      m_mac_tx_tready <= mac_phase >= MAC_10G_PERIOD;
+      if (mac_phase >= MAC_10G_PERIOD) mac_phase -= MAC_10G_PERIOD;
+    end else begin
+      m_mac_tx_tready <= chance(mac_ready_percent);
+    end
     m_arm_ready <= chance(arm_ready_percent);
   endtask
 
@@ -1122,7 +1185,9 @@ module tb_builder;
     arm_ready_percent = 100;
     new_gap_percent = 0;
     retx_gap_percent = 0;
+    retx_desc_gap_percent = 0;
     ctl_gap_percent = 0;
+    mac_10g = 0;
     credit_mode = 1;
     time_period = 7;
     base_change_per_mille = 0;
@@ -1132,12 +1197,16 @@ module tb_builder;
   endtask
 
   // Sends back-to-back traffic with the MAC always ready and counts idle cycles on the wire.
-  task automatic rate_case(string name, int mode, bit every_cycle);
+  // With a descriptor gap the retransmissions are offered at random cycles, so many come while
+  // a new frame is chosen and make it yield.
+  task automatic rate_case(string name, int mode, bit every_cycle, int desc_gap = 0);
     real ratio;
+    int  withdraws_before = withdraws;
     phase = name;
     calm();
     rate_phase = 1;
     cfg_port_retx_share = 8'd64;
+    retx_desc_gap_percent = desc_gap;
     mac_ready_percent = 0;
     queue_new(150, mode);
     queue_retx(40, mode);
@@ -1164,6 +1233,10 @@ module tb_builder;
         name, rate_beats, rate_last - rate_first + 1, ratio, builder_idle);
     $display("INFO %s: arm taken %0d to %0d cycles before the first beat", name, arm_lead_min,
              arm_lead_max);
+    $display("INFO %s: %0d chosen new frames yielded to a retransmission", name,
+             withdraws - withdraws_before);
+    if (desc_gap > 0 && withdraws == withdraws_before)
+      fail("no chosen new frame yielded to a retransmission");
     if (every_cycle && rate_beats != rate_last - rate_first + 1)
       fail($sformatf(
            "%0d idle cycles with the MAC always ready", rate_last - rate_first + 1 - rate_beats));
@@ -1231,6 +1304,77 @@ module tb_builder;
            "retransmitted %0.0f wire bytes against %0.0f +- %0.0f", measured, expected, tolerance));
     gen_new.delete();
     drain();
+  endtask
+
+  // RETRANSMIT LATENCY
+  // New 1,400-byte frames are backlogged on a port taking beats at the 10 Gb/s duty, and one
+  // resend at a time is offered with the share bucket full, at many points of the frame on the
+  // wire. The resend must start right after that frame, or after one more frame when the next
+  // one was already launched (bounds at the top of this file).
+  task automatic latency_case();
+    int targets[$];
+    int direct = 0, follow = 0;
+    longint direct_max = 0, follow_max = 0;
+    phase = "retransmit latency at 10G";
+    calm();
+    rate_phase = 1;
+    mac_10g = 1;
+    time_period = CYCLES_PER_US;
+    cfg_port_rate_25g = 0;
+    cfg_port_retx_share = 8'd255;
+    for (int left = 0; left <= 20; left++) targets.push_back(left);
+    for (int left = 24; left < LATENCY_FRAME_BEATS; left += 8) targets.push_back(left);
+    queue_new(16, 2);
+    foreach (targets[t]) begin
+      int taken = LATENCY_FRAME_BEATS - targets[t];
+      longint first_beat;
+      int retx_before = frames_retx;
+      while (gen_new.size() < 8) queue_new(8, 2);
+      // the resend goes when the frame on the wire has about targets[t] beats left
+      if (taken >= LATENCY_FRAME_BEATS) begin
+        while (rx_bytes.size() < 8 * (LATENCY_FRAME_BEATS - 1)) @(posedge clk);
+        while (rx_bytes.size() != 0) @(posedge clk);
+      end else begin
+        while (rx_bytes.size() == 0 || rx_bytes.size() > 8 * taken) @(posedge clk);
+        while (rx_bytes.size() != 0 && rx_bytes.size() < 8 * taken) @(posedge clk);
+      end
+      wait_cycles(rand_range(0, 3));
+      queue_retx(1, 2);
+      probe_armed = 1;
+      while (frames_retx == retx_before) @(posedge clk);
+      first_beat = retx_start_last;
+      if (!probe_credit) fail($sformatf("resend %0d offered without share credit", t));
+      if (probe_left > LATENCY_COMMIT_BEATS) begin
+        direct++;
+        if (first_beat - probe_end > direct_max) direct_max = first_beat - probe_end;
+        if (first_beat > probe_end + LATENCY_DIRECT_CYCLES)
+          fail($sformatf(
+               "resend offered with %0d beats left started %0d cycles after that frame, bound %0d",
+               probe_left,
+               first_beat - probe_end,
+               LATENCY_DIRECT_CYCLES
+               ));
+      end else begin
+        follow++;
+        if (first_beat - probe_end > follow_max) follow_max = first_beat - probe_end;
+        if (first_beat > probe_end + LATENCY_FOLLOW_CYCLES)
+          fail($sformatf(
+               "resend offered with %0d beats left started %0d cycles after that frame, bound %0d",
+               probe_left,
+               first_beat - probe_end,
+               LATENCY_FOLLOW_CYCLES
+               ));
+      end
+    end
+    drain();
+    $display(
+        "INFO %s: %0d resends offered with over %0d beats left started at most %0d cycles after the frame on the wire (bound %0d), %0d others at most %0d (bound %0d)",
+        phase, direct, LATENCY_COMMIT_BEATS, direct_max, LATENCY_DIRECT_CYCLES, follow, follow_max,
+        LATENCY_FOLLOW_CYCLES);
+    if (direct == 0 || follow == 0) fail("resends not offered on both sides of the launch point");
+    rate_phase = 0;
+    cfg_port_rate_25g = 1'b1;
+    cfg_port_retx_share = 8'd64;
   endtask
 
   // ADDRESS HELPERS
@@ -1575,8 +1719,10 @@ module tb_builder;
     // With frames up to the maximum a frame may wait for the credit of the one ahead of it, so
     // only idle cycles while a frame was waiting in the builder count.
     rate_case("rate with maximum frames", 3, 0);
+    rate_case("rate with resends offered at random", 1, 1, 97);
 
     discard_case();
+    latency_case();
 
     share_case(64, 1, 100);
     share_case(128, 0, 100);
