@@ -732,6 +732,19 @@ pseudo-header and the header fields, so a frame sent to a standby still gets
 a correct checksum. Header words are prepared while the previous frame's
 payload leaves, so frames go out back to back at 64 bits per cycle.
 
+The next frame is chosen (issued) in the cycle after the previous one is
+launched into header insertion, and its address lookups and static sums start
+then. It is launched in turn when the frame on the wire has 10 beats left to
+hand to the MAC. A retransmission leaves its queue at issue. A new frame's
+descriptor is only read at issue and leaves its queue at launch, and until
+then the chosen new frame yields to a retransmission offered with share
+credit, which is issued in the next cycle. A resend therefore waits for at
+most the frame on the wire and a frame already launched (``make
+test-builder``, retransmit latency phase). The 10 beats cover insertion and
+the four cycles from a withdrawn choice to the retransmission's sums, so a
+withdraw never idles the wire. New frames keep their queue order, and they
+cannot starve because a retransmission wins only while the bucket has credit.
+
 Every frame, first copy or retransmission, carries the destination's epoch
 at the frame's issue and goes to the address of that epoch's entry. The
 builder reads the epoch and the entry in the same cycle (issue), when it

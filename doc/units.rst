@@ -953,8 +953,9 @@ port is one per destination. A frame reads the destination's epoch and the
 entry of the epoch's low bit in one cycle (issue), and its IP header, UDP
 checksum, Ethernet destination and transport epoch all come from that read.
 Base and time are read later, when the frame is launched into insertion. A
-retransmission whose descriptor epoch differs from the epoch at issue is
-discarded. The timing seen at the ports:
+new frame that yields to a retransmission before its launch is issued again
+later, and its last issue counts. A retransmission whose descriptor epoch
+differs from the epoch at issue is discarded. The timing seen at the ports:
 
 - a row write is used by frames issued from the second cycle after it;
 - a MAC update is compared with the entries as left by the row writes up to
