@@ -1,4 +1,5 @@
-// Parameters, ports, clock and surroundings shared by the scheduler testbenches.
+// Common part of the scheduler testbenches.
+// The including testbench declares TEST_NAME and WATCHDOG_CYCLES first.
 
   // PARAMETERS
   localparam int PORT = 1;
@@ -51,9 +52,14 @@
   logic [   NUM_DESTS-1:0] m_dest_cut_busy;
   logic [   NUM_DESTS-1:0] m_dest_pop_allow;
 
+  always #5 clk = !clk;
+
+  // SURROUNDINGS
+  `include "sched_cycle_model.svh"
+
   // UNIT UNDER TEST
-  // A testbench that defines SCHED_TB_RULE_MODEL runs the cycle model of the excess rule in
-  // place of the RTL.
+  // A testbench that defines SCHED_TB_RULE_MODEL runs sched_rule_model, the model of the
+  // excess rule, in place of the RTL.
 `ifdef SCHED_TB_RULE_MODEL
   sched_rule_model #(
 `else
@@ -103,8 +109,50 @@
       .m_dest_pop_allow     (m_dest_pop_allow)
   );
 
-  always #5 clk = !clk;
-
-  `include "sched_cycle_model.svh"
-
   assign pop_gate = m_dest_pop_allow;
+
+  // WATCHDOG
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST %s FAIL watchdog after %0d cycles", TEST_NAME, WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  // START AND VERDICT
+  // The seed goes to the generator of the calling thread, which draws the streams.
+  task automatic start_test();
+    int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      streams[dest] = new();
+      frames_ok[dest] = 0;
+      retx_bytes[dest] = 0;
+    end
+    retx_total = 0;
+    reset_models();
+    quiet_all();
+    cfg_dest_we = 1'b0;
+    cfg_port_rate_25g = 1'b1;
+    m_cut_ready = 1'b0;
+    s_cut_done_valid = 1'b0;
+    s_queue_credit_valid = 1'b0;
+    s_retx_sent_valid = 1'b0;
+    s_tick = 1'b0;
+    s_dest_ready = '0;
+    s_dest_window_room = '0;
+    s_dest_quota_room = '0;
+    s_dest_resolved = '0;
+    s_dest_halted = '0;
+    while (rst) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic finish_test();
+    if (failures.size() == 0) begin
+      $display("TEST %s PASS", TEST_NAME);
+    end else begin
+      $display("TEST %s FAIL %s (%0d errors)", TEST_NAME, failures[0], failures.size());
+    end
+    $finish;
+  endtask

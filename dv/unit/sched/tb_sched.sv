@@ -3,10 +3,12 @@
 
 module tb_sched;
 
+  localparam string TEST_NAME = "sched";
+  localparam int WATCHDOG_CYCLES = 12_000_000;
+
   `include "sched_tb_common.svh"
 
   localparam real PACE_TOLERANCE = 0.01;
-  localparam int WATCHDOG_CYCLES = 12_000_000;
 
   `include "sched_bucket_model.svh"
 
@@ -735,42 +737,11 @@ module tb_sched;
     drain(100_000);
   endtask
 
-  // WATCHDOG
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("TEST sched FAIL watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
-  end
-
   // MAIN
   initial begin
-    int unsigned seed = 1;
     int fair_a[8] = '{20000, 60000, 60000, 60000, 60000, 60000, 60000, 60000};
     int fair_b[8] = '{8000, 16000, 32000, 64000, 64000, 64000, 64000, 64000};
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    for (int dest = 0; dest < NUM_DESTS; dest++) begin
-      streams[dest] = new();
-      frames_ok[dest] = 0;
-      retx_bytes[dest] = 0;
-    end
-    retx_total = 0;
-    reset_models();
-    quiet_all();
-    cfg_dest_we = 1'b0;
-    cfg_port_rate_25g = 1'b1;
-    m_cut_ready = 1'b0;
-    s_cut_done_valid = 1'b0;
-    s_queue_credit_valid = 1'b0;
-    s_retx_sent_valid = 1'b0;
-    s_tick = 1'b0;
-    s_dest_ready = '0;
-    s_dest_window_room = '0;
-    s_dest_quota_room = '0;
-    s_dest_resolved = '0;
-    s_dest_halted = '0;
-    while (rst) @(posedge clk);
-    repeat (4) @(posedge clk);
+    start_test();
 
     weighted_phase(0, "weights 3:1:1:1:1:1:1:1 at 25 Gb/s", 1'b1, fair_a, 1000);
     weighted_phase(1, "weights 8:4:2:1:1:1:1:1 at 10 Gb/s", 1'b0, fair_b, 600);
@@ -796,12 +767,7 @@ module tb_sched;
     if (allow_checks_high == 0 || allow_checks_low == 0) fail("pop allow never checked");
     if (busy_checks == 0) fail("cut busy never checked");
     if (summary_overlaps == 0) fail("no grant overlapped a cut in flight");
-    if (failures.size() == 0) begin
-      $display("TEST sched PASS");
-    end else begin
-      $display("TEST sched FAIL %s (%0d errors)", failures[0], failures.size());
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,17 +1,3 @@
 +incdir+dv/unit/sched
-rtl/lib/bru_fifo.v
-rtl/lib/bru_ram_1r1w.v
-rtl/lib/bru_rr_arbiter.v
-rtl/lib/bru_dest_count.v
-rtl/sched/bru_egress_sched_tags.v
-rtl/sched/bru_egress_sched_search.v
-rtl/sched/bru_egress_sched_charge.v
-rtl/sched/bru_egress_sched_vtime.v
-rtl/sched/bru_egress_sched_intake.v
-rtl/sched/bru_egress_sched_pace.v
-rtl/sched/bru_egress_sched.v
-dv/checkers/bru_fifo_chk.sv
-dv/checkers/bru_fifo_bind.sv
-dv/checkers/bru_egress_sched_chk.sv
-dv/checkers/bru_egress_sched_bind.sv
+-f dv/unit/sched/sched_design.f
 dv/unit/sched_fairness/tb_sched_fairness.sv

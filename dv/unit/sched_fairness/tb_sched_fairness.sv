@@ -3,11 +3,13 @@
 
 module tb_sched_fairness;
 
+  localparam string TEST_NAME = "sched_fairness";
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+
   `include "sched_tb_common.svh"
 
   localparam int WINDOW = 64;
   localparam real PACE_TOLERANCE = 0.01;
-  localparam int WATCHDOG_CYCLES = 3_000_000;
 
   // LOSS MONITOR AND RETRANSMIT RATE
   // The effective intake rate is the row's rate, and no retransmit limit is set.
@@ -109,42 +111,11 @@ module tb_sched_fairness;
     worst_under[which] = int'(check.worst_under);
   endtask
 
-  // WATCHDOG
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("TEST sched_fairness FAIL watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
-  end
-
   // MAIN
   initial begin
-    int unsigned seed = 1;
     int fair_a[8] = '{20000, 60000, 60000, 60000, 60000, 60000, 60000, 60000};
     int fair_b[8] = '{8000, 16000, 32000, 64000, 64000, 64000, 64000, 64000};
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    for (int dest = 0; dest < NUM_DESTS; dest++) begin
-      streams[dest] = new();
-      frames_ok[dest] = 0;
-      retx_bytes[dest] = 0;
-    end
-    retx_total = 0;
-    reset_models();
-    quiet_all();
-    cfg_dest_we = 1'b0;
-    cfg_port_rate_25g = 1'b1;
-    m_cut_ready = 1'b0;
-    s_cut_done_valid = 1'b0;
-    s_queue_credit_valid = 1'b0;
-    s_retx_sent_valid = 1'b0;
-    s_tick = 1'b0;
-    s_dest_ready = '0;
-    s_dest_window_room = '0;
-    s_dest_quota_room = '0;
-    s_dest_resolved = '0;
-    s_dest_halted = '0;
-    while (rst) @(posedge clk);
-    repeat (4) @(posedge clk);
+    start_test();
 
     fairness_phase(0, "fairness 3:1:1:1:1:1:1:1 at 25 Gb/s", 1'b1, fair_a, 1000);
     fairness_phase(1, "fairness 8:4:2:1:1:1:1:1 at 10 Gb/s", 1'b0, fair_b, 600);
@@ -154,12 +125,7 @@ module tb_sched_fairness;
         worst_over[0], worst_under[0], worst_over[1], worst_under[1], MIX_FRAME);
     $display("ineligible grants %0d, grants without credit %0d, second cuts %0d",
              ineligible_grants, credit_violations, double_cuts);
-    if (failures.size() == 0) begin
-      $display("TEST sched_fairness PASS");
-    end else begin
-      $display("TEST sched_fairness FAIL %s (%0d errors)", failures[0], failures.size());
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

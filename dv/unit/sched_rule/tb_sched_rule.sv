@@ -3,12 +3,14 @@
 
 module tb_sched_rule;
 
+  localparam string TEST_NAME = "sched_rule";
+  localparam int WATCHDOG_CYCLES = 12_000_000;
+
   `define SCHED_TB_RULE_MODEL
   `include "sched_tb_common.svh"
 
   localparam int MIN_FRAME = 64 + OVERHEAD;
   localparam int WINDOW = 64;
-  localparam int WATCHDOG_CYCLES = 12_000_000;
   localparam int LIGHT = 60000;  // INV_WEIGHT of weight 1
   localparam int CASES = 12;
 
@@ -329,45 +331,14 @@ module tb_sched_rule;
     fixed_length = -1;
   endtask
 
-  // WATCHDOG
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("TEST sched_rule FAIL watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
-  end
-
   // MAIN
   initial begin
-    int unsigned seed = 1;
     int fair_a[$] = '{20000, 60000, 60000, 60000, 60000, 60000, 60000, 60000};
     int fair_b[$] = '{8000, 16000, 32000, 64000, 64000, 64000, 64000, 64000};
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    for (int dest = 0; dest < NUM_DESTS; dest++) begin
-      streams[dest] = new();
-      frames_ok[dest] = 0;
-      retx_bytes[dest] = 0;
-      retx_rate_row[dest] = RATE_25G;
-    end
-    retx_total = 0;
+    foreach (retx_rate_row[dest]) retx_rate_row[dest] = RATE_25G;
     use_pop_gate = 1'b1;
     single_pop = 1'b1;
-    reset_models();
-    quiet_all();
-    cfg_dest_we = 1'b0;
-    cfg_port_rate_25g = 1'b1;
-    m_cut_ready = 1'b0;
-    s_cut_done_valid = 1'b0;
-    s_queue_credit_valid = 1'b0;
-    s_retx_sent_valid = 1'b0;
-    s_tick = 1'b0;
-    s_dest_ready = '0;
-    s_dest_window_room = '0;
-    s_dest_quota_room = '0;
-    s_dest_resolved = '0;
-    s_dest_halted = '0;
-    while (rst) @(posedge clk);
-    repeat (4) @(posedge clk);
+    start_test();
 
     steady_case("weights 3:1:1:1:1:1:1:1 at 25 Gb/s", 1, 1'b1, fair_a, 1000);
     steady_case("weights 8:4:2:1:1:1:1:1 at 25 Gb/s", 2, 1'b1, fair_b, 1000);
@@ -392,12 +363,7 @@ module tb_sched_rule;
                results[index].over, results[index].under, results[index].bound,
                results[index].checked ? "yes" : "no, reported");
     end
-    if (failures.size() == 0) begin
-      $display("TEST sched_rule PASS");
-    end else begin
-      $display("TEST sched_rule FAIL %s (%0d errors)", failures[0], failures.size());
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule
