@@ -1,28 +1,4 @@
-// Directed cases of the window tracker test, included in tb_window.
-
-// Measures how close, in issue cycles, a pop and an expiry of the watched due group came in
-// the pipeline. This only shows that the stimulus made them meet; the checks use the model.
-int watched_group = -1;
-longint last_group_expire = -100;
-longint last_group_pop = -100;
-longint closest_distance = 100;
-
-always @(posedge clk) begin
-  if (!rst && dut.pipe.r0_valid && watched_group >= 0) begin
-    int group;
-    group = int'(dut.pipe.r0_op[dut.pipe.OP_GROUP_LSB+:8]);
-    if (group == watched_group && dut.pipe.r0_op[dut.pipe.OP_KIND_LSB+dut.pipe.KIND_EXPIRE]) begin
-      if (cycle - last_group_pop < closest_distance) closest_distance = cycle - last_group_pop;
-      last_group_expire = cycle;
-    end
-    if (group == watched_group && dut.pipe.r0_op[dut.pipe.OP_KIND_LSB+dut.pipe.KIND_POP]) begin
-      if (cycle - last_group_expire < closest_distance)
-        closest_distance = cycle - last_group_expire;
-      last_group_pop = cycle;
-    end
-  end
-end
-
+// Directed cases of the window tracker test, methods of its test class.
 function automatic int reads_of(int d, int from);
   int n = 0;
   for (int i = from; i < read_log.size(); i++) if (read_log[i].dest == d) n++;

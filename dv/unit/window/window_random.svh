@@ -1,73 +1,10 @@
-// Random traffic phase of the window tracker test, included in tb_window.
+// Random traffic phase of the window tracker test, methods of its test class.
 //
 // Every input is applied to the model when it is taken. Acks and expiries are applied by the
 // tracker in the order they were taken, so they may touch the same frame freely. No-copy
 // marks, replays and session ends are kept clear of pending acks and expiries on the same
 // frame or destination, because their order against those is free. Pop holds come and go at
 // random.
-
-localparam int RANDOM_FIRST_DEST = 8;
-localparam int RANDOM_DESTS = 8;
-
-bit traffic_on = 0;
-bit traffic_pause = 0;
-int running = 0;
-bit restarting[NUM_DESTS];
-logic [31:0] last_ack_cum[NUM_DESTS];
-logic [31:0] last_ack_trigger[NUM_DESTS];
-logic [63:0] last_ack_bitmap[NUM_DESTS];
-bit last_ack_valid[NUM_DESTS];
-record_note_t nocopy_marked[$];
-
-// COVERAGE COUNTS
-// Counted from the outputs and, for the pipeline paths, from internal strobes; printed only.
-int covered_dead = 0;
-int covered_replays = 0;
-int covered_restarts = 0;
-int covered_nocopies = 0;
-int covered_continuations = 0;
-int covered_redirects = 0;
-int covered_misses = 0;
-int covered_group_forwards = 0;
-int covered_word_forwards = 0;
-int covered_late_pops = 0;
-int covered_refused = 0;
-int covered_halts = 0;
-int covered_drains = 0;
-int covered_held_pops = 0;
-logic [NUM_DESTS-1:0] halted_seen = '0;
-
-always @(posedge clk) begin
-  if (!rst && traffic_on) begin
-    if (m_dead_valid) covered_dead++;
-    for (int d = 0; d < NUM_DESTS; d++) if (m_dest_halted[d] && !halted_seen[d]) covered_halts++;
-    halted_seen = m_dest_halted;
-    if (hs_replay) covered_replays++;
-    if (hs_nocopy) covered_nocopies++;
-    if (dut.pipe.issue && dut.pipe.take_cont) covered_continuations++;
-    if (dut.pipe.pump_redirect_valid) covered_redirects++;
-    if (dut.pipe.pump_miss_valid) covered_misses++;
-    if (dut.pipe.r4_valid && dut.pipe.r4_due_from_write) covered_group_forwards++;
-    if (dut.pipe.r4_valid && (dut.pipe.r4_entry_from_write || dut.pipe.r4_entry_from_late))
-      covered_word_forwards++;
-    if (m_reserve_rsp_valid && !m_reserve_rsp_ok) covered_refused++;
-    if (dut.pipe.r4_valid && dut.pipe.r4_kind[dut.pipe.KIND_POP] &&
-        dut.dest_pop_hold[dut.pipe.r4_dest] && dut.hold_reg[dut.pipe.r4_dest])
-      covered_held_pops++;
-  end
-end
-
-// region base, log2 size, window limit and retry limit of each random destination
-int layout[RANDOM_DESTS][4] = '{
-    '{4096, 10, 300, 2},
-    '{5120, 9, 512, 3},
-    '{5632, 8, 256, 2},
-    '{5888, 7, 128, 1},
-    '{6016, 6, 64, 2},
-    '{6080, 6, 40, 3},
-    '{8192, 11, 600, 2},
-    '{6144, 10, 1024, 2}
-};
 
 function automatic bit usable(int d);
   return dst[d].enabled && dst[d].cleared && !dst[d].replay_hold && !restarting[d] && !rst &&
