@@ -118,6 +118,44 @@
     $finish;
   end
 
+  // WEIGHTED TRAFFIC
+  // The eight destinations of a phase are backlogged with unequal weights until they have
+  // taken target_frames frames between them, and then the traffic drains.
+  task automatic weighted_traffic(int which, string name, bit fast, int dests[8],
+                                  int inv_weights[8], int target_frames, output int counted);
+    int counted_start = 0;
+    int waited = 0;
+    phase = which + 1;
+    foreach (dests[index]) counted_start += frames_ok[dests[index]];
+    rate_25g = fast;
+    p_cut_ready = 70;
+    latency_low = 8;
+    latency_high = 60;
+    p_refuse = 20;
+    p_stall = 0;
+    for (int index = 0; index < 8; index++) begin
+      int dest = dests[index];
+      streams[dest] = new();
+      set_inputs(dest, 1'b1);
+      write_row(dest, 1'b1, PORT, inv_weights[index], FULL_INTAKE, FULL_INTAKE);
+    end
+    // Ready destinations elsewhere or disabled must never be granted.
+    write_row(3, 1'b1, OTHER_PORT, 4096, FULL_INTAKE, FULL_INTAKE);
+    set_inputs(3, 1'b1);
+    set_inputs(4, 1'b1);
+    wait_rows();
+    counted = 0;
+    while (counted < target_frames && waited < 4_000_000) begin
+      @(posedge clk);
+      waited++;
+      counted = -counted_start;
+      foreach (dests[index]) counted += frames_ok[dests[index]];
+    end
+    if (waited >= 4_000_000) fail($sformatf("%s: phase did not finish", name));
+    quiet_all();
+    drain(100_000);
+  endtask
+
   // START AND VERDICT
   // The seed goes to the generator of the calling thread, which draws the streams.
   task automatic start_test();

@@ -49,39 +49,10 @@ module tb_sched;
   task automatic weighted_phase(int which, string name, bit fast, int inv_weights[8],
                                 int target_frames);
     int dests[8] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    int counted_start = 0;
-    int counted = 0;
-    int waited = 0;
+    int counted;
     real rate;
     real expected;
-    phase = which + 1;
-    foreach (dests[index]) counted_start += frames_ok[dests[index]];
-    rate_25g = fast;
-    p_cut_ready = 70;
-    latency_low = 8;
-    latency_high = 60;
-    p_refuse = 20;
-    p_stall = 0;
-    for (int index = 0; index < 8; index++) begin
-      int dest = dests[index];
-      streams[dest] = new();
-      set_inputs(dest, 1'b1);
-      write_row(dest, 1'b1, PORT, inv_weights[index], FULL_INTAKE, FULL_INTAKE);
-    end
-    // Ready destinations elsewhere or disabled must never be granted.
-    write_row(3, 1'b1, OTHER_PORT, 4096, FULL_INTAKE, FULL_INTAKE);
-    set_inputs(3, 1'b1);
-    set_inputs(4, 1'b1);
-    wait_rows();
-    while (counted < target_frames && waited < 4_000_000) begin
-      @(posedge clk);
-      waited++;
-      counted = -counted_start;
-      foreach (dests[index]) counted += frames_ok[dests[index]];
-    end
-    if (waited >= 4_000_000) fail($sformatf("%s: phase did not finish", name));
-    quiet_all();
-    drain(100_000);
+    weighted_traffic(which, name, fast, dests, inv_weights, target_frames, counted);
     rate = phase_rate(phase, 20 * CLK_MHZ, 1'b0);
     expected = real'(fast ? RATE_25G : RATE_10G);
     $display("%s: %0d frames, granted %.1f wire bytes per us against %.0f (%.3f%%)", name, counted,

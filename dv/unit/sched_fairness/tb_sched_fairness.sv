@@ -47,41 +47,14 @@ module tb_sched_fairness;
     wf2q_reference reference = new();
     frame_t frames[$];
     frame_t reference_frames[$];
-    int counted_start = 0;
-    int counted = 0;
-    int waited = 0;
-    phase = which + 1;
-    foreach (dests[index]) counted_start += frames_ok[dests[index]];
-    rate_25g = fast;
-    p_cut_ready = 70;
-    latency_low = 8;
-    latency_high = 60;
-    p_refuse = 20;
-    p_stall = 0;
-    for (int index = 0; index < 8; index++) begin
-      int dest = dests[index];
-      streams[dest] = new();
-      set_inputs(dest, 1'b1);
-      write_row(dest, 1'b1, PORT, inv_weights[index], FULL_INTAKE, FULL_INTAKE);
-      check.set_weight(dest, inv_weights[index]);
-      reference_check.set_weight(dest, inv_weights[index]);
-      settled_check.set_weight(dest, inv_weights[index]);
-      reference.set_weight(dest, inv_weights[index]);
+    int counted;
+    foreach (dests[index]) begin
+      check.set_weight(dests[index], inv_weights[index]);
+      reference_check.set_weight(dests[index], inv_weights[index]);
+      settled_check.set_weight(dests[index], inv_weights[index]);
+      reference.set_weight(dests[index], inv_weights[index]);
     end
-    // Ready destinations elsewhere or disabled must never be granted.
-    write_row(3, 1'b1, OTHER_PORT, 4096, FULL_INTAKE, FULL_INTAKE);
-    set_inputs(3, 1'b1);
-    set_inputs(4, 1'b1);
-    wait_rows();
-    while (counted < target_frames && waited < 4_000_000) begin
-      @(posedge clk);
-      waited++;
-      counted = -counted_start;
-      foreach (dests[index]) counted += frames_ok[dests[index]];
-    end
-    if (waited >= 4_000_000) fail($sformatf("%s: phase did not finish", name));
-    quiet_all();
-    drain(100_000);
+    weighted_traffic(which, name, fast, dests, inv_weights, target_frames, counted);
     phase_frames(phase, frames);
     check.check(frames, WINDOW);
     foreach (frames[index]) reference.add(frames[index].dest, frames[index].wire_bytes);
