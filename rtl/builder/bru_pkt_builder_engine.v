@@ -77,10 +77,8 @@ module bru_pkt_builder_engine (
   localparam [KIND_W-1:0] KIND_DATA = 1'd0;
   localparam [KIND_W-1:0] KIND_CONTROL = 1'd1;
 
-  // A frame may be launched into insertion once the current one has this many beats left. That
-  // covers the four cycles of insertion and one of margin, plus the four cycles from a new frame
-  // withdrawn for a retransmission to the retransmission's header sums, so a withdraw before the
-  // launch never idles the wire.
+  // A frame is launched once the current one has this many beats left: four cycles of insertion,
+  // one of margin and four from a withdrawn new frame to the retransmission's header sums.
   localparam [BEATS_W-1:0] LAUNCH_BEATS = 10;
 
   localparam [HEADER_LEFT_W-1:0] HEADER_LEFT_FULL = HEADER_BEATS;
