@@ -11,5 +11,7 @@ rtl/sched/bru_egress_sched_pace.v
 rtl/sched/bru_egress_sched.v
 dv/checkers/bru_fifo_chk.sv
 dv/checkers/bru_fifo_bind.sv
+dv/checkers/bru_dest_count_chk.sv
+dv/checkers/bru_dest_count_bind.sv
 dv/checkers/bru_egress_sched_chk.sv
 dv/checkers/bru_egress_sched_bind.sv
