@@ -239,6 +239,16 @@ Shared library (rtl/lib)
   taken the word drops its valid until the other has taken it too, and
   ``s_ready`` is high in the cycle the last of the two takes it.
 
+``bru_dest_count #(NUM_DESTS, DEST_W, COUNT_W, INCREMENTS)``
+  One up/down counter per destination. ``s_increment_valid`` and
+  ``s_increment_dest`` carry ``INCREMENTS`` pulses a cycle, and
+  ``s_decrement_valid`` and ``s_decrement_dest`` one. ``m_nonzero`` is
+  registered with the counts, so a destination's bit rises in the cycle after
+  its first increment. A pulse for a destination of ``NUM_DESTS`` or above
+  changes no count. The caller sizes ``COUNT_W`` for its bound, and the checker
+  asserts that no count wraps. The scheduler counts its frames not yet
+  credited with it, and the builder its queued frames.
+
 bru_ingress (one per link)
 --------------------------
 
