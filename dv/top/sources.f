@@ -12,6 +12,7 @@ dv/checkers/bru_arp_chk.sv
 dv/checkers/bru_arp_table_chk.sv
 dv/checkers/bru_axis_slice_chk.sv
 dv/checkers/bru_ctrl_chk.sv
+dv/checkers/bru_dest_count_chk.sv
 dv/checkers/bru_egress_sched_chk.sv
 dv/checkers/bru_fifo_chk.sv
 dv/checkers/bru_ingress_chk.sv
@@ -32,6 +33,7 @@ dv/checkers/bru_arp_table_bind.sv
 dv/checkers/bru_axis_slice_bind.sv
 dv/checkers/bru_cover_bind.sv
 dv/checkers/bru_ctrl_bind.sv
+dv/checkers/bru_dest_count_bind.sv
 dv/checkers/bru_egress_sched_bind.sv
 dv/checkers/bru_fifo_bind.sv
 dv/checkers/bru_ingress_bind.sv
