@@ -593,8 +593,23 @@ node or bucket:
   order, so the lists apply arms and cancels of one slot in the order they
   were taken.
 
+An arm or cancel can take more than 30 cycles from its acceptance to its
+unlink when every lane and the cancel input are busy and a cascade takes every
+other list cycle. It waits behind the four other requesters and the four ops
+of the deadline pipeline, and each arm ahead holds the list stage for four
+cycles. The lists alone would therefore let the old timer fire with the
+operation accepted up to 33 cycles before the tick (``make
+test-timer_wheel``, race window phase, on the lists without the check below),
+against the 24 cycles of the interface rule. We close this in the wrapper: a
+popped expiry is not pushed into the output queue while an arm or cancel of
+its slot is in a lane, the cancel register or the deadline pipeline, because
+that operation replaces it. This takes nine 14-bit compares against registers
+in the pop cycle. Every operation accepted before the cycle of the pop then
+removes the old timer, and the race window phase sees no old timer fire at any
+offset from 40 cycles down to 0.
+
 An expiry already on ``m_expire_*`` stays there until it is taken. An arm
-does not remove an expiry that has already left the lists.
+does not remove an expiry that has already entered the output queue.
 
 After reset the bucket RAM is cleared over ``NUM_SLOTS`` cycles (31 µs),
 while every ready is low. A lane's ready is low only while it holds an arm

@@ -1381,7 +1381,9 @@ Parameters ``NUM_SLOTS`` (16,384), ``NUM_DESTS`` (32) and ``ARM_LANES`` (4).
 The lists live in ``bru_timer_wheel_lists``: four node RAMs (next, previous,
 bucket and payload) and the heads, tails and occupancy bits of 704 buckets in
 flops. The wrapper holds the arm lanes, the cancel register, the four-stage
-deadline pipeline, the destination rows and a four-entry output queue.
+deadline pipeline, the destination rows and a four-entry output queue. It
+drops an expiry popped while an arm or cancel of the same slot is still in
+the wrapper.
 
 .. list-table::
    :header-rows: 1

@@ -7,8 +7,12 @@ bind bru_timer_wheel bru_timer_wheel_chk #(
     .clk           (clk),
     .rst           (rst),
     .s_time_us     (s_time_us),
+    .s_arm_valid   (s_arm_valid),
     .s_arm_ready   (s_arm_ready),
+    .s_arm_slot    (s_arm_slot),
+    .s_cancel_valid(s_cancel_valid),
     .s_cancel_ready(s_cancel_ready),
+    .s_cancel_slot (s_cancel_slot),
     .m_expire_valid(m_expire_valid),
     .m_expire_ready(m_expire_ready),
     .m_expire_slot (m_expire_slot),
@@ -31,5 +35,5 @@ bind bru_timer_wheel bru_timer_wheel_chk #(
     .pending_valid (lists.pending_valid_reg),
     .occupied      (lists.occupied_reg),
     .queue_count   (queue_count_reg),
-    .queue_push    (pop_valid)
+    .queue_push    (queue_push)
 );

@@ -4,35 +4,39 @@ module bru_timer_wheel_chk #(
     parameter int ARM_LANES = 4,
     parameter int BUCKETS   = 704
 ) (
-    input logic                 clk,
-    input logic                 rst,
-    input logic [         31:0] s_time_us,
-    input logic [ARM_LANES-1:0] s_arm_ready,
-    input logic                 s_cancel_ready,
-    input logic                 m_expire_valid,
-    input logic                 m_expire_ready,
-    input logic [         13:0] m_expire_slot,
-    input logic [          4:0] m_expire_dest,
-    input logic [         13:0] m_expire_pos,
-    input logic [          7:0] m_expire_epoch,
+    input logic                    clk,
+    input logic                    rst,
+    input logic [            31:0] s_time_us,
+    input logic [   ARM_LANES-1:0] s_arm_valid,
+    input logic [   ARM_LANES-1:0] s_arm_ready,
+    input logic [ARM_LANES*14-1:0] s_arm_slot,
+    input logic                    s_cancel_valid,
+    input logic                    s_cancel_ready,
+    input logic [            13:0] s_cancel_slot,
+    input logic                    m_expire_valid,
+    input logic                    m_expire_ready,
+    input logic [            13:0] m_expire_slot,
+    input logic [             4:0] m_expire_dest,
+    input logic [            13:0] m_expire_pos,
+    input logic [             7:0] m_expire_epoch,
     // list internals
-    input logic                 clearing,
-    input logic [         31:0] wheel_time,
-    input logic                 advance,
-    input logic [          2:0] stage1_op,
-    input logic [         13:0] stage1_node,
-    input logic [          9:0] stage1_bucket,
-    input logic [          9:0] due_bucket,
-    input logic                 remove_is_head,
-    input logic                 remove_is_tail,
-    input logic                 unlink,
-    input logic [         13:0] add_node,
-    input logic [          9:0] add_bucket,
-    input logic                 add_active,
-    input logic                 pending_valid,
-    input logic [  BUCKETS-1:0] occupied,
-    input logic [          2:0] queue_count,
-    input logic                 queue_push
+    input logic                    clearing,
+    input logic [            31:0] wheel_time,
+    input logic                    advance,
+    input logic [             2:0] stage1_op,
+    input logic [            13:0] stage1_node,
+    input logic [             9:0] stage1_bucket,
+    input logic [             9:0] due_bucket,
+    input logic                    remove_is_head,
+    input logic                    remove_is_tail,
+    input logic                    unlink,
+    input logic [            13:0] add_node,
+    input logic [             9:0] add_bucket,
+    input logic                    add_active,
+    input logic                    pending_valid,
+    input logic [     BUCKETS-1:0] occupied,
+    input logic [             2:0] queue_count,
+    input logic                    queue_push
 );
 
   localparam logic [2:0] OP_NONE = 3'd0;
@@ -270,6 +274,55 @@ module bru_timer_wheel_chk #(
   queue_not_overfilled :
   assert property (@(posedge clk) disable iff (rst) queue_count <= 3'd4)
   else $error("bru_timer_wheel_chk: output queue holds %0d", queue_count);
+
+  // OPERATIONS IN FLIGHT
+  // Arms and cancels accepted and not yet read by the lists, per slot. A popped expiry is
+  // dropped exactly when its slot has one in flight, because that operation replaces it.
+  localparam int EVENTS = ARM_LANES + 2;
+  int in_flight[NUM_SLOTS];
+  logic [13:0] event_slot[EVENTS];
+  int event_delta[EVENTS];
+
+  always_comb begin
+    for (int lane = 0; lane < ARM_LANES; lane++) begin
+      event_slot[lane]  = s_arm_slot[lane*14+:14];
+      event_delta[lane] = int'(s_arm_valid[lane] && s_arm_ready[lane]);
+    end
+    event_slot[ARM_LANES] = s_cancel_slot;
+    event_delta[ARM_LANES] = int'(s_cancel_valid && s_cancel_ready);
+    event_slot[ARM_LANES+1] = stage1_node;
+    event_delta[ARM_LANES+1] = -int'(stage1_op == OP_READ_ARM || stage1_op == OP_READ_CANCEL);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int node = 0; node < NUM_SLOTS; node++) in_flight[node] <= 0;
+    end else begin
+      for (int index = 0; index < EVENTS; index++) begin
+        int total;
+        total = 0;
+        for (int other = 0; other < EVENTS; other++) begin
+          if (event_slot[other] == event_slot[index]) total += event_delta[other];
+        end
+        if (total != 0) in_flight[event_slot[index]] <= in_flight[event_slot[index]] + total;
+      end
+    end
+  end
+
+  expiry_dropped_when_superseded :
+  assert property (@(posedge clk) disable iff (rst)
+      stage1_op == OP_POP |-> queue_push == (in_flight[stage1_node] == 0))
+  else
+    $error(
+        "bru_timer_wheel_chk: expiry of slot %0d with %0d operations in flight, pushed %0d",
+        stage1_node,
+        in_flight[stage1_node],
+        queue_push
+    );
+
+  in_flight_not_negative :
+  assert property (@(posedge clk) disable iff (rst) in_flight[stage1_node] >= 0)
+  else $error("bru_timer_wheel_chk: slot %0d read with no operation accepted", stage1_node);
 
   queue_push_has_room :
   assert property (@(posedge clk) disable iff (rst) queue_push |-> queue_count < 3'd4 ||

@@ -402,6 +402,29 @@ module bru_timer_wheel (
       .m_clearing       (clearing)
   );
 
+  // SUPERSEDED EXPIRIES
+  // A popped expiry is dropped while an arm or cancel of its slot waits in a lane, the cancel
+  // register or the deadline pipeline. That operation replaces the timer anyway, and with every
+  // input busy and a cascade running it reaches the lists up to about 35 cycles after it was
+  // accepted, too late to unlink the old timer before its pop.
+  reg [ARM_LANES-1:0] lane_holds_pop;
+  integer hold_lane;
+
+  always @* begin
+    for (hold_lane = 0; hold_lane < ARM_LANES; hold_lane = hold_lane + 1) begin
+      lane_holds_pop[hold_lane] = lane_valid_reg[hold_lane] &&
+          (lane_slot_reg[hold_lane] == pop_slot);
+    end
+  end
+
+  wire cancel_holds_pop = cancel_valid_reg && (cancel_slot_reg == pop_slot);
+  wire pipeline_holds_pop = (a1_valid_reg && (a1_slot_reg == pop_slot)) ||
+      (a2_valid_reg && (a2_slot_reg == pop_slot)) || (a3_valid_reg && (a3_slot_reg == pop_slot)) ||
+      (a4_valid_reg && (a4_slot_reg == pop_slot));
+  wire pop_superseded = (lane_holds_pop != {ARM_LANES{1'b0}}) || cancel_holds_pop ||
+      pipeline_holds_pop;
+  wire queue_push = pop_valid && !pop_superseded;
+
   // OUTPUT QUEUE
   // A cancel removes its slot's expiry while the expiry waits here. Once on the output it stays.
   reg [ENTRY_W-1:0] queue_entry_reg[0:QUEUE_DEPTH-1];
@@ -431,15 +454,15 @@ module bru_timer_wheel (
       queue_read_reg  <= {QUEUE_INDEX_W{1'b0}};
       queue_write_reg <= {QUEUE_INDEX_W{1'b0}};
     end else begin
-      if (pop_valid) begin
+      if (queue_push) begin
         queue_write_reg <= queue_write_reg + INDEX_ONE;
       end
       if (queue_take) begin
         queue_read_reg <= queue_read_reg + INDEX_ONE;
       end
-      if (pop_valid && !queue_take) begin
+      if (queue_push && !queue_take) begin
         queue_count_reg <= queue_count_reg + COUNT_ONE;
-      end else if (!pop_valid && queue_take) begin
+      end else if (!queue_push && queue_take) begin
         queue_count_reg <= queue_count_reg - COUNT_ONE;
       end
     end
@@ -450,14 +473,14 @@ module bru_timer_wheel (
       queue_alive_reg <= {QUEUE_DEPTH{1'b0}};
     end else begin
       queue_alive_reg <= queue_alive_reg & ~queue_kill;
-      if (pop_valid) begin
+      if (queue_push) begin
         queue_alive_reg[queue_write_reg] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (pop_valid) begin
+    if (queue_push) begin
       queue_entry_reg[queue_write_reg] <= {pop_slot, pop_deadline, pop_dest, pop_pos, pop_epoch};
     end
   end

@@ -6,7 +6,8 @@ module tb_timer_wheel;
   localparam int LANES = 4;
   localparam int FAST_TICK = 4;  // cycles per microsecond in compressed time
   localparam int REAL_TICK = 533;
-  localparam int RACE_CYCLES = 24;  // an arm or cancel this close to the old deadline may lose
+  localparam int RACE_CYCLES = 24;  // an arm or cancel accepted this early removes the old timer
+  localparam int REPLACED_KEPT = 8;  // superseded timers remembered per slot
   localparam int DRAIN_SLACK = 48;  // cycles a dense group may take beyond one per cycle
   localparam int ARM_WAIT_LIMIT = 64;  // cycles an arm may wait for ready after the clear
   localparam int CATCH_UP_CYCLES = 60000;
@@ -159,11 +160,12 @@ module tb_timer_wheel;
     logic [13:0] pos;
     logic [7:0] epoch;
     longint group;
+    longint replaced_at;
   } timer_t;
 
+  // Every superseded timer may still fire once if it was superseded late, so each is kept.
   timer_t current[NUM_SLOTS];
-  timer_t replaced[NUM_SLOTS];
-  longint replaced_at[NUM_SLOTS];
+  timer_t replaced[NUM_SLOTS][$];
   int armed_count = 0;
   int unsigned arm_serial = 0;
   bit timely = 1'b0;  // every expiry of this phase must be at most one tick late
@@ -179,7 +181,7 @@ module tb_timer_wheel;
   function automatic void model_reset();
     foreach (current[slot]) begin
       current[slot].armed = 1'b0;
-      replaced[slot].armed = 1'b0;
+      replaced[slot].delete();
       picked[slot] = 1'b0;
     end
     armed_count = 0;
@@ -192,8 +194,9 @@ module tb_timer_wheel;
   function automatic void supersede(int slot);
     if (current[slot].armed) begin
       if (current[slot].group >= 0) group_size[current[slot].group]--;
-      replaced[slot] = current[slot];
-      replaced_at[slot] = cycle;
+      current[slot].replaced_at = cycle;
+      replaced[slot].push_back(current[slot]);
+      if (replaced[slot].size() > REPLACED_KEPT) void'(replaced[slot].pop_front());
       current[slot].armed = 1'b0;
       armed_count--;
     end
@@ -336,21 +339,28 @@ module tb_timer_wheel;
         current[slot].armed = 1'b0;
         armed_count--;
         found = 1'b1;
-      end else if (same(replaced[slot])) begin
-        timer = replaced[slot];
-        replaced[slot].armed = 1'b0;
-        found = 1'b1;
-        races++;
-        if (timer.group >= 0) group_size[timer.group]++;
-        if (replaced_at[slot] + RACE_CYCLES < cycle_of_time(timer.deadline)) begin
-          fail($sformatf(
-               "slot %0d fired although replaced at cycle %0d, deadline tick at %0d",
-               slot,
-               replaced_at[slot],
-               cycle_of_time(
-                   timer.deadline
-               )
-               ));
+      end else begin
+        int hit;
+        hit = -1;
+        foreach (replaced[slot][index]) begin
+          if (hit < 0 && same(replaced[slot][index])) hit = index;
+        end
+        if (hit >= 0) begin
+          timer = replaced[slot][hit];
+          replaced[slot].delete(hit);
+          found = 1'b1;
+          races++;
+          if (timer.group >= 0) group_size[timer.group]++;
+          if (timer.replaced_at + RACE_CYCLES <= cycle_of_time(timer.deadline)) begin
+            fail($sformatf(
+                 "slot %0d fired although replaced at cycle %0d, deadline tick at %0d",
+                 slot,
+                 timer.replaced_at,
+                 cycle_of_time(
+                     timer.deadline
+                 )
+                 ));
+          end
         end
       end
       if (!found) begin
@@ -813,6 +823,251 @@ module tb_timer_wheel;
     wait_all("walk crossing");
   endtask
 
+  // DIRECTED: ARM OR CANCEL RACING THE OLD DEADLINE
+  // A slot is armed for the next tick and then cancelled, re-armed to a later deadline, or re-armed
+  // on every lane and cancelled. Time is stepped by hand, and the tick is released exactly k
+  // cycles after the first of these operations is accepted (k = 0 is the same cycle). The worst
+  // case is built around it: a level-1 cascade walks through the window, the four lanes and the
+  // cancel input carry other operations back to back, and the operation on the slot enters its
+  // input just as the one ahead of it leaves, so every other requester is served before it. In
+  // two of the five cases the output is held off until 12 cycles after the tick, with an expiry
+  // of the same tick ahead of the slot. A trial counts only if the wheel time had caught up and
+  // the cascade source still held nodes at the tick. From k = RACE_CYCLES up the old timer must
+  // not fire, and below that it may fire once.
+  localparam int RACE_FIRST = 40;
+  localparam int RACE_CASES = 5;  // variant and output hold, see race_variant and race_held
+  localparam int RACE_CASCADE = 2000;  // nodes cascaded in each block of trials
+  localparam int RACE_POOL = 16;
+  localparam int RACE_LEAD = 3;  // operations of every input ahead of the one on the slot
+  localparam int RACE_TAIL = 3;
+  localparam int RACE_AFTER = 24;  // cycles watched after the tick
+  localparam int RACE_RELEASE = 12;
+  localparam int OLD_DEST = 20;
+  localparam int FILL_DEST = 21;
+  localparam int LATER_DEST = 22;
+  localparam int CASCADE_DEST = 23;
+
+  int race_slot = -1;
+  int race_fired = 0;
+  int race_pool[LANES][RACE_POOL];
+  int race_spare[RACE_POOL];
+  int race_turn[LANES+1];
+  int unsigned race_block_end;
+
+  always @(posedge clk) begin
+    if (!rst && m_expire_valid && m_expire_ready && int'(m_expire_slot) == race_slot) race_fired++;
+  end
+
+  function automatic int race_variant(int race_case);
+    return (race_case < 3) ? race_case : race_case - 3;
+  endfunction
+
+  function automatic bit race_held(int race_case);
+    return race_case >= 3;
+  endfunction
+
+  function automatic string race_name(int race_case);
+    string name;
+    case (race_variant(
+        race_case
+    ))
+      0: name = "cancel";
+      1: name = "re-arm";
+      default: name = "re-arm on four lanes and cancel";
+    endcase
+    return {name, race_held(race_case) ? ", output held" : ", output free"};
+  endfunction
+
+  function automatic arm_t race_request(int slot, int dest);
+    arm_t request;
+    request.slot = slot;
+    request.dest = dest;
+    request.retries = 0;
+    request.group = -1;
+    return request;
+  endfunction
+
+  function automatic int race_filler(int lane);
+    int slot;
+    slot = (lane < LANES) ? race_pool[lane][race_turn[lane]] : race_spare[race_turn[lane]];
+    race_turn[lane] = (race_turn[lane] + 1) % RACE_POOL;
+    return slot;
+  endfunction
+
+  // The operation of this cycle on the slot, if one is accepted at the next edge
+  function automatic bit race_offered(int slot);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (s_arm_valid[lane] && s_arm_ready[lane] && int'(s_arm_slot[lane*14+:14]) == slot) return 1;
+    end
+    return s_cancel_valid && s_cancel_ready && int'(s_cancel_slot) == slot;
+  endfunction
+
+  // Called just after a falling edge while time is paused
+  task automatic step_time();
+    tick_at[s_time_us+1] = cycle;
+    s_time_us <= s_time_us + 1;
+  endtask
+
+  task automatic hand_time(int unsigned target);
+    while (s_time_us != target) begin
+      @(negedge clk);
+      step_time();
+      @(negedge clk);
+    end
+    while (dut.lists.wheel_time_reg != s_time_us) @(negedge clk);
+  endtask
+
+  task automatic race_block();
+    int unsigned start;
+    int unsigned boundary;
+    start = s_time_us;
+    boundary = (start | 32'hff) + 1;
+    if (boundary - start < 8) boundary += 256;
+    // placed in the level-1 bucket that is the cascade source of the block from the boundary on
+    set_rto(CASCADE_DEST, boundary + 256 + 250 - start);
+    for (int index = 0; index < RACE_CASCADE; index++) arm(free_slot(), CASCADE_DEST, 0);
+    wait_drivers();
+    hand_time(boundary + 1);
+    race_block_end = boundary + 240;
+  endtask
+
+  task automatic race_trial(int race_case, int k, output bit valid, output int fired);
+    int variant;
+    bit held;
+    int slot;
+    int target_lane;
+    longint accepted;
+    longint tick_cycle;
+    bit caught_up;
+    bit cascading;
+    variant = race_variant(race_case);
+    held = race_held(race_case);
+
+    // old timer due at the next tick, behind another one when the output is held
+    if (held) arm_queue[0].push_back(race_request(free_slot(), OLD_DEST));
+    slot = free_slot();
+    arm_queue[0].push_back(race_request(slot, OLD_DEST));
+    wait_drivers();
+    repeat (8) @(negedge clk);
+
+    // other traffic on every input, with the operations on the slot behind RACE_LEAD of it
+    target_lane = k % LANES;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int index = 0; index < RACE_LEAD; index++) begin
+        arm_queue[lane].push_back(race_request(race_filler(lane), FILL_DEST));
+      end
+    end
+    for (int index = 0; index < RACE_LEAD; index++) cancel_queue.push_back(race_filler(LANES));
+    case (variant)
+      0: cancel_queue.push_back(slot);
+      1: arm_queue[target_lane].push_back(race_request(slot, LATER_DEST));
+      default: begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          arm_queue[(target_lane+lane)%LANES].push_back(race_request(slot, LATER_DEST));
+        end
+        cancel_queue.push_back(slot);
+      end
+    endcase
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int index = 0; index < RACE_TAIL; index++) begin
+        arm_queue[lane].push_back(race_request(race_filler(lane), FILL_DEST));
+      end
+    end
+    for (int index = 0; index < RACE_TAIL; index++) cancel_queue.push_back(race_filler(LANES));
+    ready_hold = held;
+    race_slot  = slot;
+    race_fired = 0;
+
+    // tick k cycles after the acceptance
+    accepted   = -1;
+    tick_cycle = -1;
+    caught_up  = 1'b0;
+    cascading  = 1'b0;
+    while (tick_cycle < 0 || cycle < tick_cycle + RACE_AFTER) begin
+      @(negedge clk);
+      #1;
+      if (accepted < 0 && race_offered(slot)) accepted = cycle;
+      if (accepted >= 0 && tick_cycle < 0 && cycle == accepted + k) begin
+        caught_up = (dut.lists.wheel_time_reg == s_time_us);
+        cascading = dut.lists.level1_open;
+        step_time();
+        tick_cycle = cycle;
+      end
+      if (held && tick_cycle >= 0 && cycle >= tick_cycle + RACE_RELEASE) ready_hold = 1'b0;
+    end
+    wait_drivers();
+    fired = race_fired;
+    valid = caught_up && cascading;
+
+    // the later deadline is not waited for
+    if (variant != 0) begin
+      cancel(slot);
+      wait_drivers();
+    end
+    race_slot = -1;
+  endtask
+
+  task automatic race_window();
+    int latest[RACE_CASES];
+    string fired_at[RACE_CASES];
+    int repeats = 0;
+    time_paused = 1'b1;
+    @(negedge clk);
+    for (int dest = OLD_DEST; dest <= CASCADE_DEST; dest++) write_row(dest, 65535, 0);
+    set_rto(OLD_DEST, 1);
+    set_rto(FILL_DEST, 12000);
+    set_rto(LATER_DEST, 600);
+    for (int lane = 0; lane <= LANES; lane++) begin
+      race_turn[lane] = 0;
+      for (int index = 0; index < RACE_POOL; index++) begin
+        if (lane < LANES) race_pool[lane][index] = free_slot();
+        else race_spare[index] = free_slot();
+      end
+    end
+    for (int race_case = 0; race_case < RACE_CASES; race_case++) begin
+      latest[race_case]   = -1;
+      fired_at[race_case] = "";
+    end
+    race_block();
+    for (int k = RACE_FIRST; k >= 0; k--) begin
+      for (int race_case = 0; race_case < RACE_CASES; race_case++) begin
+        bit valid;
+        int fired;
+        valid = 1'b0;
+        while (!valid) begin
+          if (int'(s_time_us - race_block_end) >= 0 || !dut.lists.level1_open) race_block();
+          race_trial(race_case, k, valid, fired);
+          if (!valid) repeats++;
+        end
+        if (fired != 0 && k > latest[race_case]) latest[race_case] = k;
+        if (fired != 0) fired_at[race_case] = {fired_at[race_case], $sformatf(" %0d", k)};
+        if (fired > 1) fail($sformatf("race window: old timer fired %0d times at k %0d", fired, k));
+        if (fired != 0 && k >= RACE_CYCLES) begin
+          fail($sformatf(
+               "race window, %s: old timer fired with the operation %0d cycles ahead",
+               race_name(
+                   race_case
+               ),
+               k
+               ));
+        end
+      end
+    end
+    for (int race_case = 0; race_case < RACE_CASES; race_case++) begin
+      $display("race window, %s: old timer fired at k =%s (largest %0d)", race_name(race_case),
+               (fired_at[race_case] == "") ? " none" : fired_at[race_case], latest[race_case]);
+    end
+    $display("race window: %0d trials repeated in a new block", repeats);
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int index = 0; index < RACE_POOL; index++) cancel(race_pool[lane][index]);
+    end
+    wait_drivers();
+    // the last cascaded nodes fall due at the end of the block
+    hand_time(race_block_end + 12);
+    time_paused = 1'b0;
+    wait_all("race window");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_traffic(int arms, int gap, int max_rto, int ready);
     ready_percent = ready;
@@ -884,6 +1139,7 @@ module tb_timer_wheel;
       wait_all("real tick random");
       dense_boundaries("real tick dense", 32'hff, 300, 300, 100, '{-1, 0, 1});
       timely = 1'b0;
+      race_window();
     end else begin
       write_row(31, 65535, 0);
       set_rto(31, 700);
@@ -896,6 +1152,7 @@ module tb_timer_wheel;
       tick_every_other_cycle();
       cancel_races();
       walk_crossing();
+      race_window();
       random_traffic(4000, 6, 400, 80);
       // reset in mid-traffic, then an arm in the first cycle after the reset
       random_traffic(300, 2, 100, 60);
