@@ -272,6 +272,8 @@
       idle = (t1 - t0) - busy;
     endfunction
 
+    int port_share[4] = '{26, 26, 26, 26};  // RETX_SHARE of each port
+
     // RETRANSMISSION LATENCY BREAKDOWN
     // For each retransmission on port p after from_cycle whose timeout is
     // fixed (RTO.MIN equal to RTO.MAX): deadline (time field of the previous
@@ -305,7 +307,7 @@
       // reset, RETX_SHARE / 256 of the port rate earned every us up to
       // 9,038 bytes, a retransmission charged when it starts with credit
       begin
-        real share = 26.0 / 256.0 * (env.cfg.ports[p].rate_gbps == 25 ? 3125.0 : 1250.0);
+        real share = real'(port_share[p]) / 256.0 * (env.cfg.ports[p].rate_gbps == 25 ? 3125.0 : 1250.0);
         real bucket = 0.0;
         longint ticks = 0;
         foreach (env.sb.tx_probe[p][i]) begin
@@ -501,30 +503,58 @@
 
     // RETRANSMISSION LATENCY
     // The same full load with RTO.MIN equal to RTO.MAX, so every deadline is
-    // the time field of the previous transmission plus RTO. Loss is 3% to
-    // collect enough retransmissions in the run.
+    // the time field of the previous transmission plus RTO. The run must
+    // collect at least 100 retransmissions on the 25 Gb/s ports and 30 on a
+    // 10 Gb/s port, which carries 0.83 frames per us against 2.09. The
+    // 25 Gb/s ports lose 5% of their data frames and the 10 Gb/s port 15%.
+    // The resends then take about half of each port's retransmit share:
+    // RETX_SHARE 26 at 25 Gb/s (317 bytes per us against 156) and 80 on the
+    // 10 Gb/s port (391 against 187), so the share keeps credit and does not
+    // hold the resends back. The loss monitor is off, so the intake stays at
+    // full load.
     task t_retx_latency(bit slow_port);
       string tag = slow_port ? "retx_latency_10g" : "retx_latency";
-      longint run = 250000;
+      longint run = 270000;
       int fifo = 0;
+      int loss = 50000;
+      int slow_loss = 150000;
+      int slow_share = 80;
       void'($value$plusargs("rl_run=%d", run));
       void'($value$plusargs("mac_fifo=%d", fifo));
+      void'($value$plusargs("rl_loss=%d", loss));
+      void'($value$plusargs("rl_slow_loss=%d", slow_loss));
+      void'($value$plusargs("rl_slow_share=%d", slow_share));
       full_load_map(1024);
-      for (int d = 0; d < 4; d++) set_rto(d, 60, 60);
+      for (int d = 0; d < 4; d++) begin
+        set_rto(d, 60, 60);
+        env.cfg.dests[d].loss_backoff = 0;
+        env.cfg.dests[d].loss_dead = 0;
+      end
       if (slow_port) env.cfg.ports[3].rate_gbps = 10;
       set_rtt(20, 2);
-      set_loss(30000, 10000);
+      set_loss(loss, 10000);
+      if (slow_port) env.net[3].loss_ppm = slow_loss;
       foreach (env.mac[p]) env.mac[p].tx_fifo_bytes = fifo;
       env.sb.measure_latency = 1;
       env.sb.probe = 1;
       start_block();
+      if (slow_port) begin
+        port_share[3] = slow_share;
+        env.regs.wr(BRU_PORT_BASE + 3 * BRU_PORT_STRIDE + BRU_PORT_CTRL_OFFSET,
+                    (32'd1 << BRU_PORT_CTRL_ENABLE_LSB) |
+                    (32'(slow_share) << BRU_PORT_CTRL_RETX_SHARE_LSB));
+        env.regs.commit_ok(BRU_COMMIT_KIND_PORT, 3);
+      end
       full_load_start();
       repeat (run) @(posedge env.ctl.clk);
       for (int p = 0; p < 4; p++)
         retx_breakdown($sformatf("%s port %0d (%0d Gb/s)", tag, p, env.cfg.ports[p].rate_gbps), p, -1, 0);
+      $display("%s: %0.0f us measured, the network lost %0d %0d %0d %0d data frames on ports 0 to 3",
+               tag, ns_of(run) / 1000.0, env.net[0].lost, env.net[1].lost, env.net[2].lost,
+               env.net[3].lost);
       latency_report($sformatf("%s 25 Gb/s ports", tag), slow_port ? 4'b0111 : 4'b1111, -1, 2000.0,
-                     30);
-      if (slow_port) latency_report($sformatf("%s 10 Gb/s port", tag), 4'b1000, -1, 2000.0, 5);
+                     100);
+      if (slow_port) latency_report($sformatf("%s 10 Gb/s port", tag), 4'b1000, -1, 2000.0, 30);
       drain(200000, tag);
     endtask
 
@@ -738,42 +768,277 @@
     endtask
 
     // ACK AND EXPIRY IN THE SAME CYCLE
-    // The server times each ack to enter the block at the frame's deadline,
-    // within 40 cycles either way. Either order is allowed, but a frame is
-    // sent at most twice and every byte arrives once.
+    // One destination with RTO.MIN = RTO.MAX = 30 us and single-frame events
+    // 700 to 900 cycles apart, so every frame's timer falls due at a tick of
+    // its own: the tick at which TIME_US reaches the frame's time field plus
+    // 30, cycle time_origin + (time + 30) x (TICK_PRESCALE + 1). The server
+    // stays silent and the test acks each first copy itself, with a
+    // cumulative ack of that frame alone whose last beat enters s_mac_rx a
+    // chosen number of cycles from the deadline tick. Each offset of the
+    // range is used by one frame, in random order, so that for some offset
+    // the ack reaches the window tracker in the cycle of the expiry, whatever
+    // the receive and timer latencies are within the range. Either order is
+    // allowed. The bound cover point of the meeting is counted and must hit.
+    int ae_offsets[$];  // offsets still to use, in cycles from the deadline tick
+    int ae_mode = 0;  // 1 timed acks, 2 no acks, 0 stopped
+    int ae_tick_cycles = 533;
+    int ae_rto = 30;
+    longint ae_tick_of[bit [31:0]];  // deadline tick of each first copy
+    int ae_off_of[bit [31:0]];  // offset of each swept frame
+    longint ae_beat_of[bit [31:0]];  // planned cycle of its ack's last beat
+    bit [31:0] ae_time_of[bit [31:0]];
+    int ae_resent[bit [31:0]];
+    bit [31:0] ae_order[$];  // first copies in the order they left
+    bit [31:0] ae_sent[$];  // acks in the order they were queued
+    longint ae_last_beats[$];  // last beats on s_mac_rx of port 0
+    longint ae_hits[$];  // cycles in which the cover point hit
+    int ae_acks = 0;
+    int ae_unswept = 0;  // acks placed behind the previous one instead of at an offset
+
+    // Cumulative ack of every frame before cum, as destination d's server
+    // would have sent it on receiving frame cum - 1
+    function bytes_t ack_frame(int d, bit [31:0] cum, bit [31:0] echo);
+      bru_ack a = new();
+      bru_server s = env.servers[d];
+      int p = env.cfg.dests[d].port;
+      bytes_t pl;
+      a.version = BRU_VERSION;
+      a.ftype = BRU_TYPE_ACK;
+      a.flags = 0;
+      a.dest = 8'(d);
+      a.epoch = env.cfg.dests[d].epoch;
+      a.cum = cum;
+      a.trigger = cum - 1;
+      a.echo = echo;
+      a.bitmap = '1;
+      a.pack(pl);
+      return bru_build_udp(env.cfg.ports[p].mac, s.mac, s.ip, env.cfg.ports[p].ip, s.ip_id++,
+                           s.udp, env.cfg.local_udp, pl);
+    endfunction
+
+    // Places the ack of each first copy of destination 0 so that its last
+    // beat is taken at the frame's deadline tick plus the next offset. A
+    // frame queued in cycle c has its first beat taken at c + 1 and its last
+    // at c + beats, because s_mac_rx is always ready and the MAC model sends
+    // without line-rate gaps in this test.
+    task ae_acker();
+      int next_probe = 0;
+      int beats = (PAYLOAD_OFF + BRU_ACK_BYTES + 7) / 8;
+      longint last_beat = 0;
+      bit [31:0] plan[$];
+      while (ae_mode != 0) begin
+        @(posedge env.ctl.clk);
+        while (next_probe < env.sb.tx_probe[0].size()) begin
+          bru_tx_probe t = env.sb.tx_probe[0][next_probe++];
+          longint at;
+          if (t.dest != 0) continue;
+          if (t.retx) begin
+            ae_resent[t.seq] = ae_resent.exists(t.seq) ? ae_resent[t.seq] + 1 : 1;
+            continue;
+          end
+          if (ae_mode != 1) continue;
+          ae_order.push_back(t.seq);
+          ae_time_of[t.seq] = t.time_us;
+          ae_tick_of[t.seq] = env.sb.time_origin + (longint'(t.time_us) + ae_rto) * ae_tick_cycles;
+          at = ae_offsets.size() != 0 ? ae_tick_of[t.seq] + ae_offsets[0] : ae_tick_of[t.seq] - 2000;
+          // acks keep their order and the receive side its line rate
+          if (at < last_beat + 40) begin
+            at = last_beat + 40;
+            ae_unswept++;
+          end else if (ae_offsets.size() != 0) ae_off_of[t.seq] = ae_offsets.pop_front();
+          ae_beat_of[t.seq] = at;
+          last_beat = at;
+          plan.push_back(t.seq);
+        end
+        while (plan.size() != 0 && ae_beat_of[plan[0]] - beats <= bru_cycle()) begin
+          bit [31:0] s = plan.pop_front();
+          if (ae_beat_of[s] - beats < bru_cycle() || env.mac[0].rx_busy()) begin
+            bru_log::error($sformatf("ack_at_expiry: ack of %0h could not be placed at cycle %0d",
+                                     s, ae_beat_of[s]));
+            if (ae_off_of.exists(s)) ae_off_of.delete(s);
+          end
+          env.mac[0].rx_send(ack_frame(0, s + 1, ae_time_of[s]));
+          ae_sent.push_back(s);
+          ae_acks++;
+        end
+      end
+    endtask
+
+    task ae_watch();
+      while (ae_mode != 0) begin
+        @(posedge env.ctl.clk);
+        if (tb_top.dut.u_window.window_cover.same_cycle === 1'b1) ae_hits.push_back(bru_cycle());
+        if (env.mac[0].vif.rx_tvalid === 1'b1 && env.mac[0].vif.rx_tready === 1'b1 &&
+            env.mac[0].vif.rx_tlast === 1'b1)
+          ae_last_beats.push_back(bru_cycle());
+      end
+    endtask
+
     task t_ack_at_expiry();
-      bit [63:0] expiries;
-      bit [63:0] retx;
-      bit [63:0] ignored;
-      bit [63:0] dropped;
-      map_streams(4, 2, 2);
-      for (int d = 0; d < 2; d++) begin
-        set_rto(d, 30, 30);
-        env.cfg.dests[d].loss_dead = 0;
-        env.cfg.dests[d].loss_backoff = 0;
-        env.servers[d].ack_at_deadline_us = 30;
-        env.servers[d].ack_at_deadline_jitter = 40;
-        env.servers[d].ack_at_deadline_lead = 14;
-      end
-      foreach (env.net[p]) begin
-        env.net[p].ack_delay_min = 0;
-        env.net[p].ack_delay_max = 0;
-      end
+      int lo = -200;
+      int hi = 300;
+      int quota = 32;
+      int swept;
+      int resent_frames = 0;
+      int first_resent = 1 << 30;
+      int last_clean = -(1 << 30);
+      int probe_frames = 0;
+      longint c0[5];
+      longint c1[5];
+      longint drop0, drop1, late0, late1;
+      longint t0;
+      bit [31:0] v;
+      bit [63:0] v64;
+      void'($value$plusargs("ae_lo=%d", lo));
+      void'($value$plusargs("ae_hi=%d", hi));
+      map_streams(1, 1, 1);
+      set_rto(0, ae_rto, ae_rto);
+      env.cfg.dests[0].window = 64;
+      env.cfg.dests[0].quota = quota;
+      // every frame may expire, so the loss monitor must not act on it
+      env.cfg.dests[0].loss_dead = 0;
+      env.cfg.dests[0].loss_backoff = 0;
+      env.servers[0].silent = 1;
+      env.mac[0].rx_line_rate = 0;
+      env.net[0].delay_min = 100;
+      env.net[0].delay_max = 100;
+      env.sb.probe = 1;
       start_block();
-      foreach (used[i]) stream_events(used[i], 1, 8192, 30, 8000);
-      wait_sources_or_fail(400000);
-      settle(300000, "ack at expiry");
-      env.regs.rd64(BRU_STAT_GLOBAL_EXPIRE_DROPPED_LO, dropped);
-      for (int d = 0; d < 2; d++) begin
-        read_dest_counters(d, expiries, retx, ignored);
-        $display("ack_at_expiry: destination %0d, %0d frames, %0d expiries, %0d retransmitted, at most %0d copies of a frame",
-                 d, env.sb.dest_frames[d], expiries, retx, env.sb.max_tx_count[d]);
-        if (env.sb.max_tx_count[d] > 2)
-          bru_log::error($sformatf("destination %0d sent a frame %0d times", d, env.sb.max_tx_count[d]));
+      env.regs.rd(BRU_GLOBAL_TICK_PRESCALE, v);
+      ae_tick_cycles = int'(v[15:0]) + 1;
+      if (ae_tick_cycles != env.sb.cycles_per_us)
+        bru_log::error($sformatf("ack_at_expiry: TICK_PRESCALE reads %0d, expected %0d", v[15:0],
+                                 env.sb.cycles_per_us - 1));
+      for (int o = lo; o <= hi; o++) ae_offsets.insert($urandom_range(ae_offsets.size(), 0), o);
+      swept = ae_offsets.size();
+      dest_stats(0, c0);
+      env.regs.rd64(BRU_STAT_GLOBAL_EXPIRE_DROPPED_LO, v64);
+      drop0 = longint'(v64);
+      global_stat(BRU_STAT_GLOBAL_LATE_EXPIRIES_LO_OFFSET, late0);
+      ae_mode = 1;
+      fork
+        ae_acker();
+        ae_watch();
+      join_none
+      // a frame whose ack had to follow the previous one uses no offset, so
+      // events go on until every offset is used
+      stream_events(used[0], 64, 1400, 2 * swept, 700);
+      gen_of(used[0]).jitter = 200;
+      t0 = bru_cycle();
+      while (ae_offsets.size() != 0 && bru_cycle() - t0 < longint'(swept) * 2000)
+        @(posedge env.ctl.clk);
+      gen_of(used[0]).count = 0;
+      need(ae_offsets.size() == 0, "ack_at_expiry: the sweep did not use every offset");
+      wait_sources_or_fail(50000);
+      settle(100000, "ack_at_expiry sweep");
+      if (fail_reason != "") return;
+
+      // COUNTERS OF THE SWEEP
+      dest_stats(0, c1);
+      env.regs.rd64(BRU_STAT_GLOBAL_EXPIRE_DROPPED_LO, v64);
+      drop1 = longint'(v64);
+      global_stat(BRU_STAT_GLOBAL_LATE_EXPIRIES_LO_OFFSET, late1);
+      foreach (ae_resent[s]) resent_frames++;
+      $display("ack_at_expiry: %0d frames, %0d acked at an offset from %0d to %0d cycles of the deadline tick (%0d placed behind the previous ack), %0d resent; EXPIRIES %0d, RETX_FRAMES %0d, ACKS %0d, ACKS_IGNORED %0d, EXPIRE_DROPPED %0d, LATE_EXPIRIES %0d",
+               ae_order.size(), ae_off_of.size(), lo, hi, ae_unswept, resent_frames,
+               c1[0] - c0[0], c1[1] - c0[1], c1[4] - c0[4], c1[3] - c0[3], drop1 - drop0,
+               late1 - late0);
+      expect_eq("ack_at_expiry: RETX_FRAMES against the resends on the port", c1[1] - c0[1],
+                env.sb.dest_retx[0]);
+      expect_eq("ack_at_expiry: ACKS against the acks sent", c1[4] - c0[4], ae_acks);
+      expect_eq("ack_at_expiry: ACKS_IGNORED", c1[3] - c0[3], 0);
+      if (env.sb.dest_retx[0] > c1[0] - c0[0])
+        bru_log::error($sformatf("ack_at_expiry: %0d resends but %0d expiries counted",
+                                 env.sb.dest_retx[0], c1[0] - c0[0]));
+      if ((c1[0] - c0[0]) + (drop1 - drop0) > ae_order.size())
+        bru_log::error($sformatf("ack_at_expiry: %0d expiries and %0d dropped ones for %0d frames",
+                                 c1[0] - c0[0], drop1 - drop0, ae_order.size()));
+      if (env.sb.max_tx_count[0] > 2)
+        bru_log::error($sformatf("ack_at_expiry: a frame was sent %0d times", env.sb.max_tx_count[0]));
+      foreach (ae_resent[s])
+        if (ae_resent[s] > 1)
+          bru_log::error($sformatf("ack_at_expiry: frame %0h resent %0d times", s, ae_resent[s]));
+
+      // OFFSETS AND MEETINGS
+      // The k-th last beat on s_mac_rx ends the k-th ack. Offsets are taken
+      // from the beats seen, and each cycle of the cover point is put down
+      // to the last ack taken before it.
+      begin
+        longint beat_of[bit [31:0]];
+        int by_off[int];
+        int count_in[int];
+        int count_resent[int];
+        int moved = 0;
+        string line = "";
+        if (ae_last_beats.size() < ae_sent.size())
+          bru_log::error($sformatf("ack_at_expiry: %0d acks queued, %0d seen on s_mac_rx",
+                                   ae_sent.size(), ae_last_beats.size()));
+        foreach (ae_sent[k]) begin
+          bit [31:0] s = ae_sent[k];
+          if (k >= ae_last_beats.size()) break;
+          beat_of[s] = ae_last_beats[k];
+          if (beat_of[s] != ae_beat_of[s]) begin
+            if (moved == 0)
+              bru_log::error($sformatf("ack_at_expiry: the ack of %0h ended at cycle %0d, planned %0d",
+                                       s, beat_of[s], ae_beat_of[s]));
+            moved++;
+          end
+          if (!ae_off_of.exists(s)) continue;
+          ae_off_of[s] = int'(beat_of[s] - ae_tick_of[s]);
+          count_in[ae_off_of[s] >>> 5]++;
+          if (ae_resent.exists(s)) begin
+            count_resent[ae_off_of[s] >>> 5]++;
+            if (ae_off_of[s] < first_resent) first_resent = ae_off_of[s];
+          end else if (ae_off_of[s] > last_clean) last_clean = ae_off_of[s];
+        end
+        foreach (count_in[b])
+          line = {line, $sformatf(" [%0d,%0d] %0d/%0d", b * 32, b * 32 + 31,
+                                  count_resent.exists(b) ? count_resent[b] : 0, count_in[b])};
+        $display("ack_at_expiry: %0d acks off their planned cycle; frames resent per offset range:%s",
+                 moved, line);
+        $display("ack_at_expiry: lowest offset with a resend %0d, highest without %0d",
+                 first_resent, last_clean);
+        foreach (ae_hits[h]) begin
+          bit [31:0] best = 0;
+          bit any = 0;
+          foreach (ae_sent[k])
+            if (beat_of.exists(ae_sent[k]) && beat_of[ae_sent[k]] <= ae_hits[h]) begin
+              best = ae_sent[k];
+              any = 1;
+            end
+          if (!any) continue;
+          $display("ack_at_expiry: meeting at cycle %0d: frame %0h, ack offset %0s, %0d cycles after its last beat and %0d after the deadline tick, %0s",
+                   ae_hits[h], best,
+                   ae_off_of.exists(best) ? $sformatf("%0d", ae_off_of[best]) : "none",
+                   ae_hits[h] - beat_of[best], ae_hits[h] - ae_tick_of[best],
+                   ae_resent.exists(best) ? "resent" : "not resent");
+          if (ae_off_of.exists(best)) by_off[ae_off_of[best]]++;
+        end
+        $display("ack_at_expiry: ack and expiry met in the same cycle %0d times, at %0d offsets",
+                 ae_hits.size(), by_off.size());
       end
-      $display("ack_at_expiry: EXPIRE_DROPPED %0d", dropped);
-      need(env.sb.dest_retx[0] + env.sb.dest_retx[1] != 0,
-           "ack_at_expiry: no expiry won against its ack, the case was not reached");
+      if (ae_hits.size() == 0)
+        bru_log::error($sformatf("ack_at_expiry: no ack met its frame's expiry in the same cycle over offsets %0d to %0d",
+                                 lo, hi));
+
+      // NO SLOT LEFT BEHIND
+      // With no acks, exactly QUOTA new frames may leave, which holds only
+      // if the sweep left no slot held. The count is taken before the first
+      // timeout, then acks resume.
+      ae_mode = 2;
+      t0 = bru_cycle();
+      stream_events(used[0], 64, 1400, quota + 8, 0);
+      repeat (20 * ae_tick_cycles) @(posedge env.ctl.clk);
+      foreach (env.sb.tx_probe[0][n])
+        if (env.sb.tx_probe[0][n].start >= t0 && !env.sb.tx_probe[0][n].retx) probe_frames++;
+      $display("ack_at_expiry: %0d new frames left without acks, quota %0d", probe_frames, quota);
+      expect_eq("ack_at_expiry: new frames sent with the quota free and no acks", probe_frames, quota);
+      ae_mode = 0;
+      env.mac[0].rx_send(ack_frame(0, env.servers[0].cum,
+                                   32'((bru_cycle() - env.sb.time_origin) / ae_tick_cycles)));
+      env.servers[0].silent = 0;
+      wait_sources_or_fail(200000);
+      settle(200000, "ack_at_expiry");
     endtask
 
     // ACKS ACROSS THE SEQUENCE WRAP WITH FRAMES BEING RESENT
