@@ -13,6 +13,8 @@ dv/checkers/bru_fifo_chk.sv
 dv/checkers/bru_fifo_bind.sv
 dv/checkers/bru_axis_slice_chk.sv
 dv/checkers/bru_axis_slice_bind.sv
+dv/checkers/bru_dest_count_chk.sv
+dv/checkers/bru_dest_count_bind.sv
 dv/checkers/bru_pkt_builder_chk.sv
 dv/checkers/bru_pkt_builder_bind.sv
 dv/unit/builder/builder_model_pkg.sv
