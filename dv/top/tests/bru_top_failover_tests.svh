@@ -209,70 +209,209 @@
       check_after_failover("model_switch_before_epoch", 1);
     endtask
 
-    // Retransmissions go first (RETX_SHARE 255). Server A's acks come later
-    // than two timeouts, and port 0 is held (tready low) from the second copy
-    // of a frame until the epoch has changed, so first copies are still in
-    // the new-frame queue at the take. The sources stop at the hold, so after
-    // the take no cut is owed and the pump replays the window freely. The
-    // port sends the replay from base ahead of the queued first copies, B
-    // acknowledges the replayed frames, and the queued copies leave
-    // afterwards. The allocator checker must see
-    // no timer armed on a free slot, and B receives such a frame twice.
+    // NEW FRAME ACROSS A FAILOVER
+    // Cycle at which the acknowledged point of the destination's current
+    // server first passed each sequence number, from the failover on
+    longint    nf_acked_at[bit [31:0]];
+    bit        nf_watch_on;
+    bit        nf_queued[bit [31:0]];  // first copy not yet sent at the failover
+    int        nf_slot_of[bit [31:0]];
+    bit        nf_first_left[bit [31:0]];
+    int        nf_reused = 0;
+
+    // Runs every cycle while nf_watch_on is set. From the failover of d on it
+    // notes when the acknowledged point passes each sequence number, and it
+    // reports a DRAM write to the slot of a first copy that was queued at the
+    // failover and has not left yet.
+    task nf_watch(int d);
+      bit [31:0] point;
+      bit started = 0;
+      int seen = 0;
+      bit flagged[int];
+      while (nf_watch_on) begin
+        @(posedge env.ctl.clk);
+        while (seen < fo_tap.notes.size()) begin
+          if (fo_tap.notes[seen].dest == d && !fo_tap.notes[seen].retx)
+            nf_first_left[fo_tap.notes[seen].seq] = 1;
+          seen++;
+        end
+        if (env.failover_cycle[d] < 0 || !env.sb.cum_valid[d]) continue;
+        if (!started) begin
+          int open_slots[bit [31:0]] = env.sb.unacked[d];
+          started = 1;
+          point = env.sb.cum[d];
+          foreach (open_slots[s])
+          if (!nf_first_left.exists(s)) begin
+            nf_queued[s] = 1;
+            nf_slot_of[s] = open_slots[s];
+          end
+        end
+        while (point != env.sb.cum[d] && bru_seq_lt(point, env.sb.cum[d])) begin
+          nf_acked_at[point] = bru_cycle();
+          point++;
+        end
+        foreach (env.dram.aw_q[i]) begin
+          int n = env.sb.slot_of(env.dram.aw_q[i].addr);
+          if (n < 0 || flagged.exists(n)) continue;
+          foreach (nf_slot_of[s])
+          if (nf_slot_of[s] == n && !nf_first_left.exists(s)) begin
+            flagged[n] = 1;
+            nf_reused++;
+            bru_log::error($sformatf(
+                           "model_new_frame_across_failover: slot %0d written while the first copy of seq %0h in it is still queued",
+                           n, s));
+          end
+        end
+      end
+    endtask
+
+    // Small frames (256-byte payload), so the new-frame queue holds 32 first
+    // copies, and retransmissions go first (RETX_SHARE 255). Server A never
+    // acknowledges. Destination 0 has 160 frames of data, and port 0 is held
+    // (tready low) as soon as SEQ_NEXT shows every one of them recorded, so
+    // the last frames cut stay in the new-frame queue and the destination
+    // wants no further cut, so its pops never wait for one. The hold ends
+    // after the first frame's deadline, with the port at half rate, so the
+    // resends of the frames sent before the hold outlast one timeout and the
+    // queued copies are still waiting when the retry limit reports A dead.
+    // The replay from base resends the whole window to B, the queued frames
+    // last, and B acknowledges each replay within a round trip, which is
+    // shorter than the replay of the queued frames. Once the replay is out
+    // the queued first copies leave, some of them after B's ack of their
+    // replay has entered the block. Each must leave under the old epoch to A
+    // or the new one to B, B must drop it as a duplicate, its slot must not
+    // be written again while it is queued, and the allocator checker must
+    // see no timer armed on a free slot.
     task t_model_new_frame_across_failover();
       bit ok;
       int n_old;
       int n_new;
       int late_old;
       int again;
+      int queued = 0;
+      int after_ack = 0;
+      int never = 0;
       bit [31:0] old_ip;
       bit [47:0] old_mac;
       bit [7:0] old_epoch;
-      longint delayed;
-      failover_setup(1, 256);
+      int frames = 160;  // five events of 8,192 bytes
+      int sent_at_hold = 0;
+      bit [31:0] next_seq;
+      longint first_start = -1;
+      failover_setup(1, 512);
+      env.cfg.dests[0].loss_backoff = 0;
+      env.cfg.dests[0].intake_mbps = 50000;
+      env.cfg.dests[0].retx_rate = 6250;
       env.cfg.dests[0].replay_first = 1;
-      // frames wait at the held port well past their header time
-      env.sb.time_slack_us = 1000;
+      // frames in progress at the hold carry a time field from before it
+      env.sb.time_slack_us = 50;
       fo_attach(0);
       start_block();
+      env.regs.set_payload(256);
       env.regs.wr(BRU_PORT_BASE + BRU_PORT_CTRL_OFFSET,
                   (32'd1 << BRU_PORT_CTRL_ENABLE_LSB) | (32'd1 << BRU_PORT_CTRL_RATE_25G_LSB) |
                   (32'd255 << BRU_PORT_CTRL_RETX_SHARE_LSB));
       env.regs.commit_ok(BRU_COMMIT_KIND_PORT, 0);
+      repeat (500) @(posedge env.ctl.clk);
       old_ip = env.cfg.dests[0].server_ip;
       old_mac = env.cfg.dests[0].wire_mac();
       old_epoch = env.cfg.dests[0].epoch;
-      foreach (used[i]) stream_events(used[i], 8192, 8192, 24);
-      repeat (10000) @(posedge env.ctl.clk);
-      delayed = bru_cycle();
-      env.servers[0].ack_delay_min = 24000;
-      env.servers[0].ack_delay_max = 26000;
+      env.servers[0].silent = 1;
+      nf_acked_at.delete();
+      nf_queued.delete();
+      nf_slot_of.delete();
+      nf_first_left.delete();
+      nf_reused = 0;
+      nf_watch_on = 1;
+      fork
+        nf_watch(0);
+      join_none
+      stream_events(used[0], 8192, 8192, 3);
+      stream_events(used[1], 8192, 8192, 2);
+
+      // hold the port once every frame is recorded
       ok = 0;
-      for (int k = 0; k < 200000 && !ok; k += 20) begin
-        repeat (20) @(posedge env.ctl.clk);
-        for (int i = fo_tap.notes.size() - 1; i >= 0 && !ok; i--)
-        if (fo_tap.notes[i].start >= delayed && fo_tap.notes[i].retries >= 1) ok = 1;
+      for (int k = 0; k < 4000 && !ok; k++) begin
+        env.regs.rd(BRU_DEST_SEQ_NEXT, next_seq);
+        if (next_seq - env.cfg.dests[0].init_seq >= frames) ok = 1;
       end
-      need(ok, "model_new_frame_across_failover: no frame was sent a second time");
-      if (!ok) return;
+      need(ok, "model_new_frame_across_failover: the frames of the destination were not all recorded");
+      if (!ok) begin
+        nf_watch_on = 0;
+        return;
+      end
       env.mac[0].tx_ready_ppm = 0;
-      foreach (used[i]) gen_of(used[i]).count = 0;
+      foreach (fo_tap.notes[i]) begin
+        if (fo_tap.notes[i].dest != 0) continue;
+        if (first_start < 0) first_start = fo_tap.notes[i].start;
+        sent_at_hold++;
+      end
+      $display("model_new_frame_across_failover: port held at cycle %0d with %0d of %0d frames sent",
+               bru_cycle(), sent_at_hold, frames);
+      while (bru_cycle() < first_start + 22 * env.cfg.cycles_per_us) @(posedge env.ctl.clk);
+      env.mac[0].tx_ready_ppm = 500000;
+
       fo_poll_epoch(0, old_epoch + 1, 300000, ok);
-      env.mac[0].tx_ready_ppm = 1000000;
       need(ok, "model_new_frame_across_failover: the epoch did not change");
-      if (!ok) return;
+      if (!ok) begin
+        nf_watch_on = 0;
+        return;
+      end
       wait_failover(0, 100000, ok);
       need(ok, "model_new_frame_across_failover: no frame of the new epoch left");
-      if (!ok) return;
+      if (!ok) begin
+        nf_watch_on = 0;
+        return;
+      end
       wait_sources_or_fail(400000);
       settle(300000, "model_new_frame_across_failover");
+
+      // every first copy queued at the failover must still leave
+      for (int k = 0; k < 40000; k += 100) begin
+        bit all = 1;
+        foreach (nf_queued[s]) if (!nf_first_left.exists(s)) all = 0;
+        if (all) break;
+        repeat (100) @(posedge env.ctl.clk);
+      end
+      nf_watch_on = 0;
+      repeat (2) @(posedge env.ctl.clk);
+
       fo_check_pairing("model_new_frame_across_failover", 0, old_ip, old_mac, old_epoch,
                        env.cfg.dests[0].server_ip, env.cfg.dests[0].wire_mac(), n_old, n_new,
                        late_old);
+      foreach (nf_queued[s]) begin
+        queued++;
+        if (!nf_first_left.exists(s)) never++;
+      end
+      foreach (fo_tap.notes[i]) begin
+        bru_tx_note t = fo_tap.notes[i];
+        if (t.dest != 0 || t.retx || !nf_queued.exists(t.seq)) continue;
+        if (nf_acked_at.exists(t.seq) && t.start > nf_acked_at[t.seq]) begin
+          after_ack++;
+          if (after_ack <= 4)
+            $display("model_new_frame_across_failover: first copy of seq %0h under epoch %0d left at cycle %0d, its replay acknowledged at cycle %0d",
+                     t.seq, t.epoch, t.start, nf_acked_at[t.seq]);
+        end
+      end
       again = fo_first_copy_after_replay(0, old_epoch + 1);
-      $display("model_new_frame_across_failover: %0d first copies left after their replay, B dropped %0d duplicates",
-               again, env.servers[0].dups);
-      need(again > 0,
-           "model_new_frame_across_failover: no first copy left after its replay, the test did not reach its case");
+      $display("model_new_frame_across_failover: %0d first copies queued at the failover, %0d left after their replay, %0d after its ack, %0d never left; B dropped %0d duplicates",
+               queued, again, after_ack, never, env.servers[0].dups);
+      if (after_ack > 0) $display("model_new_frame_across_failover: case reached");
+      else $display("model_new_frame_across_failover: case not reached");
+      need(queued > 0, "model_new_frame_across_failover: no first copy was queued at the failover");
+      need(after_ack > 0,
+           "model_new_frame_across_failover: no queued first copy left after its replay was acknowledged, the test did not reach its case");
+      if (never != 0)
+        bru_log::error($sformatf(
+                       "model_new_frame_across_failover: %0d first copies queued at the failover never left",
+                       never));
+      if (env.servers[0].dups < after_ack)
+        bru_log::error($sformatf(
+                       "model_new_frame_across_failover: B dropped %0d duplicates, %0d first copies reached it after their ack",
+                       env.servers[0].dups, after_ack));
+      if (env.servers[0].old_epoch != 0)
+        bru_log::error($sformatf("model_new_frame_across_failover: B received %0d frames of the old epoch",
+                                 env.servers[0].old_epoch));
       check_after_failover("model_new_frame_across_failover", 1);
     endtask
 
