@@ -72,6 +72,13 @@ module bru_ingress_chk #(
   ))
   else $error("bru_ingress_chk: s_cut_valid or s_cut_stream changed before s_cut_ready");
 
+  // The stream is read through a register, so it must be on the port a cycle ahead of valid.
+  cut_stream_ahead :
+  assert property (@(posedge clk) disable iff (rst) s_cut_valid |-> s_cut_stream == $past(
+      s_cut_stream
+  ))
+  else $error("bru_ingress_chk: s_cut_stream changed in the cycle s_cut_valid rose");
+
   cut_of_ready_stream :
   assert property (@(posedge clk) disable iff (rst) cut_accept |-> m_stream_ready[s_cut_stream])
   else $error("bru_ingress_chk: cut of stream %0d accepted while it is not ready", s_cut_stream);

@@ -85,6 +85,14 @@ module bru_splicer_chk (
       !m_reserve_valid && !m_record_valid && !m_frame_data_valid && !m_frame_desc_valid)
   else $error("bru_splicer_chk: a valid or ready output is high in reset");
 
+  // LINK CUT STREAM
+  // Every ingress reads the stream through a register, so it holds while a cut is offered.
+  link_cut_stream_ahead :
+  assert property (@(posedge clk) disable iff (rst) m_link_cut_valid != 0 |-> $stable(
+      m_link_cut_stream
+  ))
+  else $error("bru_splicer_chk: m_link_cut_stream changed while a cut was offered");
+
   // HANDSHAKES HOLD
   alloc_hold :
   assert property (@(posedge clk) disable iff (rst) m_alloc_valid && !m_alloc_ready |=>
