@@ -589,16 +589,18 @@ node or bucket:
   time moves while it waits in the deadline pipeline. It is placed in the
   bucket of ``W + 1``, which ``W`` cannot pass before the link.
 - A cancel waits in its register behind every arm of the same slot that was
-  accepted before it or in the same cycle. Everything after the lanes is in
-  order, so the lists apply arms and cancels of one slot in the order they
-  were taken.
+  accepted before it or in the same cycle. An arm waits in its lane behind an
+  arm of the same slot accepted earlier in another lane, and behind a cancel
+  of the slot accepted earlier, because the round-robin pointer may reach its
+  lane first. Everything after the lanes is in order, so the lists apply arms
+  and cancels of one slot in the order they were taken.
 
 An arm or cancel can take more than 30 cycles from its acceptance to its
-unlink when every lane and the cancel input are busy and a cascade takes every
-other list cycle. It waits behind the four other requesters and the four ops
-of the deadline pipeline, and each arm ahead holds the list stage for four
-cycles. The lists alone would therefore let the old timer fire with the
-operation accepted up to 33 cycles before the tick (``make
+unlink when every lane and the cancel input are busy and a cascade takes the
+list cycle after every arm or cancel. It waits behind the other four
+requesters and the four ops of the deadline pipeline, and each arm ahead holds
+the list stage for four cycles. The lists alone would therefore let the old
+timer fire with the operation accepted up to 33 cycles before the tick (``make
 test-timer_wheel``, race window phase, on the lists without the check below),
 against the 24 cycles of the interface rule. We close this in the wrapper: a
 popped expiry is not pushed into the output queue while an arm or cancel of
@@ -614,7 +616,7 @@ does not remove an expiry that has already entered the output queue.
 After reset the bucket RAM is cleared over ``NUM_SLOTS`` cycles (31 µs),
 while every ready is low. A lane's ready is low only while it holds an arm
 not yet taken. With all lanes, the cancel and an expiry drain busy, an arm
-waits about 20 cycles at most (13 measured by ``make test-timer_wheel``). With
+waits about 20 cycles at most (19 measured by ``make test-timer_wheel``). With
 the 533-cycle tick that test measures no expiry later than its deadline tick.
 
 Two paths were suspect in synthesis: the node RAM's read data to the next

@@ -1428,7 +1428,9 @@ the wrapper.
 
 Each lane holds one arm with ``TIME_US`` of its acceptance, and its ready is
 high while the lane is empty or leaving. A round-robin arbiter moves one lane
-or the cancel into the deadline pipeline every other cycle at most. All ready
+or the cancel into the deadline pipeline every other cycle at most. A lane or
+the cancel does not request while an older arm of the same slot waits in
+another lane, and a lane also waits for an older cancel of its slot. All ready
 outputs are low in reset and for ``NUM_SLOTS`` cycles after it, while the
 bucket RAM is cleared.
 

@@ -193,7 +193,10 @@ module bru_timer_wheel (
   end
 
   assign s_cancel_ready = run && (!cancel_valid_reg || taken[ARM_LANES]);
-  assign request = {cancel_valid_reg && (cancel_wait_reg == {ARM_LANES{1'b0}}), lane_valid_reg};
+  wire [ARM_LANES-1:0] lane_waiting;
+  assign request = {
+    cancel_valid_reg && (cancel_wait_reg == {ARM_LANES{1'b0}}), lane_valid_reg & ~lane_waiting
+  };
 
   always @(posedge clk) begin
     if (rst) begin
@@ -215,6 +218,49 @@ module bru_timer_wheel (
       cancel_slot_reg <= s_cancel_slot;
     end
   end
+
+  // ARM ORDER
+  // An arm waits behind an older arm of the same slot in another lane and behind an older cancel
+  // of it, because the round-robin pointer could otherwise serve it first.
+  reg [ARM_LANES*ARM_LANES-1:0] lane_wait_reg;  // bit lane * ARM_LANES + other
+  reg [ARM_LANES-1:0] lane_cancel_wait_reg;
+  reg [ARM_LANES*ARM_LANES-1:0] lane_wait_start;
+  reg [ARM_LANES-1:0] lane_cancel_wait_start;
+  integer order_lane;
+  integer order_other;
+
+  always @* begin
+    for (order_lane = 0; order_lane < ARM_LANES; order_lane = order_lane + 1) begin
+      for (order_other = 0; order_other < ARM_LANES; order_other = order_other + 1) begin
+        lane_wait_start[order_lane*ARM_LANES+order_other] =
+            (order_other != order_lane) && lane_valid_reg[order_other] && !taken[order_other] &&
+            (lane_slot_reg[order_other] == s_arm_slot[order_lane*SLOT_W+:SLOT_W]);
+      end
+      lane_cancel_wait_start[order_lane] = cancel_valid_reg && !taken[ARM_LANES] &&
+          (cancel_slot_reg == s_arm_slot[order_lane*SLOT_W+:SLOT_W]);
+    end
+  end
+
+  generate
+    for (lane = 0; lane < ARM_LANES; lane = lane + 1) begin : g_order
+      always @(posedge clk) begin
+        if (rst) begin
+          lane_wait_reg[lane*ARM_LANES+:ARM_LANES] <= {ARM_LANES{1'b0}};
+          lane_cancel_wait_reg[lane] <= 1'b0;
+        end else if (lane_accept[lane]) begin
+          lane_wait_reg[lane*ARM_LANES+:ARM_LANES] <= lane_wait_start[lane*ARM_LANES+:ARM_LANES];
+          lane_cancel_wait_reg[lane] <= lane_cancel_wait_start[lane];
+        end else begin
+          lane_wait_reg[lane*ARM_LANES+:ARM_LANES] <=
+              lane_wait_reg[lane*ARM_LANES+:ARM_LANES] & ~taken[ARM_LANES-1:0];
+          lane_cancel_wait_reg[lane] <= lane_cancel_wait_reg[lane] && !taken[ARM_LANES];
+        end
+      end
+
+      assign lane_waiting[lane] = (lane_wait_reg[lane*ARM_LANES+:ARM_LANES] != {ARM_LANES{1'b0}}) ||
+          lane_cancel_wait_reg[lane];
+    end
+  endgenerate
 
   // DEADLINE PIPELINE
   // A1 holds the granted request, A2 the RTO and shift, A3 the timeout and A4 the deadline.

@@ -1068,6 +1068,53 @@ module tb_timer_wheel;
     wait_all("race window");
   endtask
 
+  // DIRECTED: ARMS OF ONE SLOT ON TWO LANES, ONE CYCLE APART
+  // The first arm enters its lane in the cycle the arm ahead of it is taken, so the round-robin
+  // pointer has just passed that lane, and the second arm enters an empty lane one cycle later.
+  // The second arm has the earlier deadline and is the one that must fire. In odd rounds a cancel
+  // of the slot is accepted between the two arms.
+  localparam int NEAR_DEST = 27;
+  localparam int FAR_DEST = 28;
+
+  task automatic arm_order();
+    int slots[$];
+    write_row(NEAR_DEST, 65535, 0);
+    write_row(FAR_DEST, 65535, 0);
+    set_rto(NEAR_DEST, 3);
+    set_rto(FAR_DEST, 600);
+    for (int round = 0; round < 24; round++) begin
+      int first_lane;
+      int second_lane;
+      int slot;
+      bit with_cancel;
+      first_lane = round % LANES;
+      second_lane = (first_lane + 1 + (round / LANES) % (LANES - 1)) % LANES;
+      with_cancel = round % 2;
+      slot = free_slot();
+      slots.push_back(slot);
+      time_paused = 1'b1;
+      arm_queue[first_lane].push_back(race_request(free_slot(), FAR_DEST));
+      arm_queue[first_lane].push_back(race_request(slot, FAR_DEST));
+      do begin
+        @(negedge clk);
+        #1;
+      end while (!(s_arm_valid[first_lane] && s_arm_ready[first_lane] &&
+                   int'(s_arm_slot[first_lane*14+:14]) == slot));
+      if (with_cancel) begin
+        cancel(slot);
+        @(negedge clk);
+        #1;
+      end
+      arm_queue[second_lane].push_back(race_request(slot, NEAR_DEST));
+      wait_drivers();
+      time_paused = 1'b0;
+      repeat (8 * FAST_TICK) @(negedge clk);
+    end
+    wait_all("arm order");
+    foreach (slots[index]) cancel(slots[index]);
+    wait_drivers();
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_traffic(int arms, int gap, int max_rto, int ready);
     ready_percent = ready;
@@ -1153,6 +1200,7 @@ module tb_timer_wheel;
       cancel_races();
       walk_crossing();
       race_window();
+      arm_order();
       random_traffic(4000, 6, 400, 80);
       // reset in mid-traffic, then an arm in the first cycle after the reset
       random_traffic(300, 2, 100, 60);
