@@ -299,9 +299,13 @@
       real credit[$];
       real credit_over[$];
       int with_credit = 0;
+      longint dest_ars[int][$];
       foreach (env.sb.rd_probe[i]) begin
         bru_rd_probe r = env.sb.rd_probe[i];
-        if (r.dest >= 0) reads[{8'(r.dest), r.seq}].push_back(i);
+        if (r.dest >= 0) begin
+          reads[{8'(r.dest), r.seq}].push_back(i);
+          dest_ars[r.dest].push_back(r.ar);
+        end
       end
       // The port's retransmit bucket rebuilt from the wire: empty after
       // reset, RETX_SHARE / 256 of the port rate earned every us up to
@@ -342,7 +346,11 @@
           if (rd == null) unmatched++;
           else begin
             bru_tx_probe busy = null;
+            longint prev_ar = -1;
+            int cuts_between = 0;
             int ahead = 0;
+            int ahead_retx = 0;
+            real first_credit = 0.0;
             longint rem = 0;
             foreach (env.sb.tx_probe[p][j]) begin
               bru_tx_probe o = env.sb.tx_probe[p][j];
@@ -351,8 +359,10 @@
                 if (ahead == 0) begin
                   credit_over.push_back(credit[j]);
                   if (credit[j] > 0.0) with_credit++;
+                  first_credit = credit[j];
                 end
                 ahead++;
+                if (o.retx) ahead_retx++;
               end
               if (o.start > t.start) break;
             end
@@ -360,6 +370,14 @@
               with_frame++;
               rem = busy.stop - rd.rlast;
             end
+            // the destination's read before this one, and its new frames
+            // that started in between
+            foreach (dest_ars[t.dest][k]) if (dest_ars[t.dest][k] < rd.ar) prev_ar = dest_ars[t.dest][k];
+            if (prev_ar >= 0)
+              foreach (env.sb.tx_probe[p][j]) begin
+                bru_tx_probe o = env.sb.tx_probe[p][j];
+                if (o.dest == t.dest && !o.retx && o.start > prev_ar && o.start < rd.ar) cuts_between++;
+              end
             if (ahead != 0) overtaken++;
             to_ar.push_back(ns_of(rd.ar - deadline));
             ar_to_r.push_back(ns_of(rd.rlast - rd.ar));
@@ -368,14 +386,15 @@
             left.push_back(ns_of(rem));
             wait_after.push_back(ns_of(t.start - rd.rlast - rem));
             worst.push_back($sformatf(
-                "%s: dest %0d seq %0h retry %0d: %0.0f ns = deadline to AR %0.0f + AR to last R %0.0f + last R to first beat %0.0f; at the last R %s, %0d frames started after it",
+                "%s: dest %0d seq %0h retry %0d: %0.0f ns = deadline to AR %0.0f + AR to last R %0.0f + last R to first beat %0.0f; at the last R %s, %0d frames started after it (%0d resent), share credit %0.0f bytes at the first of them and %0.0f at its own start; the destination's previous read %0.0f ns before its AR, %0d of its new frames started in between",
                 tag, t.dest, t.seq, t.retries, ns_of(t.start - deadline), ns_of(rd.ar - deadline),
                 ns_of(rd.rlast - rd.ar), ns_of(t.start - rd.rlast),
                 busy == null ? "no frame in progress" :
                 $sformatf("a %s frame of %0d bytes in progress for %0.0f ns more (%0d cycles for %0d beats)",
                           busy.retx ? "resent" : "new", busy.bytes, ns_of(rem),
                           busy.stop - busy.start + 1, (busy.bytes + 7) / 8),
-                ahead));
+                ahead, ahead_retx, first_credit, credit[i],
+                prev_ar < 0 ? -1.0 : ns_of(rd.ar - prev_ar), cuts_between));
             worst_v.push_back(ns_of(t.start - deadline));
           end
         end
