@@ -908,8 +908,10 @@ module tb_timer_wheel;
     s_time_us <= s_time_us + 1;
   endtask
 
+  // Each step waits for the wheel, so nothing falls due late.
   task automatic hand_time(int unsigned target);
     while (s_time_us != target) begin
+      while (dut.lists.wheel_time_reg != s_time_us) @(negedge clk);
       @(negedge clk);
       step_time();
       @(negedge clk);
