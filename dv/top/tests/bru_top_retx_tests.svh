@@ -1598,7 +1598,9 @@
     // stops acknowledging with 512 frames in flight, which all expire every
     // timeout. The retransmissions of destinations 0 to 2, which lose 4% of
     // their frames, must still leave within 2 us of their deadlines.
-    task t_stalled_retx_isolation();
+    // With limited set, every destination's RETX_RATE is a quarter of the
+    // port's retransmit share, so no destination can take the whole share.
+    task t_stalled_retx_isolation(bit limited);
       longint run = 200000;
       longint t_stall;
       longint c[4][5];
@@ -1612,6 +1614,7 @@
         env.cfg.dests[d].retry_limit = 15;
         env.cfg.dests[d].loss_dead = 0;
         set_rto(d, 50, 50);
+        if (limited) env.cfg.dests[d].retx_rate = 26 * 3125 / 256 / 4;
         for (int k = 0; k < 2; k++) begin
           int s = k * 16 + d;
           used.push_back(s);
