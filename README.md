@@ -100,23 +100,27 @@ model` runs the two Murphi protocol models with rumur, and `make synth` and
 
 ## Measured results
 
+The simulation figures come from the last `.ci/run` (with coverage
+counters), seed 1 unless seeds are named.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| payload goodput, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s, 1% loss of frames and acks, 52 µs round trip | 22.5 Gb/s per port | 22.87, 23.11, 22.99, 23.16 Gb/s of payload first received by the servers over 201 µs, no spurious retransmission | `make test-top` (`goodput_loss`) |
+| payload goodput, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s, 1% loss of frames and acks, 52 µs round trip | 22.5 Gb/s per port | 23.05, 22.99, 23.04, 23.11 Gb/s of payload first received by the servers over 201 µs, no spurious retransmission | `make test-top` (`goodput_loss`) |
 | same load without loss | 22.5 Gb/s per port | 23.31, 23.35, 23.31, 23.30 Gb/s | `make test-top` (`throughput`) |
-| deadline to retransmission, 25 Gb/s ports, 3% loss | 2 µs | worst 1,904 ns (median 1,206 ns, 95 resends) | `make test-top` (`retx_latency`) |
-| deadline to retransmission, one port at 10 Gb/s | 2 µs | worst 3,131 ns (median 2,122 ns, 8 of 12 over 2 µs); 1,593 ns on its 25 Gb/s ports | `make test-top` (`retx_latency_10g`) |
-| one of four destinations stalled: share of the other three | at least 95% of their weighted share | 108.0%, 109.9%, 109.9%, no XOFF on their streams, stalled one at 40 of 64 slots | `make test-top` (`stalled_dest`) |
-| deadline to retransmission of healthy destinations beside a stalled one | 2 µs | worst 1,495 ns (median 1,131 ns, 36 resends) | `make test-top` (`stalled_retx_isolation`) |
-| intake rate under 25% loss and after it | backoff, then recovery | 23.38 Gb/s before, 5.47 Gb/s under the loss, 23.31 Gb/s after | `make test-top` (`loss_backoff`) |
+| deadline to retransmission, 25 Gb/s ports, 5% loss | 2 µs | worst 1,705, 1,632 and 1,747 ns over seeds 1 to 3 (median 767 to 780 ns, 177 to 207 resends each) | `make test-top` (`retx_latency`) |
+| deadline to retransmission, one port at 10 Gb/s with 15% loss | 2 µs | seed 1 worst 1,893 ns (median 1,330 ns, 57 resends); seeds 2 and 3 worst 2,703 and 5,392 ns (missed); 1,555 ns at most on its 25 Gb/s ports | `make test-top` (`retx_latency_10g`) |
+| one of four destinations stalled: share of the other three | at least 95% of their weighted share | 108.7%, 109.1%, 109.9%, no XOFF on their streams, stalled one at 40 of 64 slots | `make test-top` (`stalled_dest`) |
+| deadline to retransmission of healthy destinations beside a stalled one | 2 µs | worst 2,332 ns with the default `RETX_RATE` (missed); worst 3,559 and 2,064 ns with a quarter of the share per destination (missed) | `make test-top` (`stalled_retx_isolation`, `stalled_retx_isolation_limited`) |
+| intake rate under 25% loss and after it | backoff, then recovery | 23.38 Gb/s before, 4.99 Gb/s under the loss, 23.36 Gb/s after | `make test-top` (`loss_backoff`) |
 | fairness, 8 destinations, any 64 frames, weights 3:1:1:1:1:1:1:1 | within 1,498 wire bytes | 1,365 at the top level, 2,523 in the unit test | `make test-top` (`fairness`), `make test-sched_fairness` |
 | fairness, weights 8:4:2:1:1:1:1:1 | within 1,498 wire bytes | 1,533 at the top level | `make test-top` (`fairness`) |
 | splicer, cycles per 1,400-byte frame | 45 | 45.0 | `make test-splicer` |
 | builder, 64-bit beats per cycle, back to back | 1.0 | 1.0 | `make test-builder` |
 | timer wheel, expiries later than one tick at the real tick | none | none | `make test-timer_wheel` |
+| timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
 | unit timing, slow corner, before placement | 1,876 ps period | every unit run meets except the timer wheel, not timed; see syn/README.rst | `make synth-units` |
-| whole block, slow corner, before placement | 1,876 ps period | -298.9 ps at 3,428 end points, timer wheel left out, on the tree before this round's changes | `make synth` |
-| line and branch coverage of `rtl/`, all tests | 90% | 99.8% of 5,711 lines, 99.4% of 6,812 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
+| whole block, slow corner, before placement | 1,876 ps period | -298.9 ps at 3,428 end points, timer wheel left out, on an earlier tree whose two failing paths have since been changed in the RTL (not run again) | `make synth` |
+| line and branch coverage of `rtl/`, all tests | 90% | 99.8% of 5,731 lines, 99.4% of 6,837 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 6 of 6 (4 full, 2 bounded at 11 and 12 cycles) | `make formal` |
 
 ## Known issues
@@ -133,34 +137,40 @@ failing tests that CI reports as known.
   to 2,554 bytes), because refused cuts leave empty history entries, bytes
   from before a destination rejoins stay counted and a weight commit applies
   to the whole history. It is not built.
-- Retransmit latency misses 2 µs on a 10 Gb/s port (`retx_latency_10g`,
-  worst 3,131 ns, 8 of 12 resends over). Split at the ports, the time from
-  the last R beat of the read to the first beat of the resend is the part
-  that misses: in every resend a frame was in progress when the data came
-  back, and then one to four new frames started ahead of the resend, although
-  the port's retransmit share had credit. The same happens on the 25 Gb/s
-  ports, where it still fits in 2 µs. The cause, in the builder's choice or in
-  the retransmit queue, is not found yet. Holding reads behind writes still
-  entering the write buffer (below) added about 25 ns to the median read
-  issue.
-- `ack_at_expiry` does not reach its case: in every run the ack wins against
-  its frame's expiry, so an ack and an expiry meeting in one cycle is covered
-  by the window tracker's unit test (`ack_and_expiry_same_cycle`) and by the
-  cover point `ack_expiry_same_cycle`.
-- `model_new_frame_across_failover` does not reach its case: the first
-  copies queued at the failover leave before the replay from `base` reaches
-  them, so none leaves after its replay has been acknowledged. The case stays
-  covered by the message model only.
+- Retransmit latency misses 2 µs after two attempts, on a 10 Gb/s port under
+  heavy loss (`retx_latency_10g`, 15% loss of data frames on that port: seed
+  1 meets it, seeds 2 and 3 reach 2,703 to 5,392 ns) and for healthy
+  destinations sharing a port with three others (`stalled_retx_isolation_limited`:
+  3,559 and 2,064 ns). The builder no longer lets new frames overtake a
+  resend (a chosen new frame yields until it is launched). What is left is
+  the pop gating of the specification: after a pop the destination owes a
+  cut, and its next pop waits for a grant to it, which waits for a queued
+  frame to leave the port and for the destination's turn. When several
+  frames of one destination are lost close together, each resend after the
+  first therefore waits 1.3 to 4.2 µs before its read. A pop allowance of
+  more than one owed cut would remove it, but the turn rule is part of the
+  specification and that change has not been designed or reviewed.
+- A resend whose read data comes back in the last ten beats of the frame on
+  the wire still waits for the frame already launched into header insertion,
+  so the worst wait in the builder is one frame and ten beats, slightly more
+  than the one frame of the latency budget. A new frame that yields is
+  issued again, and each issue reads its header RAMs again.
+- `stalled_retx_isolation` misses 2 µs (seed 1: 2,332 ns in CI, 8,489 ns in
+  a build without coverage counters) with the default
+  `RETX_RATE`, which is the whole port: the stalled destination's resends
+  spend the port's retransmit share, and a healthy destination's resend then
+  waits for share credit while new frames go first. With each destination's
+  `RETX_RATE` at a quarter of the share (`stalled_retx_isolation_limited`)
+  no resend of a healthy destination waits for share credit, and the misses
+  left are those of the turn rule above. Its figures differ between builds
+  with and without coverage counters (1,043 and 1,795 ns without them), so
+  the order of the testbench's processes moves where the losses fall. The
+  loss monitor backs the stalled destination off, so it holds a few dozen
+  slots rather than a full window.
 - `loss_backoff`: at a low `INTAKE.RATE` the backed-off floor lets out one
   frame every 77 µs, and the loss rate falls by 1/64 per transmission, so
   recovery from a long burst of loss takes 1.5 to 4 ms, as the specification's
   rules give. The test uses a rate whose floor can recover within its run.
-- `stalled_retx_isolation` does not reach the case of its title with many
-  frames: the loss monitor backs the stalled destination off, so it holds 44
-  slots and resends 18 frames rather than a full window. Its figure passed in
-  the last CI run (1,495 ns) but missed in earlier runs of this round
-  (2,655 ns), because the overtaking described above depends on where the
-  resends fall.
 - The restart check of the loss monitor relies on its view of the epoch
   lagging the tracker by exactly two cycles, and control ends an outstanding
   restart when the destination leaves HALTED, which relies on the mark
@@ -182,25 +192,32 @@ failing tests that CI reports as known.
   at most one frame per 8 cycles. A disabled destination does not learn MACs
   from replies. The unit test checks the lower bound of a refresh, not its
   upper bound.
-- Timing of the whole block (`make synth`, bottom-up, on the tree before the
-  changes of this round) misses: setup slack -298.9 ps at 3,428 end points,
-  from the splicer's cut stream output, which drives 38 loads in the four
-  ingress units, and from `rst` through the splicer's descriptor valid to the
-  32 write-buffer macro address pins of the memory interface. Both nets are
-  left unbuffered before placement. The timer wheel of that tree was refused
-  by the flow (two 704 x 14 flip-flop arrays over 4,096 bits) and is not in
-  the result. The run took 2 h 14 min on a loaded machine. See syn/README.rst.
+- Timing of the whole block (`make synth`, bottom-up) misses on an earlier
+  tree: setup slack -298.9 ps at 3,428 end points, from the splicer's cut
+  stream output, which drove 38 loads in the four ingress units, and from
+  `rst` through the splicer's descriptor valid to the 32 write-buffer macro
+  address pins of the memory interface. The timer wheel of that tree was
+  refused by the flow and is not in the result. The run took 2 h 14 min on a
+  loaded machine. Both paths have since been changed in the RTL (the memory
+  interface writes its buffer from registered copies, and every ingress
+  takes the cut stream from its own register), but `make synth` has not been
+  run again. Unit runs (`syn/synth_unit.sh`) of the changed units meet:
+  `bru_ingress` 491.7 ps and `bru_splicer` 666.4 ps of setup slack.
+- The splicer offers a cut to an ingress only from the second cycle its
+  stream is on the port, so cuts queued back to back leave at most every
+  other cycle (266 M/s against the 149 M frames/s of four ports of 64-byte
+  frames).
 - The timer wheel has not been timed. Its bucket heads and tails, which the
   flow refused as two flip-flop arrays over 4,096 bits, are now one register
   per bucket, and every unlink takes its bucket from a register. The run of
-  the new RTL (`syn/synth_unit.sh bru_timer_wheel`) was stopped in ABC after
+  that RTL (`syn/synth_unit.sh bru_timer_wheel`) was stopped in ABC after
   about two hours on a loaded machine. The node RAM's read data still feeds
-  the next walk address in one cycle, to keep one expiry per cycle.
-- An arm or cancel of the wheel takes one more list cycle than before. In a
-  constructed worst case (four arms of one slot and its cancel during a
-  cascade) the window that doc/interface.rst gives as 24 cycles before the
-  tick is estimated at about 26 cycles. This is not measured and no test
-  reaches it.
+  the next walk address in one cycle, to keep one expiry per cycle. Two
+  compare paths are newer than that run: nine slot compares into the expiry
+  queue's write enable, and 16 compares from the arm slot into the lane wait
+  registers.
+- The arm order of one slot across lanes is shown by a directed test
+  (`make test-timer_wheel`, `arm_order`) and not by an assertion.
 - Area: `bru_loss_monitor` (about 51,000 cells alone) is larger than its
   function needs, and the builder grew by 39% with its two address entries
   and a second copy of the IP tables for MAC updates.
@@ -216,5 +233,3 @@ failing tests that CI reports as known.
 - Mutant m12 (a pop counted in an idle stage of the tracker's pipeline)
   survives and is waived: it lowers the usable depth of the read FIFO by one
   entry while that FIFO is full, which no port shows.
-- The testbenches of `sched_rule`, `sched` and `sched_fairness` repeat their
-  port and clock set-up (about 35 lines each).
