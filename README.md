@@ -155,8 +155,9 @@ failing tests that CI reports as known.
   so the worst wait in the builder is one frame and ten beats, slightly more
   than the one frame of the latency budget. A new frame that yields is
   issued again, and each issue reads its header RAMs again.
-- `stalled_retx_isolation` misses 2 µs (seed 1: 2,332 ns in CI, 8,489 ns in
-  a build without coverage counters) with the default
+- `stalled_retx_isolation` misses 2 µs (seed 1: 2,332 ns in CI over 16
+  resends, fewer than the 20 the test asks for, and 8,489 ns in a build
+  without coverage counters) with the default
   `RETX_RATE`, which is the whole port: the stalled destination's resends
   spend the port's retransmit share, and a healthy destination's resend then
   waits for share credit while new frames go first. With each destination's
@@ -222,10 +223,14 @@ failing tests that CI reports as known.
   function needs, and the builder grew by 39% with its two address entries
   and a second copy of the IP tables for MAC updates.
 - No unit has been placed and routed.
-- `.ci/run` took about 40 minutes on 8 cores (160 checks passed, 12 known
-  failures, two waived mutants), against an aim of half an hour. The window
-  tracker's testbench builds as one long compile, which the tests wait for
-  and each window mutant repeats.
+- `.ci/run` took 42 minutes on 8 cores (167 checks passed, 12 known
+  failures, two waived mutants), against an aim of half an hour. The timer
+  wheel's testbench took 12.5 minutes to build in that run (about 2 minutes
+  before its race-window and arm-order phases were added; the cause was not
+  examined), and every test waits for it, because all testbenches are built
+  before any test runs. The window tracker's
+  testbench had the same problem and now builds in about a minute and a
+  half, with its model and cases as methods of one class.
 - Mutant m31 (a refresh later by 8 x `REFRESH_MS` - `REFRESH_MS` / 8 µs)
   survives and is waived: for every `REFRESH_MS` up to 125 it stays inside
   the specification's 1 ms tolerance, and a test of a larger value needs about
