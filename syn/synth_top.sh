@@ -16,9 +16,10 @@ reports=$work/reports/asap7/$top/base
 logs=$work/logs/asap7/$top/base
 mkdir -p "$results" "$reports" "$logs"
 
-# Yosys only: the odb step of the flow is not needed for timing.
+# Yosys only: the odb step of the flow is not needed for timing. A run past
+# SYNTH_UNIT_LIMIT (a timeout duration, 0 for none) fails.
 run_flow() {
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+  timeout "${SYNTH_UNIT_LIMIT:-0}" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
     NUM_CORES=1 "$@" do-yosys-canonicalize do-yosys
 }
 
