@@ -33,6 +33,7 @@ rtl/loss/bru_loss_monitor.v
 rtl/loss/bru_loss_monitor_dest.v
 rtl/memif/bru_mem_if.v
 rtl/memif/bru_mem_if_arbiter.v
+rtl/memif/bru_mem_if_lost_slots.v
 rtl/memif/bru_mem_if_read_issue.v
 rtl/memif/bru_mem_if_read_return.v
 rtl/memif/bru_mem_if_retx_queue.v

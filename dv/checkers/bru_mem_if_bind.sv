@@ -53,6 +53,7 @@ bind bru_mem_if bru_mem_if_chk #(
     .m_nocopy_fields   ({m_nocopy_dest, m_nocopy_pos, m_nocopy_slot}),
     .m_write_done_valid(m_write_done_valid),
     .m_write_done_slot (m_write_done_slot),
+    .m_write_done_nocopy(m_write_done_nocopy),
     .write_pointer     (write_buffer.write_pointer_reg),
     .free_pointer      (write_buffer.free_pointer_reg),
     .frame_head        (write_buffer.frame_head_reg),

@@ -53,6 +53,7 @@ module bru_mem_if_chk #(
     input logic [          5+14+14-1:0] m_nocopy_fields,
     input logic                         m_write_done_valid,
     input logic [                 13:0] m_write_done_slot,
+    input logic                         m_write_done_nocopy,
     // write buffer
     input logic [ $clog2(WBUF_WORDS):0] write_pointer,
     input logic [ $clog2(WBUF_WORDS):0] free_pointer,
@@ -383,6 +384,26 @@ module bru_mem_if_chk #(
   read_after_write :
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> !ar_behind_write)
   else $error("AR for slot %0d while an earlier write of it has not ended", ar_slot);
+
+  // SLOTS WITHOUT A COPY
+  // A slot whose latest write was given up is never read until a new frame of it is taken.
+  logic given_up[int unsigned];
+  logic ar_given_up;
+
+  assign ar_given_up = given_up.exists(ar_slot);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      given_up.delete();
+    end else begin
+      if (m_write_done_valid && m_write_done_nocopy) given_up[int'(m_write_done_slot)] = 1'b1;
+      if (s_frame_desc_valid && s_frame_desc_ready) given_up.delete(desc_slot);
+    end
+  end
+
+  no_read_of_lost_slot :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> !ar_given_up)
+  else $error("AR for slot %0d, whose write was given up", ar_slot);
 
   read_before_slot_known :
   assert property (@(posedge clk) disable iff (rst) !desc_behind_read)

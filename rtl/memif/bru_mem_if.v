@@ -207,6 +207,7 @@ module bru_mem_if #(
   wire [               RETRY_W-1:0] result_retries;
   wire                              retry_count_valid;
   wire                              done_valid;
+  wire                              done_lost;
   wire                              word_read;
   wire [        WORD_ADDRESS_W-1:0] word_address;
   wire [            BRU_DATA_W-1:0] word_data;
@@ -343,6 +344,7 @@ module bru_mem_if #(
       .result_retries     (result_retries),
       .retry_count_valid  (retry_count_valid),
       .done_valid         (done_valid),
+      .done_lost          (done_lost),
       .retry_valid        (retry_valid),
       .retry_frame        (retry_frame),
       .retry_take         (retry_take),
@@ -412,6 +414,12 @@ module bru_mem_if #(
   wire [              BRU_RETRY_W-1:0] emit_retries;
   wire                                 id_free_valid;
   wire [                 AXI_ID_W-1:0] id_free;
+  wire                                 skip_valid;
+  wire                                 skip_ready;
+  wire [                CONTEXT_W-1:0] skip_context;
+  wire [               BRU_DEST_W-1:0] skip_dest;
+  wire [                BRU_POS_W-1:0] skip_pos;
+  wire [               BRU_SLOT_W-1:0] skip_slot;
 
   bru_mem_if_read_issue #(
       .PORTS       (PORTS),
@@ -453,6 +461,14 @@ module bru_mem_if #(
       .write_entering     (write_entering),
       .write_entered      (write_entered),
       .write_ended        (done_valid),
+      .write_ended_slot   (result_slot),
+      .write_ended_lost   (done_lost),
+      .skip_valid         (skip_valid),
+      .skip_ready         (skip_ready),
+      .skip_context       (skip_context),
+      .skip_dest          (skip_dest),
+      .skip_pos           (skip_pos),
+      .skip_slot          (skip_slot),
       .start_valid        (start_valid),
       .start_context      (start_context),
       .start_bursts       (start_bursts),
@@ -545,6 +561,12 @@ module bru_mem_if #(
       .event_context    (event_context),
       .retry_valid      (retry_read_valid),
       .retry_context    (retry_read_context),
+      .skip_valid       (skip_valid),
+      .skip_ready       (skip_ready),
+      .skip_context     (skip_context),
+      .skip_dest        (skip_dest),
+      .skip_pos         (skip_pos),
+      .skip_slot        (skip_slot),
       .nocopy_valid     (read_nocopy_valid),
       .nocopy_ready     (read_nocopy_ready),
       .nocopy_dest      (read_nocopy_dest),

@@ -39,6 +39,14 @@ module bru_mem_if_read_issue #(
     write_entering,
     write_entered,
     write_ended,
+    write_ended_slot,
+    write_ended_lost,
+    skip_valid,
+    skip_ready,
+    skip_context,
+    skip_dest,
+    skip_pos,
+    skip_slot,
     start_valid,
     start_context,
     start_bursts,
@@ -148,6 +156,14 @@ module bru_mem_if_read_issue #(
   input wire write_entering;
   input wire write_entered;
   input wire write_ended;  // a write-buffer frame ended, OKAY or given up
+  input wire [BRU_SLOT_W-1:0] write_ended_slot;
+  input wire write_ended_lost;  // that write was given up
+  output wire skip_valid;  // the staged read ends as no copy without an AR
+  input wire skip_ready;
+  output wire [CONTEXT_W-1:0] skip_context;
+  output wire [BRU_DEST_W-1:0] skip_dest;
+  output wire [BRU_POS_W-1:0] skip_pos;
+  output wire [BRU_SLOT_W-1:0] skip_slot;
   output wire start_valid;
   output wire [CONTEXT_W-1:0] start_context;
   output wire [BURSTS_W-1:0] start_bursts;
@@ -313,6 +329,7 @@ module bru_mem_if_read_issue #(
   reg write_hit;
   integer record;
   wire staged_move;
+  wire staged_skip;
 
   // ISSUE QUEUES
   // Each holds every context at most once, so none overflows. Retries go first, then new
@@ -404,6 +421,39 @@ module bru_mem_if_read_issue #(
     end
   end
 
+  // SLOTS WITHOUT A COPY
+  // A slot whose latest write was given up holds a stale or partial frame, and a read of it is
+  // never issued. The map is looked up with the slot of the frame being staged, and the answer
+  // is kept from the first check, because no write of the slot can end while the read holds it.
+  wire lookup_lost;
+  reg staged_first_reg;
+  reg staged_lost_reg;
+
+  bru_mem_if_lost_slots lost_slots (
+      .clk         (clk),
+      .rst         (rst),
+      .mark_valid  (write_ended),
+      .mark_slot   (write_ended_slot),
+      .mark_lost   (write_ended_lost),
+      .lookup_valid(load_pending_reg),
+      .lookup_slot (context_data[SLOT_LSB+:BRU_SLOT_W]),
+      .lookup_lost (lookup_lost)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      staged_first_reg <= 1'b0;
+    end else begin
+      staged_first_reg <= load_pending_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (staged_first_reg) begin
+      staged_lost_reg <= lookup_lost;
+    end
+  end
+
   // STAGED FRAME CHECK
   wire load_free = !staged_valid_reg && !load_pending_reg;
   assign load_again = load_free && again_valid;
@@ -440,10 +490,11 @@ module bru_mem_if_read_issue #(
       load_pending_reg <= load_read;
       if (load_pending_reg) begin
         staged_valid_reg <= 1'b1;
-      end else if (staged_move || staged_park) begin
+      end else if (staged_move || staged_park || staged_skip) begin
         staged_valid_reg <= 1'b0;
       end
-      staged_checked_reg <= staged_valid_reg && !load_pending_reg && !staged_move && !staged_park;
+      staged_checked_reg <= staged_valid_reg && !load_pending_reg && !staged_move && !staged_park &&
+          !staged_skip;
       staged_clear_reg   <= !write_hit;
     end
   end
@@ -500,7 +551,9 @@ module bru_mem_if_read_issue #(
   wire emit = split_valid_reg && id_found && (!ar_valid_reg || ar_accept);
   wire split_end = emit && split_fits;
   assign staged_move = staged_valid_reg && staged_checked_reg && staged_clear_reg &&
-      (!split_valid_reg || split_end);
+      !staged_lost_reg && (!split_valid_reg || split_end);
+  assign staged_skip = staged_valid_reg && staged_checked_reg && staged_clear_reg &&
+      staged_lost_reg && skip_ready;
   assign staged_park = staged_valid_reg && staged_checked_reg && !staged_clear_reg;
 
   wire [BRU_AXI_ADDR_W-1:0] split_address = split_data_reg[ADDRESS_LSB+:BRU_AXI_ADDR_W];
@@ -560,6 +613,14 @@ module bru_mem_if_read_issue #(
       ar_length_reg  <= split_beats[AXI_LEN_W-1:0] - {{(AXI_LEN_W - 1) {1'b0}}, 1'b1};
     end
   end
+
+  // SKIPPED READ
+  assign skip_valid = staged_valid_reg && staged_checked_reg && staged_clear_reg &&
+      staged_lost_reg && !rst;
+  assign skip_context = staged_context_reg;
+  assign skip_dest = staged_data_reg[DEST_LSB+:BRU_DEST_W];
+  assign skip_pos = staged_data_reg[POS_LSB+:BRU_POS_W];
+  assign skip_slot = staged_slot;
 
   // BURST RECORD
   assign start_valid = emit && split_first_reg;

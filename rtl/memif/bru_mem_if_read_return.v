@@ -46,6 +46,12 @@ module bru_mem_if_read_return #(
     event_context,
     retry_valid,
     retry_context,
+    skip_valid,
+    skip_ready,
+    skip_context,
+    skip_dest,
+    skip_pos,
+    skip_slot,
     nocopy_valid,
     nocopy_ready,
     nocopy_dest,
@@ -122,6 +128,12 @@ module bru_mem_if_read_return #(
   output wire [CONTEXT_W-1:0] event_context;
   output wire retry_valid;
   output wire [CONTEXT_W-1:0] retry_context;
+  input wire skip_valid;  // a read of a slot without a copy, ended before any AR
+  output wire skip_ready;
+  input wire [CONTEXT_W-1:0] skip_context;
+  input wire [BRU_DEST_W-1:0] skip_dest;
+  input wire [BRU_POS_W-1:0] skip_pos;
+  input wire [BRU_SLOT_W-1:0] skip_slot;
   output wire nocopy_valid;
   input wire nocopy_ready;
   output wire [BRU_DEST_W-1:0] nocopy_dest;
@@ -352,6 +364,17 @@ module bru_mem_if_read_return #(
     end
   end
 
+  // SKIPPED READS
+  // A skipped read ends like a read given up, in a cycle with no attempt ending, and it is not
+  // a read error.
+  assign skip_ready = !end_valid_reg && !rst;
+  wire skip_take = skip_valid && skip_ready;
+  wire drop_now = give_up || skip_take;
+  wire [CONTEXT_W-1:0] drop_context = skip_take ? skip_context : end_context_reg;
+  wire [BRU_SLOT_W-1:0] drop_slot = skip_take ? skip_slot : end_slot_reg;
+  wire [BRU_DEST_W-1:0] drop_dest = skip_take ? skip_dest : end_dest_reg;
+  wire [BRU_POS_W-1:0] drop_pos = skip_take ? skip_pos : end_pos_reg;
+
   // RESULTS
   reg done_valid_reg;
   reg drop_valid_reg;
@@ -368,15 +391,15 @@ module bru_mem_if_read_return #(
       err_read_reg    <= 1'b0;
     end else begin
       done_valid_reg  <= attempt_ok;
-      drop_valid_reg  <= give_up;
+      drop_valid_reg  <= drop_now;
       retry_valid_reg <= try_again;
       err_read_reg    <= give_up || try_again;
     end
   end
 
   always @(posedge clk) begin
-    event_context_reg <= end_context_reg;
-    drop_slot_reg     <= end_slot_reg;
+    event_context_reg <= drop_context;
+    drop_slot_reg     <= drop_slot;
   end
 
   assign done_valid        = done_valid_reg && !rst;
@@ -402,9 +425,9 @@ module bru_mem_if_read_return #(
   ) nocopy_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(give_up),
+      .s_valid(drop_now),
       .s_ready(nocopy_space),
-      .s_data ({end_dest_reg, end_pos_reg, end_slot_reg}),
+      .s_data ({drop_dest, drop_pos, drop_slot}),
       .m_valid(nocopy_valid),
       .m_ready(nocopy_ready && !rst),
       .m_data (nocopy_head),

@@ -25,6 +25,7 @@ module bru_mem_if_write_response #(
     result_retries,
     retry_count_valid,
     done_valid,
+    done_lost,
     retry_valid,
     retry_frame,
     retry_take,
@@ -84,6 +85,7 @@ module bru_mem_if_write_response #(
   input wire [RETRY_W-1:0] result_retries;
   output wire retry_count_valid;
   output wire done_valid;
+  output wire done_lost;  // the frame that ended was given up
   output wire retry_valid;
   output wire [FRAME_W-1:0] retry_frame;
   input wire retry_take;
@@ -162,6 +164,7 @@ module bru_mem_if_write_response #(
   assign result_frame      = record_head[FRAME_W:1];
   assign retry_count_valid = retry_now;
   assign done_valid        = frame_ok || give_up;
+  assign done_lost         = give_up;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -63,6 +63,7 @@ int unsigned failure_kinds[4];
 int unsigned aw_bytes = 0;
 int unsigned ar_bytes = 0;
 int unsigned read_drop_seen = 0;
+int unsigned reads_lost_slot = 0;  // ended as no copy without an AR
 int unsigned aw_contended_bytes = 0;  // written while a read had a burst left to issue
 
 // A read waits for the address channel from its intake until its last burst of the attempt.
@@ -128,6 +129,9 @@ task automatic slave_take_ar(logic [3:0] axi_id, logic [39:0] address, int beats
     return;
   end
   read_id = read_of_slot[slot];
+  if (write_lost.exists(slot)) begin
+    fail($sformatf("read of slot %0d, whose write was given up", slot));
+  end
   if (write_open.exists(slot) && write_open[slot]) begin
     fail($sformatf("read of slot %0d before its write completed", slot));
   end
@@ -470,11 +474,17 @@ task automatic read_result_cycle();
       fail($sformatf("read drop of slot %0d with no read outstanding", slot));
     end else begin
       int id = read_of_slot[slot];
-      if (rd_failed[id] != ATTEMPTS || rd_attempts[id] != ATTEMPTS) begin
-        fail($sformatf("slot %0d given up after %0d reads, %0d failed", slot, rd_attempts[id],
-                       rd_failed[id]));
+      if (write_lost.exists(slot)) begin
+        // a read of a slot without a copy ends before any AR and is not a read error
+        if (rd_attempts[id] != 0) fail($sformatf("slot %0d without a copy was read", slot));
+        reads_lost_slot++;
+      end else begin
+        if (rd_failed[id] != ATTEMPTS || rd_attempts[id] != ATTEMPTS) begin
+          fail($sformatf("slot %0d given up after %0d reads, %0d failed", slot, rd_attempts[id],
+                         rd_failed[id]));
+        end
+        if (!m_err_read) fail("read give-up without a read error event");
       end
-      if (!m_err_read) fail("read give-up without a read error event");
       expect_nocopy(slot, rd_dest[id], rd_pos[id]);
       for (int port = 0; port < 4; port++) begin
         for (int position = 0; position < port_expect[port].size(); position++) begin

@@ -427,3 +427,83 @@ task automatic case_read_while_entering();
   check_counts();
   $display("CASE read_while_entering %s", (failure == "") ? "PASS" : "FAIL");
 endtask
+
+// The metadata burst of a frame is written OKAY and its payload bursts fail four times, so
+// the write is given up. A read of the slot taken while the write was still open, and another
+// taken after the give-up, both end as no copy without an AR and without a read error.
+task automatic case_read_after_give_up();
+  int errors_before = read_errors_seen;
+  int expected_errors_before = read_errors_expected;
+  int lost_before = reads_lost_slot;
+  int given_up_before;
+  int rounds = 4;
+  phase_name = "read after give-up";
+  p_err = 0;
+  p_read_err = 0;
+  p_gap = 0;
+  p_nocopy_ready = 100;
+  for (int round = 0; round < rounds; round++) begin
+    int slot;
+    int early;
+    int late;
+    int waited;
+    phase_name = $sformatf("read after give-up, round %0d", round);
+    // 200 to 280 payload words in a 16 KB slot take two or three bursts, the first with the
+    // metadata word
+    payload_low  = 200;
+    payload_high = 280;
+    latency_low  = 60;
+    latency_high = 120;
+    slot = pick_free_stored();
+    if (slot < 0) slot = slot_pool[$urandom_range(slot_pool.size() - 1)];
+    given_up_before = frames_given_up;
+    directed_slot = slot;
+    p_start = 100;
+    while (directed_slot >= 0) @(posedge clk);
+    p_start = 0;
+    fail_plan[slot] = -1;
+    fail_payload_only[slot] = 1'b1;
+    while (!(write_open.exists(slot) && write_open[slot])) @(posedge clk);
+
+    // the read popped before the give-up waits behind the write
+    early = next_read_id;
+    directed_read(slot, $urandom_range(3));
+    waited = 0;
+    while (frames_given_up == given_up_before && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (frames_given_up == given_up_before) fail($sformatf("the write of slot %0d never ended",
+                                                           slot));
+    if (rd_attempts[early] != 0) fail($sformatf("slot %0d read while its write was open", slot));
+    waited = 0;
+    while (read_of_slot.exists(slot) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (read_of_slot.exists(slot)) fail($sformatf("the waiting read of slot %0d never ended",
+                                                  slot));
+
+    // a read popped after the give-up, straight away or later
+    repeat ($urandom_range(40)) @(posedge clk);
+    late = next_read_id;
+    directed_read(slot, $urandom_range(3));
+    settle(100000);
+    if (rd_attempts[late] != 0) fail($sformatf("slot %0d read after its give-up", slot));
+    fail_plan.delete(slot);
+    fail_payload_only.delete(slot);
+  end
+  latency_low  = 2;
+  latency_high = 20;
+  payload_low  = 0;
+  payload_high = 280;
+  if (reads_lost_slot - lost_before != 2 * rounds) begin
+    fail($sformatf("%0d of %0d reads of slots without a copy ended as no copy",
+                   reads_lost_slot - lost_before, 2 * rounds));
+  end
+  if (read_errors_seen - errors_before != read_errors_expected - expected_errors_before) begin
+    fail($sformatf("%0d read errors with no failure planned", read_errors_seen - errors_before));
+  end
+  check_counts();
+  $display("CASE read_after_give_up %s", (failure == "") ? "PASS" : "FAIL");
+endtask

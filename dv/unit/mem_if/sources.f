@@ -5,6 +5,7 @@ rtl/memif/bru_mem_if_write_buffer.v
 rtl/memif/bru_mem_if_write_issue.v
 rtl/memif/bru_mem_if_write_response.v
 rtl/memif/bru_mem_if_arbiter.v
+rtl/memif/bru_mem_if_lost_slots.v
 rtl/memif/bru_mem_if_read_issue.v
 rtl/memif/bru_mem_if_read_return.v
 rtl/memif/bru_mem_if_retx_queue.v

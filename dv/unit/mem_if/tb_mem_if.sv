@@ -186,6 +186,8 @@ module tb_mem_if;
   bit attempt_error[int];
   bit attempt_ok[int];
   int fail_plan[int];  // attempts still to fail, -1 for every attempt
+  bit fail_payload_only[int];  // planned failures spare the burst with the metadata word
+  bit write_lost[int];  // the slot's latest write was given up
   int slot_pool[$];
   int all_slots[$];
   logic [255:0] shadow[logic [34:0]];
@@ -301,7 +303,8 @@ module tb_mem_if;
            slot
            ));
     end
-    error = (fail_plan.exists(slot) && fail_plan[slot] != 0) || $urandom_range(99) < p_err;
+    error = (fail_plan.exists(slot) && fail_plan[slot] != 0 &&
+             !(offset == 0 && fail_payload_only.exists(slot))) || $urandom_range(99) < p_err;
     for (int beat = 0; beat < aw.beats; beat++) begin
       w_t w = w_queue.pop_front();
       if (w.last != (beat == aw.beats - 1)) begin
@@ -442,6 +445,7 @@ module tb_mem_if;
     frame_pos[slot] = int'(meta[189:176]);
     in_flight[slot] = 1'b1;
     stored_ok[slot] = 1'b0;
+    write_lost.delete(slot);
     failed_attempts[slot] = 0;
     attempt_error[slot] = 1'b0;
     attempt_ok[slot] = 1'b0;
@@ -548,6 +552,7 @@ module tb_mem_if;
         end
         if (!m_err_write) fail("give-up without the write error event");
         write_open[slot] = 1'b0;
+        write_lost[slot] = 1'b1;
         expect_nocopy(slot, frame_dest[slot], frame_pos[slot]);
         frames_given_up++;
       end
@@ -942,6 +947,9 @@ module tb_mem_if;
     end else if (only_case == "read_while_entering") begin
       do_reset(2, 14);
       case_read_while_entering();
+    end else if (only_case == "read_after_give_up") begin
+      do_reset(2, 14);
+      case_read_after_give_up();
     end else if (only_case == "full_load") begin
       do_reset(2, 14);
       case_full_load();
@@ -1050,6 +1058,7 @@ module tb_mem_if;
       case_read_errors();
       case_read_after_write();
       case_read_while_entering();
+      case_read_after_give_up();
       case_full_load();
       case_retx_rate();
 
