@@ -6,6 +6,14 @@ module bru_arp_chk #(
     input logic rst,
     input logic [3:0] s_arp_valid,
     input logic [3:0] s_arp_ready,
+    input logic [4*512-1:0] s_arp_frame,
+    input logic [4*7-1:0] s_arp_length,
+    input logic [3:0] held_valid,
+    input logic [3:0] held_reply,
+    input logic [3:0] grant,
+    input logic reply_room,
+    input logic reply_in_frame,
+    input logic reply_learn,
     input logic [3:0] m_ctl_tvalid,
     input logic [3:0] m_ctl_tready,
     input logic [4*64-1:0] m_ctl_tdata,
@@ -55,19 +63,37 @@ module bru_arp_chk #(
   a_answer_outcome :
   assert property (@(posedge clk) disable iff (rst) !(m_stat_answered && m_stat_limited));
 
+  // REPLY HAND-OFF
+  // A reply enters only with room in the table and none ahead of it in the frame stage, so one
+  // reply at a time is on its way to a reply slot.
+  a_reply_granted_with_room :
+  assert property (@(posedge clk) disable iff (rst)
+    (grant & held_reply) != 4'd0 |-> reply_room && !reply_in_frame);
+
+  a_reply_learn_with_room :
+  assert property (@(posedge clk) disable iff (rst) reply_learn |=> !reply_room);
+
   for (genvar port = 0; port < 4; port++) begin : port_checks
     logic [2:0] wait_count;
     logic [3:0] beat_count;
 
     always_ff @(posedge clk) begin
-      if (rst || !s_arp_valid[port] || s_arp_ready[port]) wait_count <= '0;
+      if (rst || !s_arp_valid[port] || s_arp_ready[port] ||
+          (held_valid[port] && held_reply[port]))
+        wait_count <= '0;
       else wait_count <= wait_count + 3'd1;
       if (rst) beat_count <= '0;
       else if (m_ctl_tvalid[port] && m_ctl_tready[port])
         beat_count <= m_ctl_tlast[port] ? 4'd0 : beat_count + 4'd1;
     end
 
-    // a received frame is taken within four cycles
+    // the parser holds its frame until it is taken
+    a_intake_hold :
+    assert property (@(posedge clk) disable iff (rst)
+      s_arp_valid[port] && !s_arp_ready[port] |=> s_arp_valid[port] &&
+        $stable(s_arp_frame[512*port+:512]) && $stable(s_arp_length[7*port+:7]));
+
+    // a received frame is taken within four cycles unless the port's held reply waits for room
     a_intake_wait :
     assert property (@(posedge clk) disable iff (rst) wait_count < 3'd4);
 

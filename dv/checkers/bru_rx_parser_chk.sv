@@ -9,6 +9,8 @@ module bru_rx_parser_chk (
     input logic m_arp_valid,
     input logic m_arp_ready,
     input logic [511:0] m_arp_frame,
+    input logic [6:0] m_arp_length,
+    input logic arp_load,
     input logic m_stat_ack,
     input logic m_stat_ack_dropped,
     input logic m_stat_junk,
@@ -30,11 +32,19 @@ module bru_rx_parser_chk (
       ack_fifo_data
   ));
 
+  // ARP HAND-OFF
+  // The held frame stays until the ARP unit takes it, and a new one is loaded only into a free
+  // or departing hand-off, so a frame that finds it full is dropped, never written over it.
   a_arp_hold :
   assert property (@(posedge clk) disable iff (rst)
     m_arp_valid && !m_arp_ready |=> m_arp_valid && $stable(
       m_arp_frame
+  ) && $stable(
+      m_arp_length
   ));
+
+  a_arp_load_free :
+  assert property (@(posedge clk) disable iff (rst) arp_load |-> !m_arp_valid || m_arp_ready);
 
   // one outcome per frame
   a_one_outcome :

@@ -115,8 +115,8 @@ module bru_arp #(
 
   // INTAKE
   // Each port keeps the decoded fields of one frame. The four are served round robin, one per
-  // cycle, so a held frame waits at most three cycles and a parser, which delivers at most one
-  // frame per eight cycles, always finds room.
+  // cycle. A reply also waits for room in the table's reply slots, and a port whose held reply
+  // waits takes no new frame, so its parser drops what it cannot hand over.
   reg [PORTS-1:0] held_valid_reg;
   reg [FIELDS_W-1:0] held_fields_reg[0:PORTS-1];
   wire [PORTS-1:0] grant;
@@ -161,12 +161,25 @@ module bru_arp #(
     end
   end
 
+  reg [PORTS-1:0] held_reply;
+  wire reply_room;
+  wire reply_in_frame;
+  wire reply_open = reply_room && !reply_in_frame;
+
+  always @* begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      held_reply[port] = held_fields_reg[port][FIELDS_W-2];
+    end
+  end
+
+  wire [PORTS-1:0] intake_request = held_valid_reg & ~(held_reply & {PORTS{!reply_open}});
+
   bru_rr_arbiter #(
       .COUNT(PORTS)
   ) intake_arbiter (
       .clk        (clk),
       .rst        (rst),
-      .request    (held_valid_reg),
+      .request    (intake_request),
       .advance    (grant_valid),
       .grant      (grant),
       .grant_index(grant_index),
@@ -211,6 +224,8 @@ module bru_arp #(
     {frame_request_reg, frame_reply_reg, frame_sender_mac_reg, frame_sender_ip_reg,
      frame_target_ip_reg} <= held_fields_reg[grant_index];
   end
+
+  assign reply_in_frame = frame_valid_reg && frame_reply_reg;
 
   wire frame_port_enabled = cfg_port_enable[frame_port_reg];
   wire [IP_W-1:0] frame_port_ip = cfg_port_ip[IP_W*frame_port_reg+:IP_W];
@@ -296,6 +311,7 @@ module bru_arp #(
       .s_reply_port          (frame_port_reg),
       .s_reply_ip            (frame_sender_ip_reg),
       .s_reply_mac           (frame_sender_mac_reg),
+      .m_reply_room          (reply_room),
       .s_request_busy        (request_busy),
       .m_request_valid       (request_valid),
       .m_request_ip          (request_ip),

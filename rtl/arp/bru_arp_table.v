@@ -22,6 +22,7 @@ module bru_arp_table #(
     s_reply_port,
     s_reply_ip,
     s_reply_mac,
+    m_reply_room,
     s_request_busy,
     m_request_valid,
     m_request_ip,
@@ -91,6 +92,7 @@ module bru_arp_table #(
   input wire [BRU_PORT_W-1:0] s_reply_port;
   input wire [IP_W-1:0] s_reply_ip;
   input wire [MAC_ADDR_W-1:0] s_reply_mac;
+  output wire m_reply_room;  // a reply may be let in now
   input wire [PORTS-1:0] s_request_busy;
   output wire [PORTS-1:0] m_request_valid;
   output wire [IP_W-1:0] m_request_ip;
@@ -353,8 +355,7 @@ module bru_arp_table #(
   wire [ENTRIES-1:0] reply_hit = reply_apply_reg ? (reply_match_reg & ~row_mask) : {ENTRIES{1'b0}};
   wire reply_learn = |reply_hit;
 
-  // Slots are taken in turn. A parser hands over at most one frame per eight cycles, so 64
-  // slots last well over one walk round.
+  // Slots are taken in turn.
   always @(posedge clk) begin
     if (rst) begin
       reply_slot_reg <= {SLOT_W{1'b0}};
@@ -362,6 +363,31 @@ module bru_arp_table #(
       reply_slot_reg <= reply_slot_reg + SLOT_ONE;
     end
   end
+
+  // REPLY ROOM
+  // A walk visit can be put off by a round or more, so a slot may still be waiting for its
+  // entries when its turn comes again. Room is given only while no entry points to the next
+  // slot and no reply is on its way here or being applied. The caller adds the reply in its
+  // own stage, so one reply is in flight at a time and it always finds its slot free.
+  reg [ENTRIES-1:0] slot_taken;
+  reg reply_room_reg;
+
+  always @* begin
+    for (match_entry = 0; match_entry < ENTRIES; match_entry = match_entry + 1) begin
+      slot_taken[match_entry] = learn_reg[match_entry] &&
+          learn_slot_reg[match_entry] == reply_slot_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reply_room_reg <= 1'b0;
+    end else begin
+      reply_room_reg <= !(|slot_taken) && !s_reply_valid && !reply_apply_reg;
+    end
+  end
+
+  assign m_reply_room = reply_room_reg && !rst;
 
   // WALK
   // The pointer visits one entry per cycle: timer read, deadline compare with the MAC and slot

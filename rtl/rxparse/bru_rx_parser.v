@@ -629,7 +629,8 @@ module bru_rx_parser #(
       ack_fifo_data;
 
   // ARP HAND-OFF
-  // One frame is held. An ARP frame that finds it full is dropped.
+  // One frame is held until the ARP unit takes it, whatever the rate. An ARP frame that finds
+  // it full is dropped, so the receive path never waits on the ARP unit.
   reg arp_valid_reg;
   reg [ARP_W-1:0] arp_frame_reg;
   reg [ARP_LENGTH_W-1:0] arp_length_reg;

@@ -506,16 +506,27 @@ module tb_arp;
   endtask
 
   // The source holds a frame until it is taken, also across a reset, so a frame waits in the
-  // first cycle after a reset ends. The parser gives the unit one frame per 8 cycles at most,
-  // and the unit must take it within 4 cycles.
+  // first cycle after a reset ends. Frames follow each other back to back. The unit must take
+  // a frame within 4 cycles, unless the frame taken before it on the port was a reply, which
+  // may wait for a free reply slot.
+  bit after_reply[PORTS];
+  longint handoff_at[PORTS];
+  int handoff_gap_min[PORTS];
+  int handoffs_fast = 0;  // hand-overs less than 8 cycles after the one before on the port
+
   for (genvar gp = 0; gp < PORTS; gp++) begin : driver
     always @(posedge clk) begin
       if (s_arp_valid[gp] && s_arp_ready[gp]) begin
         s_arp_valid[gp] <= 0;
         rx_wait[gp] <= 0;
+        after_reply[gp] <= s_arp_frame[512*gp+21*8+:8] == 8'd2;
+        if (cycle - handoff_at[gp] < 8) handoffs_fast++;
+        if (cycle - handoff_at[gp] < handoff_gap_min[gp]) handoff_gap_min[gp] = int'(cycle - handoff_at[gp]);
+        handoff_at[gp] <= cycle;
       end else if (s_arp_valid[gp]) begin
         if (!rst) rx_wait[gp] <= rx_wait[gp] + 1;
-        if (rx_wait[gp] > 4) fail($sformatf("port %0d: an ARP frame waited %0d cycles", gp, rx_wait[gp]));
+        if (rx_wait[gp] > 4 && !after_reply[gp])
+          fail($sformatf("port %0d: an ARP frame waited %0d cycles", gp, rx_wait[gp]));
       end
       if ((!s_arp_valid[gp] || s_arp_ready[gp]) && rx_queue[gp].size() != 0) begin
         s_arp_valid[gp] <= 1;
@@ -1133,6 +1144,63 @@ module tb_arp;
     $display("mid_traffic_reset: done");
   endtask
 
+  // REPLY RATE
+  // Every port hands over replies back to back, one per cycle where the unit takes them, for
+  // all 64 addresses four times over. The unit may hold replies back, but every MAC it sends
+  // must be the one its address replied with, and every address ends with its own MAC.
+  task automatic reply_rate();
+    int fast_before;
+    int replies_before;
+    int waited = 0;
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      int port = d % PORTS;
+      bit [31:0] server = 32'h0a60_0000 | (32'(port) << 8) | 32'(2 * d + 1);
+      bit [31:0] standby = 32'h0a60_0000 | (32'(port) << 8) | 32'(2 * d + 2);
+      add_host(port, server, 48'h0200_0060_0000 | 48'(2 * d + 1));
+      add_host(port, standby, 48'h0200_0060_0000 | 48'(2 * d + 2));
+      write_row(d, make_row(1, port, server, 0, 1, standby));
+    end
+    for (int d = 0; d < NUM_DESTS; d++) wait_resolved(d, 1, 20000, "reply_rate");
+    idle(4 * SCAN_CYCLES);
+    replies_quiet();
+    fast_before = handoffs_fast;
+    replies_before = stat_reply;
+    foreach (handoff_gap_min[p]) handoff_gap_min[p] = 1000;
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < 2 * NUM_DESTS / PORTS; k++) begin
+        for (int port = 0; port < PORTS; port++) begin
+          int d = PORTS * (k / 2) + port;
+          int index = 2 * d + 1 + k % 2;
+          inject_reply(port, 32'h0a60_0000 | (32'(port) << 8) | 32'(index),
+                       48'h0200_0060_0000 | 48'(index));
+        end
+      end
+    end
+    while (rx_queue[0].size() + rx_queue[1].size() + rx_queue[2].size() + rx_queue[3].size() != 0
+           || s_arp_valid != 0) begin
+      @(posedge clk);
+      if (++waited > 50000) begin
+        fail("reply_rate: replies never taken");
+        break;
+      end
+    end
+    idle(4 * SCAN_CYCLES);
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      if (!m_dest_resolved[d]) fail($sformatf("reply_rate: dest %0d unresolved", d));
+      if (sent_for(d, row[d].server_ip) != expected_mac(d))
+        fail($sformatf("reply_rate: dest %0d MAC %h, expected %h", d, sent_for(d, row[d].server_ip),
+                       expected_mac(d)));
+      if (sent_for(d, row[d].standby_ip) != expected_standby_mac(d))
+        fail($sformatf("reply_rate: dest %0d standby MAC %h, expected %h", d,
+                       sent_for(d, row[d].standby_ip), expected_standby_mac(d)));
+    end
+    if (handoffs_fast - fast_before == 0) fail("reply_rate: no hand-over came within 8 cycles");
+    $display("reply_rate: %0d replies in %0d cycles, %0d hand-overs within 8 cycles, closest %0d %0d %0d %0d",
+             stat_reply - replies_before, waited, handoffs_fast - fast_before, handoff_gap_min[0],
+             handoff_gap_min[1], handoff_gap_min[2], handoff_gap_min[3]);
+    $display("reply_rate: done");
+  endtask
+
   // RANDOM TRAFFIC
   // Rows of destinations 21 to 31 draw their addresses from a small pool per port, so rows
   // share addresses, swap in their standby and switch between static and dynamic. Hosts go
@@ -1261,6 +1329,7 @@ module tb_arp;
     attempt_counts();
     check_counts();
     mid_traffic_reset();
+    reply_rate();
     if (errors == 0) $display("TEST arp PASS");
     else $display("TEST arp FAIL %s", failure);
     $finish;

@@ -645,6 +645,42 @@ module tb_rx_parser;
     $display("outputs_quiet_in_reset: done");
   endtask
 
+  // ARP HAND-OFF
+  // Unpadded 42-byte ARP frames back to back, one per six cycles, all reach the ARP unit while
+  // it takes them at once. While it takes none, the first frame waits in the hand-off and the
+  // ones behind it are dropped, and TREADY stays high throughout.
+  function automatic bytes_t make_arp(int index);
+    bytes_t frame = make_ack(index % NUM_DESTS);
+    put16(frame, 12, 16'h0806);
+    put16(frame, 20, 16'(1 + index % 2));
+    frame = frame[0:41];
+    return frame;
+  endfunction
+
+  task automatic arp_handoff();
+    clear_counts();
+    for (int n = 0; n < 20; n++) begin
+      bytes_t frame = make_arp(n);
+      expect_frame(frame, 0);
+      send(frame, 0, 0);
+    end
+    drain();
+    if (expected_count[CLASS_ARP] != 20) fail("arp_handoff: the model does not call them ARP");
+    check_counts("arp_handoff");
+    clear_counts();
+    m_arp_ready <= 0;
+    for (int n = 0; n < 5; n++) begin
+      bytes_t frame = make_arp(20 + n);
+      if (n == 0) expect_frame(frame, 0);
+      send(frame, 0, 0);
+    end
+    drain();
+    m_arp_ready <= 1;
+    drain();
+    check_counts("arp_handoff_full");
+    clear_counts();
+  endtask
+
   // LARGE UDP FRAME
   // A jumbo UDP frame of 0xff bytes with a correct checksum sent to another UDP port is junk.
   // Its words sum past 2^28 before the fold.
@@ -689,6 +725,7 @@ module tb_rx_parser;
     rows_after_reset();
     outputs_quiet_in_reset();
     large_udp_frame();
+    arp_handoff();
     if (errors == 0) $display("TEST rx_parser PASS");
     else $display("TEST rx_parser FAIL %s", failure);
     $finish;
