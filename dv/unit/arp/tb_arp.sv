@@ -1145,59 +1145,82 @@ module tb_arp;
   endtask
 
   // REPLY RATE
-  // Every port hands over replies back to back, one per cycle where the unit takes them, for
-  // all 64 addresses four times over. The unit may hold replies back, but every MAC it sends
-  // must be the one its address replied with, and every address ends with its own MAC.
-  task automatic reply_rate();
-    int fast_before;
-    int replies_before;
+  // Replies are handed over back to back on every port, one per cycle where the unit takes
+  // them. The unit may hold replies back, but every MAC it sends must be the one its address
+  // replied with, and every address ends with its own MAC. In the second part a stream of row
+  // writes with static MACs keeps the walk from copying reply MACs, while 60 replies for every
+  // address and 30 more for the servers arrive, more than the 64 reply slots.
+  function automatic bit [31:0] rate_ip(int dest, int role);
+    return 32'h0a60_0000 | (32'(dest % PORTS) << 8) | 32'(2 * dest + 1 + role);
+  endfunction
+
+  function automatic bit [47:0] rate_mac(int dest, int role);
+    return 48'h0200_0060_0000 | 48'(2 * dest + 1 + role);
+  endfunction
+
+  task automatic rate_replies(int roles);
+    for (int dest = 0; dest < RATE_DESTS; dest++)
+      for (int role = 0; role < roles; role++)
+        inject_reply(dest % PORTS, rate_ip(dest, role), rate_mac(dest, role));
+  endtask
+
+  task automatic rate_drain(string name);
     int waited = 0;
-    for (int d = 0; d < NUM_DESTS; d++) begin
-      int port = d % PORTS;
-      bit [31:0] server = 32'h0a60_0000 | (32'(port) << 8) | 32'(2 * d + 1);
-      bit [31:0] standby = 32'h0a60_0000 | (32'(port) << 8) | 32'(2 * d + 2);
-      add_host(port, server, 48'h0200_0060_0000 | 48'(2 * d + 1));
-      add_host(port, standby, 48'h0200_0060_0000 | 48'(2 * d + 2));
-      write_row(d, make_row(1, port, server, 0, 1, standby));
-    end
-    for (int d = 0; d < NUM_DESTS; d++) wait_resolved(d, 1, 20000, "reply_rate");
-    idle(4 * SCAN_CYCLES);
-    replies_quiet();
-    fast_before = handoffs_fast;
-    replies_before = stat_reply;
-    foreach (handoff_gap_min[p]) handoff_gap_min[p] = 1000;
-    for (int round = 0; round < 4; round++) begin
-      for (int k = 0; k < 2 * NUM_DESTS / PORTS; k++) begin
-        for (int port = 0; port < PORTS; port++) begin
-          int d = PORTS * (k / 2) + port;
-          int index = 2 * d + 1 + k % 2;
-          inject_reply(port, 32'h0a60_0000 | (32'(port) << 8) | 32'(index),
-                       48'h0200_0060_0000 | 48'(index));
-        end
-      end
-    end
     while (rx_queue[0].size() + rx_queue[1].size() + rx_queue[2].size() + rx_queue[3].size() != 0
            || s_arp_valid != 0) begin
       @(posedge clk);
       if (++waited > 50000) begin
-        fail("reply_rate: replies never taken");
+        fail($sformatf("%s: replies never taken", name));
         break;
       end
     end
     idle(4 * SCAN_CYCLES);
-    for (int d = 0; d < NUM_DESTS; d++) begin
-      if (!m_dest_resolved[d]) fail($sformatf("reply_rate: dest %0d unresolved", d));
-      if (sent_for(d, row[d].server_ip) != expected_mac(d))
-        fail($sformatf("reply_rate: dest %0d MAC %h, expected %h", d, sent_for(d, row[d].server_ip),
-                       expected_mac(d)));
-      if (sent_for(d, row[d].standby_ip) != expected_standby_mac(d))
-        fail($sformatf("reply_rate: dest %0d standby MAC %h, expected %h", d,
-                       sent_for(d, row[d].standby_ip), expected_standby_mac(d)));
+    for (int d = 0; d < RATE_DESTS; d++) begin
+      if (!m_dest_resolved[d]) fail($sformatf("%s: dest %0d unresolved", name, d));
+      for (int role = 0; role < 2; role++)
+        if (sent_for(d, rate_ip(d, role)) != rate_mac(d, role))
+          fail($sformatf("%s: dest %0d role %0d MAC %h, expected %h", name, d, role,
+                         sent_for(d, rate_ip(d, role)), rate_mac(d, role)));
     end
+    $display("%s: %0d replies in %0d cycles", name, stat_reply - rate_replies_before, waited);
+  endtask
+
+  localparam int RATE_DESTS = 30;
+  int rate_replies_before;
+
+  task automatic reply_rate();
+    int fast_before;
+    for (int d = 0; d < RATE_DESTS; d++) begin
+      for (int role = 0; role < 2; role++) add_host(d % PORTS, rate_ip(d, role), rate_mac(d, role));
+      write_row(d, make_row(1, d % PORTS, rate_ip(d, 0), 0, 1, rate_ip(d, 1)));
+    end
+    for (int d = 0; d < RATE_DESTS; d++) wait_resolved(d, 1, 20000, "reply_rate");
+    idle(4 * SCAN_CYCLES);
+    replies_quiet();
+    fast_before = handoffs_fast;
+    rate_replies_before = stat_reply;
+    foreach (handoff_gap_min[p]) handoff_gap_min[p] = 1000;
+    for (int round = 0; round < 4; round++) rate_replies(2);
+    rate_drain("reply_rate");
     if (handoffs_fast - fast_before == 0) fail("reply_rate: no hand-over came within 8 cycles");
-    $display("reply_rate: %0d replies in %0d cycles, %0d hand-overs within 8 cycles, closest %0d %0d %0d %0d",
-             stat_reply - replies_before, waited, handoffs_fast - fast_before, handoff_gap_min[0],
-             handoff_gap_min[1], handoff_gap_min[2], handoff_gap_min[3]);
+    $display("reply_rate: %0d hand-overs within 8 cycles, closest %0d %0d %0d %0d",
+             handoffs_fast - fast_before, handoff_gap_min[0], handoff_gap_min[1],
+             handoff_gap_min[2], handoff_gap_min[3]);
+
+    // the walk held off while the slots wrap
+    rate_replies_before = stat_reply;
+    fork
+      for (int n = 0; n < 300; n++)
+        write_row(31, make_row(1, 3, 32'h0a60_ff01, 48'h0200_0060_ff00 | 48'(n % 2 + 1), 1,
+                               32'h0a60_ff02, 48'h0200_0060_fe00 | 48'(n % 2 + 1)));
+      begin
+        idle(10);
+        rate_replies(2);
+        rate_replies(1);
+      end
+    join
+    rate_drain("reply_rate_held_walk");
+    write_row(31, make_row(0, 3, 32'h0a60_ff01));
     $display("reply_rate: done");
   endtask
 
