@@ -37,6 +37,7 @@ bind bru_mem_if bru_mem_if_chk #(
     .m_axi_arready     (m_axi_arready),
     .m_axi_rid         (m_axi_rid),
     .m_axi_rlast       (m_axi_rlast),
+    .m_axi_rdata_seen  (m_axi_rdata),
     .m_axi_rvalid      (m_axi_rvalid),
     .m_axi_rready      (m_axi_rready),
     .s_read_ready      (s_read_ready),
@@ -72,5 +73,17 @@ bind bru_mem_if bru_mem_if_chk #(
     .again_push        (read_issue.retry_valid),
     .again_space       (read_issue.again_queue.s_ready),
     .park_push         (read_issue.staged_park),
-    .park_space        (read_issue.park_queue.s_ready)
+    .park_space        (read_issue.park_queue.s_ready),
+    .emit_valid        (emit_valid),
+    .emit_id           (emit_id),
+    .emit_context      (emit_context),
+    .emit_last_beat    (emit_last_beat),
+    .emit_ram_start    (emit_ram_start),
+    .emit_first        (emit_first),
+    .store_valid       (store_valid),
+    .store_desc        (store_desc),
+    .store_port        (store_port),
+    .store_address     (store_address),
+    .store_index       (store_index),
+    .store_data        (store_data)
 );

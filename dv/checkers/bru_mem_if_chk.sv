@@ -37,6 +37,7 @@ module bru_mem_if_chk #(
     input logic                         m_axi_arready,
     input logic [         AXI_ID_W-1:0] m_axi_rid,
     input logic                         m_axi_rlast,
+    input logic [                255:0] m_axi_rdata_seen,
     input logic                         m_axi_rvalid,
     input logic                         m_axi_rready,
     input logic                         s_read_ready,
@@ -75,7 +76,20 @@ module bru_mem_if_chk #(
     input logic                         again_push,
     input logic                         again_space,
     input logic                         park_push,
-    input logic                         park_space
+    input logic                         park_space,
+    // read return
+    input logic                         emit_valid,
+    input logic [         AXI_ID_W-1:0] emit_id,
+    input logic [                  3:0] emit_context,
+    input logic [                  8:0] emit_last_beat,
+    input logic [                  8:0] emit_ram_start,
+    input logic                         emit_first,
+    input logic                         store_valid,
+    input logic                         store_desc,
+    input logic [                  1:0] store_port,
+    input logic [                  8:0] store_address,
+    input logic [                  1:0] store_index,
+    input logic [                255:0] store_data
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -384,6 +398,78 @@ module bru_mem_if_chk #(
   read_after_write :
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> !ar_behind_write)
   else $error("AR for slot %0d while an earlier write of it has not ended", ar_slot);
+
+  // READ BEATS
+  // Every beat taken for an outstanding burst that lies within the burst is written to the
+  // retransmit queue two cycles later, at the burst's RAM start plus its place in the burst,
+  // for its own entry and with its own data, and no other beat is written. The formal proof
+  // mem_if_read_return shows the same at a small size.
+  localparam int IDS = 1 << AXI_ID_W;
+  logic [IDS-1:0] burst_open;
+  logic [    3:0] burst_context [IDS];
+  logic [    8:0] burst_last    [IDS];
+  logic [    8:0] burst_start   [IDS];
+  logic [IDS-1:0] burst_first;
+  logic [    8:0] burst_count   [IDS];
+  logic           expect1_valid;
+  logic           expect1_meta;
+  logic [    3:0] expect1_context;
+  logic [    8:0] expect1_address;
+  logic [  255:0] expect1_data;
+  logic           expect2_valid;
+  logic           expect2_meta;
+  logic [    3:0] expect2_context;
+  logic [    8:0] expect2_address;
+  logic [  255:0] expect2_data;
+  logic [    8:0] beat_place;
+  logic           r_beat;
+
+  assign r_beat     = m_axi_rvalid && m_axi_rready;
+  assign beat_place = burst_count[m_axi_rid];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      burst_open    <= '0;
+      expect1_valid <= 1'b0;
+      expect2_valid <= 1'b0;
+    end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (m_axi_arvalid && m_axi_arready && m_axi_arid == id) burst_open[id] <= 1'b1;
+        else if (r_beat && m_axi_rid == id && m_axi_rlast) burst_open[id] <= 1'b0;
+      end
+      expect1_valid <= r_beat && burst_open[m_axi_rid] && beat_place <= burst_last[m_axi_rid];
+      expect2_valid <= expect1_valid;
+    end
+    for (int id = 0; id < IDS; id++) begin
+      if (emit_valid && emit_id == id) begin
+        burst_context[id] <= emit_context;
+        burst_last[id]    <= emit_last_beat;
+        burst_start[id]   <= emit_ram_start;
+        burst_first[id]   <= emit_first;
+        burst_count[id]   <= '0;
+      end else if (r_beat && m_axi_rid == id && burst_open[id] && burst_count[id] != '1) begin
+        burst_count[id] <= burst_count[id] + 9'd1;
+      end
+    end
+    expect1_meta    <= burst_first[m_axi_rid] && beat_place == '0;
+    expect1_context <= burst_context[m_axi_rid];
+    expect1_address <= burst_start[m_axi_rid] + beat_place;
+    expect1_data    <= m_axi_rdata_seen;
+    expect2_meta    <= expect1_meta;
+    expect2_context <= expect1_context;
+    expect2_address <= expect1_address;
+    expect2_data    <= expect1_data;
+  end
+
+  read_beat_delivered :
+  assert property (@(posedge clk) disable iff (rst) expect2_valid |-> store_valid &&
+      store_address == expect2_address && {store_port, store_index} == expect2_context &&
+      store_desc == expect2_meta && (expect2_meta || store_data == expect2_data))
+  else $error("R beat for queue word %0d not delivered there", expect2_address);
+
+  read_beat_expected :
+  assert property (@(posedge clk) disable iff (rst) store_valid |-> expect2_valid)
+  else $error("queue word %0d written with no beat of an outstanding burst", store_address);
 
   // SLOTS WITHOUT A COPY
   // A slot whose latest write was given up is never read until a new frame of it is taken.
