@@ -372,17 +372,40 @@ that frame's metadata word, because the slot is not known before it. That
 adds up to one frame's entry time, 44 cycles for a 1,400-byte frame and 281
 for a jumbo frame, to the retransmission path.
 
-A write that is given up also ends the wait. Its frame is reported as having
-no copy, but a read taken before the report is still issued and gets the
-slot's earlier contents. These fail the metadata check, unless a burst with
-the metadata word had been written with OKAY in an attempt that failed later.
+A write that is given up also ends the wait, but the slot then holds no
+valid frame. The burst with the metadata word may have been written with OKAY
+in an attempt whose payload burst failed, so the metadata check cannot be
+relied on to catch it. We therefore never issue a read of such a slot:
+
+- A map with one bit per slot (``bru_mem_if_lost_slots``) records whether the
+  slot's latest write was given up. Every write end sets or clears the bit of
+  its slot. The map is two copies of a 256 x 64 RAM, one read by the updates
+  (each a read-modify-write of its word) and one by the staged reads, so
+  neither waits for the other.
+- The staged read looks up its slot in the cycle its context is read, and the
+  write ends of that cycle and the one before are compared directly. The
+  answer is kept from the first check on, because no write of the slot can
+  end while the read holds its reference.
+- A read that finds no pending write and the bit set ends at once like a read
+  that is given up, without an AR and without a read error: its queue entry
+  is dropped, its read reference is released and its entry is reported on
+  the no-copy port.
+
+A slot is read only for a frame that was written since reset, so every bit
+that is looked up has been written and the map needs no clearing after reset.
 
 The memory interface checker asserts that no AR addresses a slot while a
-write of it that began before the slot's latest read has not ended. The
+write of it that began before the slot's latest read has not ended, and that
+no AR addresses a slot whose latest write was given up. The
 ``read_while_entering`` case of ``make test-mem_if`` holds a write at each of
 six places (payload words, metadata word, no free record, AW, W and B) with
 random DRAM latency, and checks that the read returns the new frame on its
-first attempt and that reads of other slots pass a parked one.
+first attempt and that reads of other slots pass a parked one. The
+``read_after_give_up`` case writes the metadata burst of a frame with OKAY and
+fails its payload bursts four times, with one read of the slot taken while
+the write is open and one after the give-up. Both must end as no copy without
+an AR and without a read error. Before the map was added, the first read was
+issued and the checker stopped the test.
 
 Window tracker and frame state
 ------------------------------
@@ -954,16 +977,35 @@ entry that a row write or a reply touches in those two cycles is dropped and
 taken again a round later.
 
 A reply is compared with all entries at once, so received ARP frames never
-queue behind the walk and the parsers' hand-off is free again within four
-cycles. The reply MAC is parked in one of 64 reply slots (a sixth RAM), and
-the matching entries are marked with the slot number. At its next visit the
-walk copies the MAC into the entry and restarts the refresh timer, so the
-refresh still falls within the millisecond after the reply. The slots are
-reused in turn. A parser hands over at most one frame per eight cycles, so 64
-replies take longer than a walk round. A static MAC of a row write goes
-straight to its MAC RAM, and a walk copy into the same RAM in that cycle waits
-a round. A failover commit swaps the roles of the two entries of the pair
-instead of copying the MAC.
+queue behind the walk. The reply MAC is parked in one of 64 reply slots (a
+sixth RAM), and the matching entries are marked with the slot number. At its
+next visit the walk copies the MAC into the entry and restarts the refresh
+timer, so the refresh still falls within the millisecond after the reply. The
+slots are taken in turn. A static MAC of a row write goes straight to its MAC
+RAM, and a walk copy into the same RAM in that cycle waits a round. A failover
+commit swaps the roles of the two entries of the pair instead of copying the
+MAC.
+
+A walk visit can be put off by a round or more (an entry touched by a row
+write or a reply, or a copy that meets a static MAC write), so the slot
+hand-out does not rely on the rate of replies. The table gives room for a
+reply only while no entry still points to the next slot and no other reply is
+on its way to a slot, and the intake of ``bru_arp`` lets a held reply through
+only with that room. One reply is in flight at a time, so the unit takes at
+most one matching reply every four cycles. Requests never wait for it. Each parser
+hands frames over through a valid/ready register of one frame. The unit takes
+a frame within four cycles unless the port's held frame is a reply waiting for
+room, and a parser whose register is still full drops the next ARP frame
+without a count, so the receive path never waits. ARP recovers from the drop
+because requests are repeated.
+
+The checkers assert the hand-off on both sides: the parser holds its frame
+until it is taken and loads a new one only into a free or departing register,
+a reply enters the table only with room, and no reply slot is written while an
+entry still points to it. The ``reply_rate`` case of ``make test-arp`` hands
+replies over back to back on all four ports, then wraps the 64 slots with 90
+replies while back-to-back row writes with static MACs hold off the walk.
+Before the room check was added, the second part stopped on the slot check.
 
 Each port has one request slot and one answer slot, and an answer that finds
 its slot full is dropped and counted rather than waited for, so the receive

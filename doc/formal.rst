@@ -3,8 +3,9 @@ Formal proofs
 
 We prove with SymbiYosys the properties that random simulation reaches least
 often: word order and loss in the FIFOs, the wait bound of the round-robin
-arbiter, exclusive slot ownership and quotas in the slot allocator, and
-forwarding in the frame-state pipeline of the window tracker. Each proof runs
+arbiter, exclusive slot ownership and quotas in the slot allocator,
+forwarding in the frame-state pipeline of the window tracker, and the
+delivery of read beats in the memory interface. Each proof runs
 on the unchanged RTL at a small size, through a harness in ``formal/`` that
 drives the unit from free inputs, states the environment as assumptions and
 checks immediate assertions. Yosys reads the RTL and the harness with
@@ -72,6 +73,12 @@ asserted again at any cycle after that.
      - bounded, 12 cycles
      - ``smtbmc bitwuzla``
      - 42 s
+   * - ``mem_if_read_return``
+     - ``bru_mem_if_read_return``
+     - 2 ports, 2 frames per queue, 16 queue words, 4 AXI IDs, 256-bit data
+     - bounded, 20 cycles
+     - ``smtbmc bitwuzla``
+     - READ_RETURN_TIME
 
 The run times are those of one ``make formal`` run with ``JOBS=2``, which took
 2 minutes 7 seconds in all, on a host shared with other jobs (load near 28 on
@@ -171,6 +178,39 @@ same-group distances from one to five. Removing either the late entry
 forwarding or the group forwarding from the write stage makes the proof fail
 within nine cycles.
 
+Read return
+~~~~~~~~~~~
+
+The harness drives ``bru_mem_if_read_return`` from free inputs and keeps its
+own model of every AXI ID: busy from its burst record (``emit``) until the
+unit frees the ID, waiting for its AR until the AR handshake, and outstanding
+from the cycle after the AR handshake to the cycle after its RLAST beat, with
+the burst's queue entry, RAM start, last beat and the beats taken so far. The
+environment emits only free IDs, accepts an AR only for an emitted burst and
+sends R beats only for outstanding bursts, as the issue side and an AXI4
+slave do. RLAST may come early or late, any response may be an error, and
+beats of different IDs interleave freely.
+
+Every beat taken while ``m_axi_rready`` is high is followed for the two
+cycles of the return pipeline. The assertions are:
+
+- ``m_axi_rready`` is high outside reset;
+- a beat that lies within its burst is written to the reorder buffer exactly
+  two cycles later, at the burst's RAM start plus its place in the burst, for
+  the burst's own queue entry, marked as the descriptor exactly when it is
+  beat 0 of a frame's first burst, and with the beat's data unless it is that
+  descriptor (which the unit rewrites);
+- nothing else is written to the reorder buffer.
+
+Together these say that every beat of every burst is delivered once, in
+order within its burst, and that no beat is lost. Moving the RAM address of
+the third beat of a burst by one makes the proof fail at step 7. An emit, its
+AR and its first beat take three cycles, so 20 cycles from reset hold a burst
+of up to 16 beats, or several shorter ones interleaved on the four IDs and an
+ID freed and emitted again. No cover run was made to list the sequences
+reached. An ``abc pdr`` run of the same harness for
+a full proof did not finish within 25 minutes, so the proof stays bounded.
+
 Concurrent copies
 -----------------
 
@@ -197,6 +237,10 @@ Concurrent copies
    * - ``bru_window_chk``
      - ``entry_forwarded``, ``due_forwarded``, ``summary_current``
      - ``test-window``
+   * - ``bru_mem_if_chk``
+     - ``read_ready_high`` (existing), ``read_beat_delivered``,
+       ``read_beat_expected``
+     - ``test-mem_if``
 
 The checkers model every slot, word and group at full size, where the proofs
 follow one. ``bru_rr_arbiter_chk`` is bound only in the arbiter's own unit test.
@@ -204,8 +248,12 @@ follow one. ``bru_rr_arbiter_chk`` is bound only in the arbiter's own unit test.
 What is left out
 ----------------
 
-- The whole-allocator proof is bounded at 11 cycles and the pipeline proof at
-  12, so a fault that needs a longer run from reset to show is not covered.
+- The whole-allocator proof is bounded at 11 cycles, the pipeline proof at
+  12 and the read return proof at 20, so a fault that needs a longer run from
+  reset to show is not covered.
+- The read return proof covers the beats and their place in the reorder
+  buffer. The metadata check, the retry and give-up of an attempt, the
+  no-copy queue and R beats for IDs without a burst are outside it.
   Reuse is proved on the free list alone, with the allocator's use of it
   (takes only when offered, returns only of held slots) as assumptions.
 - The free bound of the allocator is checked only in simulation.

@@ -553,7 +553,11 @@ from the first cycle after reset. The parser checks a received frame in the
 order of the table below and stops at the first check that fails. A frame
 that passes every check is an ack, and it goes to the port's ack FIFO. The
 FIFO holds 16 acks, and acks leave it in order. An ack that finds the FIFO
-full is dropped and counted in ``ACKS_DROPPED``.
+full is dropped and counted in ``ACKS_DROPPED``. An ARP frame waits for the
+ARP unit in a register of one frame per port. The unit takes an ARP frame
+within 4 cycles unless the frame before it on the port is a reply that still
+waits for the unit (see ARP). An ARP frame that finds the port's register
+still full is dropped without a count.
 
 .. list-table:: Receive checks
    :header-rows: 1
@@ -609,7 +613,11 @@ addresses of an enabled destination are resolved by ARP:
 - An ARP reply received on the port, with the address as its sender IP and a
   unicast nonzero sender MAC, sets the address's MAC. Every such reply counts,
   asked for or not, so a gratuitous reply updates a known MAC at once. ARP
-  requests sent by the address do not update it.
+  requests sent by the address do not update it. The unit parks the MAC of a
+  reply until every address it matches has taken it, in one of 64 places,
+  and takes a reply only while the next place is free. It takes at most one
+  reply that matches an address every 4 cycles. The next ARP frame of the
+  same port waits with a waiting reply.
 - A known address is refreshed ``REFRESH_MS`` after its last reply with the
   same requests, and it stays known while the refresh runs.
 - When the last request has had no answer for ``RETRY_US``, the resolution
@@ -792,7 +800,8 @@ RLAST of its burst. Read data may return out of order between IDs, and
 write of it that began before the retransmission was decided has not yet
 completed with OKAY. A read waits for that write instead, and reads of other
 slots do not wait behind it. A write that is given up (see DRAM errors) ends
-the wait as well.
+the wait as well, and the block never reads a slot whose latest write was
+given up.
 
 The returned metadata word must match the request in ``SEQ``, ``DEST`` and
 ``SLOT``. A frame that does not match is never sent and is handled as a read
@@ -815,6 +824,11 @@ counted in ``DRAM_READ_ERROR`` and issued again, up to 3 times. Every failed
 attempt is counted, so a read that is given up counts 4. When the last
 attempt fails, the frame has no copy. It sets ``ERR_STATUS.READ_FAIL`` and
 the entry is marked as having no copy.
+
+A retransmission of a frame whose write was given up is never read from
+DRAM, whether it was decided before or after the give-up. It ends at once as
+a read given up, with no AR and no ``DRAM_READ_ERROR`` count: it sets
+``ERR_STATUS.READ_FAIL`` and the entry is marked as having no copy.
 
 A destination halts (state HALTED with ``STATUS.NOCOPY`` set) when it needs a
 frame that has no copy. It needs it when the frame's timer expires, when a

@@ -601,8 +601,9 @@ the retransmit queue), ``NUM_DESTS`` (32) and ``AXI_ID_W`` (4, so 16 read IDs).
        a read that is given up), and unexpected responses that meet in one
        cycle give one pulse each, in later cycles
 
-``m_read_drop_valid`` pulses exactly when a read is given up, so it also
-marks ``ERR_STATUS.READ_FAIL``, while ``m_err_read`` counts
+``m_read_drop_valid`` pulses exactly when a read is given up, after its last
+failed attempt or without an AR for a slot whose write was given up, so it
+also marks ``ERR_STATUS.READ_FAIL``, while ``m_err_read`` counts
 ``DRAM_READ_ERROR``.
 
 Each port's retransmit queue is also the reorder buffer of the reads issued
@@ -619,8 +620,10 @@ read's port, so a read without room waits.
 A read waits before its first AR while the write buffer holds a write of the
 same slot that has not ended. Reads then queue behind it, which lasts no
 longer than that write and its retries. A write that was given up has ended,
-so a read of its slot is issued. DRAM holds no valid copy then, and the read
-is normally given up on its metadata check.
+but its slot holds no valid frame. A map of one bit per slot records whether
+the slot's latest write was given up, and a read that finds its bit set ends
+at once without an AR, as a read given up: ``m_read_drop_valid`` pulses,
+its entry is reported on ``m_nocopy_*`` and ``m_err_read`` stays low.
 
 AW and AR issue take turns by deficit round robin with the two quanta. A grant
 is held until its handshake, and a new decision is made in the cycle after,
@@ -1011,8 +1014,9 @@ Parameters ``PORT``, ``NUM_DESTS`` (32) and ``ACK_FIFO_DEPTH`` (16).
    * - ``m_arp_valid``, ``m_arp_ready``, ``m_arp_frame``, ``m_arp_length``
      - out, in, out, out
      - 1, 1, 512, 7
-     - one received ARP frame, its first 64 bytes and its length; an ARP
-       frame that finds the previous one still held is dropped
+     - one received ARP frame, its first 64 bytes and its length, held
+       until taken at any rate; an ARP frame that finds the previous one
+       still held is dropped without a count
    * - ``m_stat_ack``, ``m_stat_ack_dropped``, ``m_stat_junk``,
        ``m_stat_bad_checksum``, ``m_stat_filtered``
      - out
@@ -1292,12 +1296,14 @@ not used.
   entry in the last two stages cancels the action.
 - **Replies.** The parsers' frames are decoded into a holding register per
   port and served round robin, one per cycle, so ``s_arp_ready`` is low at
-  most three cycles per frame. A reply is compared with every live entry at
-  once. In the next cycle the matching entries become resolved and known and
-  are marked with the next of 64 reply slots, which takes the MAC. At its
-  next visit the walk copies the MAC into the entry and restarts the refresh
-  deadline. A reply skips the entries of a row write in either of those
-  cycles.
+  most three cycles per frame while the held frame is a request. A held reply
+  is served only with reply room from the table: no entry points to the next
+  reply slot, and no reply is in the frame stage, on its way to the table or
+  being applied. A reply is compared with every live entry at once. In the
+  next cycle the matching entries become resolved and known and are marked
+  with the next of 64 reply slots, which takes the MAC. At its next visit the
+  walk copies the MAC into the entry and restarts the refresh deadline. A
+  reply skips the entries of a row write in either of those cycles.
 - **Row writes.** The row is registered twice, and the old pair addresses are
   read from RAM in between, with a row write of the same destination in the
   read cycle forwarded. The old entries are replaced in the second cycle, and
@@ -1346,7 +1352,9 @@ not used.
    * - ``s_arp_valid``, ``s_arp_ready``, ``s_arp_frame``, ``s_arp_length``
      - in, out, in, in
      - 4, 4, 4 x 512, 4 x 7
-     - the parsers' ``m_arp_*``; ``s_arp_ready`` is low in reset
+     - the parsers' ``m_arp_*``, a valid/ready handshake at any rate;
+       ``s_arp_ready`` is low in reset and while the port's held reply waits
+       for reply room
    * - ``m_ctl_tvalid``, ``m_ctl_tready``, ``m_ctl_tdata``, ``m_ctl_tkeep``,
        ``m_ctl_tlast``
      - out, in, out, out, out
