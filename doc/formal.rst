@@ -41,48 +41,48 @@ asserted again at any cycle after that.
      - ``DEPTH`` 4, ``WIDTH`` 4
      - full (PDR)
      - ``abc pdr``
-     - 7 s
+     - 16 s
    * - ``fifo_ram``
      - ``bru_fifo``
      - ``DEPTH`` 17 (RAM storage), ``WIDTH`` 2
      - full (4-induction)
      - ``smtbmc yices``
-     - 6 s
+     - 15 s
    * - ``rr_arbiter``
      - ``bru_rr_arbiter``
      - ``COUNT`` 11 (two groups of the search)
      - full (PDR)
      - ``abc pdr``
-     - 7 s
+     - 12 s
    * - ``slot_alloc``
      - ``bru_slot_alloc``
      - 16 slots, 2 destinations, ``WRITE_REFS`` 2, ``READ_REFS`` 3,
        ``FIRST_REFS`` 1, 5-bit slot numbers
      - bounded, 11 cycles
      - ``abc bmc3``
-     - 71 s
+     - 168 s
    * - ``slot_alloc_free_list``
      - ``bru_slot_alloc_free_list``
      - 16 slots, 6 free lanes, 5-bit slot numbers
      - full (2-induction)
      - ``smtbmc bitwuzla``
-     - 114 s
+     - 209 s
    * - ``window_pipe``
      - ``bru_window_pipe`` with ``bru_window_modify``
      - full size (4,096 frame-state words, 256 due groups)
      - bounded, 12 cycles
      - ``smtbmc bitwuzla``
-     - 42 s
+     - 76 s
    * - ``mem_if_read_return``
      - ``bru_mem_if_read_return``
      - 2 ports, 2 frames per queue, 16 queue words, 4 AXI IDs, 256-bit data
      - bounded, 20 cycles
      - ``smtbmc bitwuzla``
-     - READ_RETURN_TIME
+     - 687 s
 
 The run times are those of one ``make formal`` run with ``JOBS=2``, which took
-2 minutes 7 seconds in all, on a host shared with other jobs (load near 28 on
-8 cores).
+11 minutes 43 seconds in all, on a host shared with other jobs (load near 33
+on 8 cores). The read return proof took most of it.
 
 The slot number width is narrowed in the two allocator proofs: the proof
 copies ``bru_defs.vh`` into its work area and sets ``BRU_SLOT_W`` to 5 there,
