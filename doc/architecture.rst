@@ -391,8 +391,9 @@ relied on to catch it. We therefore never issue a read of such a slot:
   is dropped, its read reference is released and its entry is reported on
   the no-copy port.
 
-A slot is read only for a frame that was written since reset, so every bit
-that is looked up has been written and the map needs no clearing after reset.
+A slot is read only for a frame that was written since reset, and a lookup
+decides a read only once that frame's write has ended, so every bit that
+decides a read has been written and the map needs no clearing after reset.
 
 The memory interface checker asserts that no AR addresses a slot while a
 write of it that began before the slot's latest read has not ended, and that
