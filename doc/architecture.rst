@@ -688,8 +688,10 @@ microsecond tick and both full at session start:
   limit, and the bucket is kept full.
 
 A session that the tracker takes after a failover or restart fills the intake
-bucket again (``s_refill_*``), two cycles after the pulse. A pop of that
-cycle belongs to the old session and is not charged to the intake bucket.
+bucket again (``s_refill_*``), two cycles after the pulse, which follows the
+take by one cycle. A pop of the cycle of the pulse belongs to the old session
+and is not charged to the intake bucket, and one of the take cycle is charged
+just before the fill and so leaves no trace in the new session.
 
 The buckets are 18-bit signed levels in flops, one adder each, and take one
 change per cycle. A pop goes first because it is a pulse, the tick waits
@@ -830,29 +832,66 @@ backoff threshold, the destination's intake rate is halved, at most once per
 SRTT, and it recovers additively. Scattered single losses stay below the
 threshold, so 1% random loss keeps full rate.
 
-Each destination has its own small block of logic, because the rate must
-follow every sample and up to four builders and the expiry path can report in
-one cycle. Samples are counted per destination and applied one per cycle,
-expiries first. A destination sends at most one frame per 18 cycles on its
-port, and expiries come at most one per cycle, so the counts stay small. The
-steps of the intake rate are taken at microsecond ticks, with the halved and
-the raised rate prepared a cycle ahead, so no stage has more than one 16-bit
-add or compare.
+The monitor is split by how often each part of the state changes:
+
+- The loss average stays per destination (``bru_loss_monitor_average``): a
+  16-bit rate, a count of waiting transmissions and a bit for a waiting
+  expiry, with one subtract and one add. The specification applies one sample
+  per destination and cycle, a waiting expiry first, and the rate depends on
+  that order, so the samples of different destinations cannot share an adder
+  without changing the result. Up to four builders and the expiry path can
+  report in one cycle. A destination sends at most one frame per 18 cycles on
+  its port and expiries come at most one per cycle, so the counts stay small.
+- The dead threshold is compared per destination in every cycle, because a
+  rate that hovers at the threshold can touch it for a few cycles only.
+- Everything that changes at microsecond ticks is shared
+  (``bru_loss_monitor_step``). The intake rate, the row's rate, the backoff
+  threshold, ``RTO.MIN``, the ticks since the last step, a backed-off bit and
+  a pending-tick bit of each destination are kept in a flip-flop table. A
+  scan visits one destination per cycle in a fixed round. In the visit cycle
+  it reads the destination's entry, its SRTT and the high byte of its loss
+  rate and prepares the halved and the raised rate. In the next cycle it
+  decides the step and writes the entry back.
+
+A tick sets the pending-tick bit of every destination, and the visit that
+finds it set takes the step that is due, if any. A round takes ``NUM_DESTS``
+cycles, so a step reaches the effective rate within 36 cycles of the tick, and
+ticks must come at least ``NUM_DESTS + 2`` cycles apart (533 at the reference
+clock). The step checker asserts the spacing. The table has one writer per
+cause: a take or a session start clears the entry, a row write loads the row
+fields and may lower the rate, and the visit writes the step. In that order of
+priority they meet in one cycle. A take or a row write of the destination in
+either cycle of its visit makes the visit stale, and the visit then writes
+nothing, so no forwarding is needed. A tick that meets a visit stays pending
+for the next round, and a clear drops it, because the period starts again.
+
+We kept the table in flip-flops. Its fields are read by a 32-way select in the
+visit cycle, while the rate, the clears and the row writes need every
+destination's rate at once or in the same cycle as the scan, which a
+``bru_ram_1r1w`` with one read port cannot give. The static row fields alone
+(1,024 bits) would not pay for a macro.
 
 A destination whose frame reaches the retry limit, or whose loss rate
 reaches the dead threshold, fails over. Dead reports carry the epoch. The
-monitor accepts one report per destination and epoch, for an ACTIVE or
-STANDBY destination at its current epoch, and records the epoch it accepted,
-so a second report that arrives before the tracker has changed state is
-dropped as well. With a standby, the monitor queues a replay mark for the
-tracker, and without one a halt. Replays and halts of several destinations
-wait in pending bits and go out one per cycle in round-robin order.
+monitor counts each destination's epoch itself, loaded from the row at a
+session start and incremented at each take it makes. The tracker changes its
+epoch at exactly these events, so the monitor's copy never waits on the
+tracker's outputs. The monitor accepts one report per destination and epoch,
+for an ACTIVE or STANDBY destination at its current epoch, and sets a lock
+bit that the next take or session start clears, so a second report that
+arrives before the tracker has changed state is dropped as well. With a
+standby, the monitor queues a replay mark for the tracker, and without one a
+halt. Replays and halts of several destinations wait in pending bits and go
+out one per cycle in round-robin order. A halt still waiting when a replay
+of its destination is taken belongs to the old epoch and is dropped.
 
 When the tracker accepts the replay, it increments the epoch and holds cuts
 and pops until the mark ends. In the same cycle the monitor clears the loss
-rate and the RTT estimate (a pulse to ``bru_rtt``), returns the intake rate to
-the row's rate, tells the schedulers to fill the destination's intake bucket,
-and pulses the failover to ``bru_ctrl``. That unit swaps the standby address
+rate and returns the intake rate to the row's rate. One cycle later it pulses
+the session to ``bru_rtt`` (the RTT estimate is cleared) and to the
+schedulers (the intake bucket is filled), and the failover to ``bru_ctrl``.
+All three pulses are registered, so no path runs from the tracker's ready
+through the monitor into those units. ``bru_ctrl`` swaps the standby address
 into the row a few cycles later and writes the row to the units.
 
 Address switch
@@ -901,12 +940,20 @@ builders load the new address into the entry of the next epoch and keep the
 current entry, so frames of the old epoch still go to the old server. The
 loss monitor takes the flagged write as a restart request and queues a replay
 mark, and a restart replaces a failover still waiting for the same
-destination. When the tracker takes the mark, it increments the epoch and
+destination. A failover already offered to the tracker goes first, and the
+monitor drops the flagged row because its parity names the epoch that the
+failover takes. ``bru_ctrl`` writes the row again after that failover's
+pulse. When the tracker takes the mark, it increments the epoch and
 clears the halt, the builders switch entries with the epoch, and the monitor
 resets the loss rate, the RTT estimate and the intake rate and bucket, as for
 a failover. The mark resends the whole window from ``base`` to the new server,
 and the destination becomes ACTIVE when it ends. A restart is not counted as
 a failover, sends no swap to ``bru_ctrl`` and leaves the standby as committed.
+The restart stays outstanding in ``bru_ctrl`` until the monitor answers it,
+with a pulse one cycle after the take of the restart, or with a refusal when a
+flagged row finds the destination out of HALTED (a commit judged on a state a
+few cycles old). Neither answer depends on how long the destination shows
+any state, so a mark that halts again at once still ends the restart.
 A destination that halted because a frame has no copy halts again when the
 mark reaches that frame. Clearing ``ENABLE`` drops a waiting restart or
 failover, as it drops a waiting halt.

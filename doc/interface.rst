@@ -1060,7 +1060,9 @@ destination's last step, its session start or its failover. At a due tick the
 rate is halved if ``L >> 8`` is at or above ``LOSS_BACKOFF``, and otherwise it
 is raised if it is below ``INTAKE.RATE``. Each halving, also one that finds
 the rate at its floor, counts in ``BACKOFFS`` of ``STAT_GLOBAL`` and of the
-destination and sets ``INT_STATUS.BACKOFF``. A row write with a new
+destination and sets ``INT_STATUS.BACKOFF``. A step reaches the effective rate
+within 36 cycles of its tick, or within 68 when a row write of the destination
+meets it. A row write with a new
 ``INTAKE.RATE`` takes effect at once unless the effective rate is backed off
 below it. The loss rate and the effective rate are not readable.
 
@@ -1118,7 +1120,9 @@ epoch and the old server's address. A restart waiting in the loss monitor
 replaces a failover of the same destination that is still waiting. A failover
 already handed to the tracker is taken first (it counts in ``FAILOVERS``, the
 destination stays HALTED and no swap is made), and the restart follows it under
-the next epoch.
+the next epoch. A halt that still waits in the loss monitor when a restart of
+its destination is taken belongs to the old epoch and is dropped, so it sets
+no ``INT_STATUS.HALTED``.
 Clearing ``ENABLE`` drains a HALTED destination like
 any other session, and a replay or halt that still waits in the loss monitor
 is dropped.

@@ -187,8 +187,8 @@ as ``s_tick`` and ``s_time_us``.
    * - ``cfg_dest_restart``
      - 1
      - this write restarts a HALTED destination; it is set on every row write
-       of the destination from the restart commit until the destination is
-       seen out of HALTED
+       of the destination from the restart commit until the loss monitor
+       reports the restart taken or refuses a restart row
    * - ``cfg_dest_server_parity``
      - 1
      - low bit of the epoch under which the row's server address is used
@@ -819,7 +819,8 @@ builder's new-frame queue.
      - in
      - 1, 5
      - pulse: fill the destination's intake bucket to its burst (the loss
-       monitor's ``m_session_*``); only a destination of this port is filled
+       monitor's ``m_session_*``, one cycle after the take); only a
+       destination of this port is filled
    * - ``m_dest_cut_busy``
      - out
      - ``NUM_DESTS``
@@ -1071,6 +1072,13 @@ interrupts.
        standby address into the destination row and write the row to the
        units; counts ``FAILOVERS``; dropped for a destination whose ENABLE is
        clear
+   * - ``s_restart_taken_valid``, ``s_restart_taken_dest``,
+       ``s_restart_refused_valid``, ``s_restart_refused_dest``
+     - in
+     - 1, 5, 1, 5
+     - pulses, always taken (``m_restart_taken_*`` and
+       ``m_restart_refused_*`` of the loss monitor): the destination's restart
+       has ended
    * - ``s_stat_link_event``, ``s_stat_link_truncated``,
        ``s_stat_link_disabled_beat``, ``s_stat_link_framing_error``,
        ``s_stat_link_tuser_error``, ``s_err_link_quota_overrun``,
@@ -1155,8 +1163,12 @@ swap never waits past the end of its session, and a pulse that arrives after
 The engine keeps a parity bit per destination for ``cfg_dest_server_parity``.
 A session start sets it to bit 0 of the row's ``EPOCH``, each failover pulse
 inverts it, and a restart commit inverts it once, however often the
-destination is committed again before it is seen out of HALTED. A commit with
-``ENABLE`` on a destination seen HALTED is a restart. It is not checked for
+destination is committed again while the restart is outstanding. A commit with
+``ENABLE`` on a destination seen HALTED is a restart. It stays outstanding
+until a restart-taken or restart-refused pulse of the destination, or until a
+commit that is not a restart. A pulse in the cycle of a commit already counts,
+so that commit is a new restart under the next parity. The state the
+destination shows is not used to end a restart. It is not checked for
 ``EPOCH_REUSED`` and it drops a swap still pending. A failover pulse that
 finds a restart outstanding (a failover taken while the destination was
 HALTED) swaps nothing and writes the active row again as a restart under the
@@ -1168,13 +1180,17 @@ registered sum of the global values two cycles behind them.
 bru_loss_monitor
 ----------------
 
-Parameter ``NUM_DESTS`` (32). Each destination has its own small state
-machine (``bru_loss_monitor_dest``): counts of waiting samples, the loss
-rate, the intake rate and its step timer, the last accepted dead epoch and
-bits for a waiting failover, restart, halt, event and backoff. Four
-round-robin arbiters hand those bits to the outputs one per cycle.
-Transmission and expiry inputs are registered and then decoded per
-destination into registers before they reach the counts.
+Parameter ``NUM_DESTS`` (32). Each destination keeps its loss average
+(``bru_loss_monitor_average``: the waiting transmissions, a waiting expiry and
+the loss rate), its dead threshold with a compare in every cycle, its epoch,
+and bits for enable, standby, a lock on the current epoch and a waiting
+failover, restart, halt and event. Three round-robin arbiters hand the
+waiting bits to the outputs one per cycle. The intake rate steps of all
+destinations share one scan (``bru_loss_monitor_step``) over a flip-flop table
+of the intake rate, the row's rate, the backoff threshold, ``RTO.MIN``, the
+ticks since the last step and a pending tick. Transmission and expiry inputs
+are registered and then decoded per destination into registers before they
+reach the averages.
 
 .. list-table::
    :header-rows: 1
@@ -1186,14 +1202,15 @@ destination into registers before they reach the counts.
    * - ``s_tick``, ``s_time_us``
      - in
      - 1, 32
-     - microsecond tick; the time is not used
+     - microsecond tick, at least ``NUM_DESTS + 2`` cycles after the one
+       before; the time is not used
    * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
        ``cfg_dest_standby_valid``, ``cfg_dest_restart``,
-       ``cfg_dest_server_parity``, ``cfg_dest_intake_rate``,
-       ``cfg_dest_loss_backoff``, ``cfg_dest_loss_dead``,
-       ``cfg_dest_rto_min``
+       ``cfg_dest_server_parity``, ``cfg_dest_epoch``,
+       ``cfg_dest_intake_rate``, ``cfg_dest_loss_backoff``,
+       ``cfg_dest_loss_dead``, ``cfg_dest_rto_min``
      - in
-     - 1, 5, 1, 1, 1, 1, 16, 8, 8, 16
+     - 1, 5, 1, 1, 1, 1, 8, 16, 8, 8, 16
      - destination rows
    * - ``s_sent_valid``, ``s_sent_dest``
      - in
@@ -1208,10 +1225,10 @@ destination into registers before they reach the counts.
      - in
      - 1, 5, 8
      - retry-limit dead report (the window's ``m_dead_*``)
-   * - ``s_dest_state``, ``s_dest_epoch``
+   * - ``s_dest_state``
      - in
-     - ``NUM_DESTS`` x (3, 8)
-     - destination state and epoch from the window
+     - ``NUM_DESTS`` x 3
+     - destination state from the window
    * - ``s_dest_srtt``, ``s_dest_srtt_valid``
      - in
      - ``NUM_DESTS`` x (16, 1)
@@ -1220,11 +1237,6 @@ destination into registers before they reach the counts.
      - out
      - ``NUM_DESTS`` x 16
      - effective intake rate, to the schedulers
-   * - ``m_failover_valid``, ``m_failover_dest``
-     - out
-     - 1, 5
-     - pulse in the cycle the window takes a failover replay (not a
-       restart), to ``bru_ctrl``
    * - ``m_replay_valid``, ``m_replay_ready``, ``m_replay_dest``,
        ``m_replay_restart``
      - out, in, out, out
@@ -1237,9 +1249,25 @@ destination into registers before they reach the counts.
    * - ``m_session_valid``, ``m_session_dest``
      - out
      - 1, 5
-     - pulse in the cycle the window takes any replay: clears the RTT
+     - pulse in the cycle after the window takes any replay: clears the RTT
        estimate (``bru_rtt`` ``s_session_*``) and fills the intake bucket
        (the schedulers' ``s_refill_*``)
+   * - ``m_failover_valid``, ``m_failover_dest``
+     - out
+     - 1, 5
+     - pulse in the cycle after the window takes a failover replay, to
+       ``bru_ctrl``
+   * - ``m_restart_taken_valid``, ``m_restart_taken_dest``
+     - out
+     - 1, 5
+     - pulse in the cycle after the window takes a restart replay, to
+       ``bru_ctrl``
+   * - ``m_restart_refused_valid``, ``m_restart_refused_dest``
+     - out
+     - 1, 5
+     - pulse three cycles after a row write with ``cfg_dest_restart`` that
+       found the destination out of HALTED or had ``ENABLE`` clear, to
+       ``bru_ctrl``
    * - ``m_event_failover``, ``m_event_halted``
      - out
      - 1 each
@@ -1249,27 +1277,51 @@ destination into registers before they reach the counts.
      - 1, 5
      - an intake backoff
 
+Latencies, counted from the cycle in which an input is seen at the port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - effect
+   * - replay take (``m_replay`` handshake)
+     - loss rate, intake rate and step period cleared at the end of the take
+       cycle; session, failover or restart-taken pulse in the next cycle
+   * - row write
+     - judged two cycles later against the state seen in the cycle of the
+       write; refusal pulse one cycle after that
+   * - dead report
+     - judged two cycles later against the state seen one cycle later
+   * - tick
+     - step on the effective rate within 36 cycles, or 68 when a row write
+       of the destination meets the step
+
 A report is accepted when the destination is ACTIVE or STANDBY, its epoch is
-the current one and no report of that epoch was accepted before. The last
-check covers the cycles between the acceptance and the window's state
-change. The state and epoch used are those of the cycle before the report
-reaches the destination's logic. A row write is judged against the state of
-the cycle in which it arrives, before the window applies it, so a session
-start or a restart from HALTED is recognized. A row write that clears
+the monitor's epoch of the destination and no report of that epoch was
+accepted before. The last check covers the cycles between the acceptance and
+the window's state change. The monitor's epoch is the row's ``EPOCH`` from a
+session start on, plus one for every take, which are the only events that
+move the window's epoch, so it does not lag the window. A report that meets
+the take of its destination is dropped. A row write is judged against the
+state of the cycle in which it arrives, before the window applies it, so a
+session start or a restart from HALTED is recognized. A row write that clears
 ``ENABLE`` drops a waiting replay, restart or halt, but one already offered on
 ``m_replay_*`` or ``m_halt_*`` stays offered, as the handshake requires. A
-session start clears them too.
+session start clears them too, and a take drops a waiting halt of its
+destination.
 
 A row write with ``cfg_dest_restart`` and ``ENABLE`` is a restart request
 when the destination is HALTED and the row's parity is that of the epoch
-after every replay of the destination already taken or offered. The epoch
-seen lags the window by two cycles, so the takes of this cycle and the one
-before are added to it. A request sets the destination's restart bit and
-clears its failover bit, so a restart replaces a failover that still waits.
-A failover already offered goes first, the request is dropped, and
-``bru_ctrl`` writes the row again with the next parity after that failover's
-pulse. At every take the loss rate, the intake rate and its step timer are
-cleared, and a restart raises no dead-report event and no failover pulse.
+after every replay of the destination already taken or offered: the
+monitor's epoch, one more if the take is in this cycle, and one more if a
+replay is on offer. A request sets the destination's restart bit and clears
+its failover bit, so a restart replaces a failover that still waits. A
+failover already offered goes first, the request is dropped without an
+answer, and ``bru_ctrl`` writes the row again with the next parity after that
+failover's pulse. A flagged row that finds the destination out of HALTED is
+refused with ``m_restart_refused_*``. At every take the loss rate, the intake
+rate and its step period are cleared, and a restart raises no dead-report
+event and no failover pulse.
 
 bru_arp
 -------
@@ -1466,7 +1518,9 @@ so a sample can arrive every cycle for any destination.
    * - ``s_session_valid``, ``s_session_dest``
      - in
      - 1, 5
-     - clear the destination's estimate (the loss monitor's ``m_session_*``)
+     - clear the destination's estimate (the loss monitor's ``m_session_*``,
+       one cycle after the take); samples still in the pipeline are dropped,
+       so a sample of the take cycle never reaches the new session
    * - ``m_dest_rto``
      - out
      - ``NUM_DESTS`` x 16

@@ -30,7 +30,8 @@ rtl/ingress/bru_ingress_read.v
 rtl/ingress/bru_ingress_write.v
 rtl/ingress/bru_ingress_xoff.v
 rtl/loss/bru_loss_monitor.v
-rtl/loss/bru_loss_monitor_dest.v
+rtl/loss/bru_loss_monitor_average.v
+rtl/loss/bru_loss_monitor_step.v
 rtl/memif/bru_mem_if.v
 rtl/memif/bru_mem_if_arbiter.v
 rtl/memif/bru_mem_if_read_issue.v

@@ -17,7 +17,7 @@ dv/checkers/bru_egress_sched_chk.sv
 dv/checkers/bru_fifo_chk.sv
 dv/checkers/bru_ingress_chk.sv
 dv/checkers/bru_loss_monitor_chk.sv
-dv/checkers/bru_loss_monitor_dest_chk.sv
+dv/checkers/bru_loss_monitor_step_chk.sv
 dv/checkers/bru_mem_if_chk.sv
 dv/checkers/bru_pkt_builder_chk.sv
 dv/checkers/bru_rr_arbiter_chk.sv

@@ -91,6 +91,10 @@ module bru_ctrl #(
     s_dest_nocopy,
     s_failover_valid,
     s_failover_dest,
+    s_restart_taken_valid,
+    s_restart_taken_dest,
+    s_restart_refused_valid,
+    s_restart_refused_dest,
     s_stat_link_event,
     s_stat_link_truncated,
     s_stat_link_disabled_beat,
@@ -271,6 +275,10 @@ module bru_ctrl #(
   input wire [NUM_DESTS-1:0] s_dest_nocopy;
   input wire s_failover_valid;
   input wire [BRU_DEST_W-1:0] s_failover_dest;
+  input wire s_restart_taken_valid;
+  input wire [BRU_DEST_W-1:0] s_restart_taken_dest;
+  input wire s_restart_refused_valid;
+  input wire [BRU_DEST_W-1:0] s_restart_refused_dest;
   input wire [LINKS-1:0] s_stat_link_event;
   input wire [LINKS-1:0] s_stat_link_truncated;
   input wire [LINKS-1:0] s_stat_link_disabled_beat;
@@ -711,6 +719,10 @@ module bru_ctrl #(
       .s_dest_busy              (s_dest_busy),
       .s_failover_valid         (s_failover_valid),
       .s_failover_dest          (s_failover_dest),
+      .s_restart_taken_valid    (s_restart_taken_valid),
+      .s_restart_taken_dest     (s_restart_taken_dest),
+      .s_restart_refused_valid  (s_restart_refused_valid),
+      .s_restart_refused_dest   (s_restart_refused_dest),
       .s_payload_size           (cfg_payload_size),
       .s_skid_bytes             (cfg_skid_bytes),
       .s_xoff_hysteresis        (cfg_xoff_hysteresis),

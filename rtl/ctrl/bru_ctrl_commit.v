@@ -42,6 +42,10 @@ module bru_ctrl_commit #(
     s_dest_busy,
     s_failover_valid,
     s_failover_dest,
+    s_restart_taken_valid,
+    s_restart_taken_dest,
+    s_restart_refused_valid,
+    s_restart_refused_dest,
     s_payload_size,
     s_skid_bytes,
     s_xoff_hysteresis,
@@ -224,6 +228,10 @@ module bru_ctrl_commit #(
   input wire [NUM_DESTS-1:0] s_dest_busy;
   input wire s_failover_valid;
   input wire [BRU_DEST_W-1:0] s_failover_dest;
+  input wire s_restart_taken_valid;
+  input wire [BRU_DEST_W-1:0] s_restart_taken_dest;
+  input wire s_restart_refused_valid;
+  input wire [BRU_DEST_W-1:0] s_restart_refused_dest;
   input wire [PAYLOAD_W-1:0] s_payload_size;
   input wire [BYTES_W-1:0] s_skid_bytes;
   input wire [BYTES_W-1:0] s_xoff_hysteresis;
@@ -764,13 +772,15 @@ module bru_ctrl_commit #(
   // The parity names the epoch under which the row's server address is used. It follows the
   // row's EPOCH at a session start, turns at every failover pulse and turns once for a restart,
   // however often the restart row is written before the tracker takes it. A restart stays
-  // outstanding until the destination is seen out of HALTED.
+  // outstanding until the loss monitor reports its take or refuses its row, whatever state the
+  // destination shows in between.
   assign service_write = step_reg == STEP_SWAP_WRITE;
   wire row_write = dest_accept || move_apply || service_write;
   wire [NUM_DESTS-1:0] pulse_hit;
+  wire [NUM_DESTS-1:0] restart_end;
   wire pulse_now = pulse_hit[dest_index];
   wire parity_base = parity_reg[dest_index] ^ pulse_now;
-  wire restart_open = restart_reg[dest_index];
+  wire restart_open = restart_reg[dest_index] && !restart_end[dest_index];
   wire swap_wanted = failover_pending_reg[dest_index] || (pulse_now && !restart_open);
   wire commit_session = row_enable && dest_state == BRU_DEST_STATE_DISABLED;
   wire commit_restart = row_enable && dest_state == BRU_DEST_STATE_HALTED;
@@ -797,7 +807,10 @@ module bru_ctrl_commit #(
       localparam [BRU_DEST_W-1:0] INDEX = swap_dest;
       localparam [DEST_INDEX_W-1:0] ROW = swap_dest;
       wire written = row_write && dest_index == ROW;
-      wire halted = dest_state_reg[swap_dest*STATE_W+:STATE_W] == BRU_DEST_STATE_HALTED;
+      wire restart_live = restart_reg[swap_dest] && !restart_end[swap_dest];
+
+      assign restart_end[swap_dest] = (s_restart_taken_valid && s_restart_taken_dest == INDEX) ||
+          (s_restart_refused_valid && s_restart_refused_dest == INDEX);
 
       // A pulse of a destination whose ENABLE is clear belongs to an ended session and is
       // dropped, so no swap reaches a later session.
@@ -813,13 +826,13 @@ module bru_ctrl_commit #(
         end else begin
           if (pulse_hit[swap_dest]) begin
             parity_reg[swap_dest] <= !parity_reg[swap_dest];
-            if (restart_reg[swap_dest]) begin
+            if (restart_live) begin
               reemit_pending_reg[swap_dest] <= 1'b1;
             end else begin
               failover_pending_reg[swap_dest] <= 1'b1;
             end
           end
-          if (!halted) begin
+          if (restart_end[swap_dest]) begin
             restart_reg[swap_dest] <= 1'b0;
           end
 

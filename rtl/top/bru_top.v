@@ -379,6 +379,10 @@ module bru_top #(
   wire [BRU_EPOCH_W-1:0] halt_epoch;
   wire session_valid;
   wire [BRU_DEST_W-1:0] session_dest;
+  wire restart_taken_valid;
+  wire [BRU_DEST_W-1:0] restart_taken_dest;
+  wire restart_refused_valid;
+  wire [BRU_DEST_W-1:0] restart_refused_dest;
   wire event_failover;
   wire event_halted;
   wire stat_backoff;
@@ -522,6 +526,10 @@ module bru_top #(
       .s_dest_nocopy(dest_halted),
       .s_failover_valid(failover_valid),
       .s_failover_dest(failover_dest),
+      .s_restart_taken_valid(restart_taken_valid),
+      .s_restart_taken_dest(restart_taken_dest),
+      .s_restart_refused_valid(restart_refused_valid),
+      .s_restart_refused_dest(restart_refused_dest),
       .s_stat_link_event(stat_link_event),
       .s_stat_link_truncated(stat_link_truncated),
       .s_stat_link_disabled_beat(stat_link_disabled_beat),
@@ -1045,6 +1053,7 @@ module bru_top #(
       .cfg_dest_standby_valid(cfg_dest_standby_valid),
       .cfg_dest_restart(cfg_dest_restart),
       .cfg_dest_server_parity(cfg_dest_server_parity),
+      .cfg_dest_epoch(cfg_dest_epoch),
       .cfg_dest_intake_rate(cfg_dest_intake_rate),
       .cfg_dest_loss_backoff(cfg_dest_loss_backoff),
       .cfg_dest_loss_dead(cfg_dest_loss_dead),
@@ -1057,7 +1066,6 @@ module bru_top #(
       .s_dead_dest(dead_dest),
       .s_dead_epoch(dead_epoch),
       .s_dest_state(dest_state),
-      .s_dest_epoch(dest_epoch),
       .s_dest_srtt(dest_srtt),
       .s_dest_srtt_valid(dest_srtt_valid),
       .m_dest_intake_rate(dest_intake_rate),
@@ -1073,6 +1081,10 @@ module bru_top #(
       .m_halt_epoch(halt_epoch),
       .m_session_valid(session_valid),
       .m_session_dest(session_dest),
+      .m_restart_taken_valid(restart_taken_valid),
+      .m_restart_taken_dest(restart_taken_dest),
+      .m_restart_refused_valid(restart_refused_valid),
+      .m_restart_refused_dest(restart_refused_dest),
       .m_event_failover(event_failover),
       .m_event_halted(event_halted),
       .m_stat_backoff(stat_backoff),

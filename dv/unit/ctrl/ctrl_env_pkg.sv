@@ -53,7 +53,8 @@ package ctrl_env_pkg;
     bit [1:0] dest_active_port[MAX_DESTS];
     bit pending[MAX_DESTS];
     bit [1:0] pending_port[MAX_DESTS];
-    // parity of the epoch the server address is used under, and a restart not yet seen taken
+    // parity of the epoch the server address is used under, and a restart that the loss
+    // monitor has neither reported taken nor refused
     bit parity[MAX_DESTS];
     bit restart_open[MAX_DESTS];
 
@@ -390,8 +391,8 @@ package ctrl_env_pkg;
       end
       deferred = port != dest_active_port[index] && dest_busy[index];
       // A session start takes the parity of the row's epoch. A commit with ENABLE on a HALTED
-      // destination is a restart under the next epoch, counted once until the restart is seen
-      // taken.
+      // destination is a restart under the next epoch, counted once until the loss monitor
+      // reports the restart taken or refused.
       row.restart = 0;
       if (enable && dest_state[index] == BRU_DEST_STATE_DISABLED) begin
         parity[index] = words[0][BRU_DEST_CTRL_EPOCH_LSB];
@@ -400,7 +401,7 @@ package ctrl_env_pkg;
         if (!restart_open[index]) parity[index] = !parity[index];
         restart_open[index] = 1;
         row.restart = 1;
-      end else if (!enable) begin
+      end else begin
         restart_open[index] = 0;
       end
       row.parity = parity[index];
@@ -430,6 +431,11 @@ package ctrl_env_pkg;
       row.words[word*32+:32] = dest_active[dest][word];
       row.words[BRU_DEST_CTRL_PORT_LSB+:2] = row.port;
       expected_dests.push_back(row);
+    endfunction
+
+    // The loss monitor reports a restart taken or refuses its row, which ends the restart.
+    function void restart_end(int dest);
+      restart_open[dest] = 0;
     endfunction
 
     // The active standby address becomes the server address in both copies, and the
@@ -534,6 +540,10 @@ package ctrl_env_pkg;
       vif.dest_nocopy <= '0;
       vif.failover_valid <= 0;
       vif.failover_dest <= '0;
+      vif.restart_taken_valid <= 0;
+      vif.restart_taken_dest <= '0;
+      vif.restart_refused_valid <= 0;
+      vif.restart_refused_dest <= '0;
       quiet_events();
     endtask
 

@@ -92,6 +92,10 @@ interface ctrl_if (
   logic [  31:0] dest_nocopy;
   logic          failover_valid;
   logic [   4:0] failover_dest;
+  logic          restart_taken_valid;
+  logic [   4:0] restart_taken_dest;
+  logic          restart_refused_valid;
+  logic [   4:0] restart_refused_dest;
   // event pulses
   logic [   3:0] link_event;
   logic [   3:0] link_truncated;
@@ -241,6 +245,10 @@ module ctrl_dut #(
       .s_dest_nocopy            (bus.dest_nocopy[NUM_DESTS-1:0]),
       .s_failover_valid         (bus.failover_valid),
       .s_failover_dest          (bus.failover_dest),
+      .s_restart_taken_valid    (bus.restart_taken_valid),
+      .s_restart_taken_dest     (bus.restart_taken_dest),
+      .s_restart_refused_valid  (bus.restart_refused_valid),
+      .s_restart_refused_dest   (bus.restart_refused_dest),
       .s_stat_link_event        (bus.link_event),
       .s_stat_link_truncated    (bus.link_truncated),
       .s_stat_link_disabled_beat(bus.link_disabled_beat),

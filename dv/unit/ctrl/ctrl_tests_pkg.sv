@@ -38,7 +38,6 @@ package ctrl_tests_pkg;
 
     task set_state(int dest, int state);
       env.model.dest_state[dest] = 3'(state);
-      if (state != BRU_DEST_STATE_HALTED) env.model.restart_open[dest] = 0;
       env.vif.dest_state[dest*3+:3] <= 3'(state);
       wait_cycles(2);
     endtask
@@ -438,6 +437,23 @@ package ctrl_tests_pkg;
       env.model.failover(dest);
     endtask
 
+    // The loss monitor's answers to a restart: the take of its replay, or a refused row.
+    task pulse_restart_taken(int dest);
+      env.vif.restart_taken_valid <= 1;
+      env.vif.restart_taken_dest  <= 5'(dest);
+      @(posedge env.vif.clk);
+      env.vif.restart_taken_valid <= 0;
+      env.model.restart_end(dest);
+    endtask
+
+    task pulse_restart_refused(int dest);
+      env.vif.restart_refused_valid <= 1;
+      env.vif.restart_refused_dest  <= 5'(dest);
+      @(posedge env.vif.clk);
+      env.vif.restart_refused_valid <= 0;
+      env.model.restart_end(dest);
+    endtask
+
     task test_failover();
       int dest = 6;
       write_dest(dest, 1, 0, 1024, 9, 100, 200, 10000, 256);
@@ -480,7 +496,7 @@ package ctrl_tests_pkg;
     // RESTART AND PARITY
     // A session start writes the parity of the row's epoch. A failover turns it, and a commit
     // with ENABLE on a HALTED destination is a restart under the next parity, with no epoch
-    // check, counted once until the destination is seen out of HALTED. A failover pulse while
+    // check, counted once until the loss monitor reports the restart taken. A failover pulse while
     // the restart is outstanding writes the restart row again under the next parity, without
     // a swap. Clearing ENABLE ends the restart, and a later pulse is dropped.
     task test_restart();
@@ -507,6 +523,7 @@ package ctrl_tests_pkg;
       wait_cycles(8);
       env.check_rows("restart: failover while the restart is outstanding");
       for (int word = 0; word < 7; word++) env.read_check(dest_address(dest, word));
+      pulse_restart_taken(dest);
       set_state(dest, BRU_DEST_STATE_DEAD);
       set_state(dest, BRU_DEST_STATE_ACTIVE);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: commit after the restart");
@@ -519,6 +536,39 @@ package ctrl_tests_pkg;
       wait_cycles(8);
       env.check_rows("restart: pulse after the session ended");
       for (int word = 0; word < 4; word++) env.read_check(dest_address(dest, word));
+    endtask
+
+    // RESTART END
+    // The restart ends on the loss monitor's answer, whatever state the destination shows.
+    // The take is reported while the destination still reads HALTED (a mark that halted again
+    // before any other state was seen), so the next commit is a new restart under the next
+    // parity. A refused restart row ends the restart too, and a failover pulse after it swaps
+    // the standby in rather than writing the restart again.
+    task test_restart_end();
+      int dest = 10;
+      write_dest(dest, 1, 0, 4096, 9, 100, 200, 10000, 256);
+      env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart end: session start");
+      set_state(dest, BRU_DEST_STATE_HALTED);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart end: restart commit");
+      pulse_restart_taken(dest);
+      wait_cycles(2);
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart end: restart after a take seen HALTED");
+      // a take in the cycle of the commit request
+      fork
+        env.commit(BRU_COMMIT_KIND_DEST, dest);
+        pulse_restart_taken(dest);
+      join
+      wait_cycles(10);
+      read_status();
+      env.check_rows("restart end: take beside a commit");
+      commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart end: restart after that take");
+      pulse_restart_refused(dest);
+      wait_cycles(2);
+      pulse_failover(dest);
+      wait_cycles(8);
+      env.check_rows("restart end: failover after a refused restart");
+      for (int word = 0; word < 7; word++) env.read_check(dest_address(dest, word));
     endtask
 
     // A failover pulse while a commit of the destination is under way: the commit's row

@@ -153,6 +153,7 @@ module tb_ctrl;
     tests.test_failover();
     tests.test_failover_burst();
     tests.test_restart();
+    tests.test_restart_end();
     tests.test_swap_in_commit();
     tests.test_swap_priority();
     tests.test_epoch();

@@ -437,6 +437,164 @@ task automatic case_restart_disable();
   report_case("restart_disable", errors_before);
 endtask
 
+// Holds the window's ready high for exactly the next cycle. The driver samples the percentage
+// at the falling edge, so it is changed at rising edges only.
+task automatic ready_for_one_cycle();
+  @(posedge clk);
+  replay_ready_percent = 100;
+  @(posedge clk);
+  replay_ready_percent = 0;
+endtask
+
+// Drives one restart row without the model's judgement. The row reaches the restart check two
+// cycles after the cycle in which it is written.
+task automatic raw_restart_row(int d, bit parity);
+  @(negedge clk);
+  cfg_dest_we            <= 1'b1;
+  cfg_dest_index         <= 5'(d);
+  cfg_dest_enable        <= 1'b1;
+  cfg_dest_standby_valid <= 1'b0;
+  cfg_dest_restart       <= 1'b1;
+  cfg_dest_server_parity <= parity;
+  cfg_dest_epoch         <= 8'd0;
+  cfg_dest_intake_rate   <= 16'd3125;
+  cfg_dest_loss_backoff  <= 8'd0;
+  cfg_dest_loss_dead     <= 8'd0;
+  cfg_dest_rto_min       <= 16'd200;
+  @(negedge clk);
+  cfg_dest_we      <= 1'b0;
+  cfg_dest_restart <= 1'b0;
+  dst[d].standby = 0;
+endtask
+
+// A restart row of a HALTED destination whose failover is offered, checked in the cycles
+// around that failover's take: the take two cycles before the check, one before, in the same
+// cycle and one after. These are the cycles in which the window's epoch reached the monitor
+// late. A row with the parity of the epoch after the failover restarts the destination under
+// the epoch after that, and a row with the parity judged before the failover is dropped.
+task automatic case_restart_at_take();
+  int errors_before = errors;
+  int offsets[4] = '{-2, -1, 0, 1};
+  replay_ready_percent = 0;
+  foreach (offsets[k]) begin
+    for (int old_parity = 0; old_parity < 2; old_parity++) begin
+      int d = 8 + 2 * k + old_parity;
+      logic [7:0] epoch = 8'(100 + 4 * d);
+      bit expect_restart = !old_parity;
+      row_write(d, 1, 1, 3125, 0, 0, 200, epoch);
+      dead_report(d, epoch);
+      wait_cycles(10);
+      if (!m_replay_valid || m_replay_dest != 5'(d) || m_replay_restart)
+        fail($sformatf("restart_at_take: no failover offered for destination %0d", d));
+      window_halt(d);
+      // The row is written in cycle 0 and checked in cycle 2, and the take is in cycle
+      // 2 + offset.
+      fork
+        raw_restart_row(d, old_parity ? !epoch[0] : epoch[0]);
+        begin
+          repeat (2 + offsets[k]) @(posedge clk);
+          ready_for_one_cycle();
+        end
+      join
+      wait_cycles(6);
+      if (replays_seen[d] != 1)
+        fail($sformatf("restart_at_take: failover of destination %0d not taken", d));
+      if (expect_restart) restarts_expected[d]++;
+      replay_ready_percent = 100;
+      wait_cycles(60);
+      replay_ready_percent = 0;
+      if (restarts_seen[d] != restarts_expected[d])
+        fail($sformatf(
+             "restart_at_take: destination %0d offset %0d old parity %0d: %0d restarts",
+             d,
+             offsets[k],
+             old_parity,
+             restarts_seen[d]
+             ));
+      if (expect_restart && dst[d].epoch != epoch + 8'd2)
+        fail($sformatf("restart_at_take: destination %0d epoch %0d after the restart", d,
+                       dst[d].epoch));
+    end
+  end
+  replay_ready_percent = 100;
+  check_outcomes("restart_at_take");
+  report_case("restart_at_take", errors_before);
+endtask
+
+// A take and a row write meet the step scan's visit of their destination, in the cycle before
+// the visit reads it, in either cycle of the visit and in the cycle after. The destination is
+// backed off first. A take returns the rate to the row's rate and restarts the step period,
+// and the visit never writes a stale rate or period over it. A row write with a higher rate
+// leaves a backed-off rate alone.
+task automatic case_scan_meetings();
+  int errors_before = errors;
+  int offsets[4] = '{-1, 0, 1, 2};
+  int d = 12;
+  int dests[$] = '{12};
+  srtt[d] = 4;
+  srtt_valid[d] = 1;
+  foreach (offsets[k]) begin
+    logic [7:0] epoch = 8'(40 + k);
+    replay_ready_percent = 0;
+    row_write(d, 1, 1, 3200, 16, 0, 200, epoch);
+    traffic(dests, 300, 600, 4);
+    drain();
+    if (m_dest_intake_rate[d*16+:16] >= 16'd3200)
+      fail($sformatf("scan_meetings: destination %0d not backed off", d));
+    dead_report(d, epoch);
+    wait_cycles(10);
+    // take in the cycle at the given offset from the one in which the visit reads d
+    @(posedge clk);
+    #1;
+    while (int'(dut.step.scan_index_reg) != (d - offsets[k] + NUM_DESTS) % NUM_DESTS) begin
+      @(posedge clk);
+      #1;
+    end
+    replay_ready_percent = 100;
+    @(posedge clk);
+    replay_ready_percent = 0;
+    wait_cycles(4);
+    if (m_dest_intake_rate[d*16+:16] != 16'd3200 || dut.step.elapsed_reg[d*16+:16] != 16'd0 ||
+        dut.step.backed_reg[d])
+      fail($sformatf(
+           "scan_meetings: take at offset %0d left rate %0d and period count %0d",
+           offsets[k],
+           m_dest_intake_rate[d*16+:16],
+           dut.step.elapsed_reg[d*16+:16]
+           ));
+    wait_cycles(40 * TICK_CYCLES);
+
+    // a row write with a higher rate at the same offset of a later visit
+    traffic(dests, 300, 600, 4);
+    drain();
+    begin
+      int backed = m_dest_intake_rate[d*16+:16];
+      if (backed >= 3200) fail("scan_meetings: not backed off before the row write");
+      @(posedge clk);
+      #1;
+      while (int'(dut.step.scan_index_reg) != (d - offsets[k] - 1 + 2 * NUM_DESTS) % NUM_DESTS)
+      begin
+        @(posedge clk);
+        #1;
+      end
+      row_write(d, 1, 0, 6400, 16, 0, 200);
+      wait_cycles(4);
+      if (m_dest_intake_rate[d*16+:16] > backed || !dut.step.backed_reg[d])
+        fail($sformatf(
+             "scan_meetings: row write at offset %0d raised a backed-off rate %0d to %0d",
+             offsets[k],
+             backed,
+             m_dest_intake_rate[d*16+:16]
+             ));
+    end
+    row_write(d, 0, 0, 3200, 16, 0, 200);
+    wait_cycles(8);
+  end
+  replay_ready_percent = 100;
+  check_outcomes("scan_meetings");
+  report_case("scan_meetings", errors_before);
+endtask
+
 task automatic run_cases(string only);
   if (only == "" || only == "multi_sample") begin
     case_multi_sample();
@@ -476,6 +634,14 @@ task automatic run_cases(string only);
   end
   if (only == "" || only == "restart_disable") begin
     case_restart_disable();
+    reset_block();
+  end
+  if (only == "" || only == "restart_at_take") begin
+    case_restart_at_take();
+    reset_block();
+  end
+  if (only == "" || only == "scan_meetings") begin
+    case_scan_meetings();
     reset_block();
   end
   if (only == "" || only == "reset_traffic") begin

@@ -8,7 +8,7 @@ module tb_loss_monitor;
   localparam logic [2:0] ST_DEAD = 3'd2;
   localparam logic [2:0] ST_STANDBY = 3'd3;
   localparam logic [2:0] ST_HALTED = 3'd4;
-  localparam int TICK_CYCLES = 4;  // cycles per microsecond in this test
+  localparam int TICK_CYCLES = 40;  // cycles per microsecond in this test, above NUM_DESTS
   localparam int HISTORY = 16;  // cycles of model loss rate kept for the threshold checks
   localparam int STEP_SLACK = 3;  // ticks a due step may lag its period
   localparam int OUTCOME_CYCLES = 64;  // bound on the time from a dead report to its request
@@ -30,6 +30,7 @@ module tb_loss_monitor;
   logic                    cfg_dest_standby_valid = 1'b0;
   logic                    cfg_dest_restart = 1'b0;
   logic                    cfg_dest_server_parity = 1'b0;
+  logic [             7:0] cfg_dest_epoch = '0;
   logic [            15:0] cfg_dest_intake_rate = '0;
   logic [             7:0] cfg_dest_loss_backoff = '0;
   logic [             7:0] cfg_dest_loss_dead = '0;
@@ -42,7 +43,6 @@ module tb_loss_monitor;
   logic [             4:0] s_dead_dest = '0;
   logic [             7:0] s_dead_epoch = '0;
   logic [ NUM_DESTS*3-1:0] s_dest_state = '0;
-  logic [ NUM_DESTS*8-1:0] s_dest_epoch = '0;
   logic [NUM_DESTS*16-1:0] s_dest_srtt = '0;
   logic [   NUM_DESTS-1:0] s_dest_srtt_valid = '0;
   logic [NUM_DESTS*16-1:0] m_dest_intake_rate;
@@ -58,6 +58,10 @@ module tb_loss_monitor;
   logic [             7:0] m_halt_epoch;
   logic                    m_session_valid;
   logic [             4:0] m_session_dest;
+  logic                    m_restart_taken_valid;
+  logic [             4:0] m_restart_taken_dest;
+  logic                    m_restart_refused_valid;
+  logic [             4:0] m_restart_refused_dest;
   logic                    m_event_failover;
   logic                    m_event_halted;
   logic                    m_stat_backoff;
@@ -76,6 +80,7 @@ module tb_loss_monitor;
       .cfg_dest_standby_valid(cfg_dest_standby_valid),
       .cfg_dest_restart      (cfg_dest_restart),
       .cfg_dest_server_parity(cfg_dest_server_parity),
+      .cfg_dest_epoch        (cfg_dest_epoch),
       .cfg_dest_intake_rate  (cfg_dest_intake_rate),
       .cfg_dest_loss_backoff (cfg_dest_loss_backoff),
       .cfg_dest_loss_dead    (cfg_dest_loss_dead),
@@ -88,7 +93,6 @@ module tb_loss_monitor;
       .s_dead_dest           (s_dead_dest),
       .s_dead_epoch          (s_dead_epoch),
       .s_dest_state          (s_dest_state),
-      .s_dest_epoch          (s_dest_epoch),
       .s_dest_srtt           (s_dest_srtt),
       .s_dest_srtt_valid     (s_dest_srtt_valid),
       .m_dest_intake_rate    (m_dest_intake_rate),
@@ -104,6 +108,10 @@ module tb_loss_monitor;
       .m_halt_epoch          (m_halt_epoch),
       .m_session_valid       (m_session_valid),
       .m_session_dest        (m_session_dest),
+      .m_restart_taken_valid (m_restart_taken_valid),
+      .m_restart_taken_dest  (m_restart_taken_dest),
+      .m_restart_refused_valid(m_restart_refused_valid),
+      .m_restart_refused_dest(m_restart_refused_dest),
       .m_event_failover      (m_event_failover),
       .m_event_halted        (m_event_halted),
       .m_stat_backoff        (m_stat_backoff),
@@ -113,7 +121,7 @@ module tb_loss_monitor;
   // The loss rate has no port, so it is read from each destination for the exact comparison.
   logic [15:0] dut_loss[NUM_DESTS];
   for (genvar g = 0; g < NUM_DESTS; g++) begin : peek
-    assign dut_loss[g] = dut.dest[g].monitor.loss_reg;
+    assign dut_loss[g] = dut.dest[g].average.loss_reg;
   end
 
   // ERRORS
@@ -155,6 +163,9 @@ module tb_loss_monitor;
   int replays_seen[NUM_DESTS];
   int restarts_expected[NUM_DESTS];
   int restarts_seen[NUM_DESTS];
+  int refusals_expected[NUM_DESTS];
+  int refusals_seen[NUM_DESTS];
+  int restart_pulses_seen[NUM_DESTS];
   bit mark_restart[NUM_DESTS];
   int halts_seen[NUM_DESTS];
   int failovers_seen[NUM_DESTS];
@@ -256,6 +267,9 @@ module tb_loss_monitor;
       replays_seen[d] = 0;
       restarts_expected[d] = 0;
       restarts_seen[d] = 0;
+      refusals_expected[d] = 0;
+      refusals_seen[d] = 0;
+      restart_pulses_seen[d] = 0;
       halts_seen[d] = 0;
       failovers_seen[d] = 0;
       restart_waiting[d] = 0;
@@ -276,10 +290,47 @@ module tb_loss_monitor;
   int expiry_queue[$];
 
   // CYCLE MODEL
+  // The session, failover and restart pulses follow the take by one cycle.
+  bit take_before = 0;
+  logic [4:0] take_dest_before;
+  bit take_restart_before;
+
   always @(posedge clk) begin
     if (rst) begin
       model_reset();
+      take_before = 0;
     end else begin
+      if (take_before) begin
+        if (!m_session_valid || m_session_dest != take_dest_before)
+          fail($sformatf("no session pulse in the cycle after the take of destination %0d",
+                         take_dest_before));
+        if (m_failover_valid != !take_restart_before ||
+            (m_failover_valid && m_failover_dest != take_dest_before))
+          fail($sformatf(
+               "failover pulse %0d in the cycle after the take of destination %0d, restart %0d",
+               m_failover_valid,
+               take_dest_before,
+               take_restart_before
+               ));
+        if (m_restart_taken_valid != take_restart_before ||
+            (m_restart_taken_valid && m_restart_taken_dest != take_dest_before))
+          fail($sformatf(
+               "restart pulse %0d in the cycle after the take of destination %0d, restart %0d",
+               m_restart_taken_valid,
+               take_dest_before,
+               take_restart_before
+               ));
+      end else begin
+        if (m_session_valid) fail("session pulse without a take");
+        if (m_failover_valid) fail("failover pulse without a take");
+        if (m_restart_taken_valid) fail("restart pulse without a take");
+      end
+      take_before = m_replay_valid && m_replay_ready;
+      take_dest_before = m_replay_dest;
+      take_restart_before = m_replay_restart;
+      if (m_restart_taken_valid) restart_pulses_seen[m_restart_taken_dest]++;
+      if (m_restart_refused_valid) refusals_seen[m_restart_refused_dest]++;
+
       // samples reach the model as they reach the ports
       for (int d = 0; d < NUM_DESTS; d++) begin
         if (pend_one[d] > 0) begin
@@ -317,16 +368,6 @@ module tb_loss_monitor;
         end
         else replays_seen[d]++;
         if (!dst[d].enable) fail($sformatf("replay of disabled destination %0d", d));
-        if (!m_session_valid || m_session_dest != m_replay_dest)
-          fail($sformatf("no session pulse in the take cycle of destination %0d", d));
-        if (m_failover_valid != !m_replay_restart ||
-            (m_failover_valid && m_failover_dest != m_replay_dest))
-          fail($sformatf(
-               "failover pulse %0d in the take cycle of destination %0d, restart %0d",
-               m_failover_valid,
-               d,
-               m_replay_restart
-               ));
         dst[d].epoch++;
         if (m_replay_restart || dst[d].state != ST_HALTED) begin
           dst[d].state = ST_DEAD;
@@ -336,9 +377,6 @@ module tb_loss_monitor;
         exact[d] = 0;
         model_clear(d);
         settle_until[d] = cycle + 8;
-      end else begin
-        if (m_session_valid) fail("session pulse without a take");
-        if (m_failover_valid) fail("failover pulse without a take");
       end
       if (m_halt_valid && m_halt_ready) begin
         int d;
@@ -447,7 +485,6 @@ module tb_loss_monitor;
     m_halt_ready   <= ($urandom_range(99) < halt_ready_percent);
     for (int d = 0; d < NUM_DESTS; d++) begin
       s_dest_state[d*3+:3]  <= dst[d].state;
-      s_dest_epoch[d*8+:8]  <= dst[d].epoch;
       s_dest_srtt[d*16+:16] <= 16'(srtt[d]);
       s_dest_srtt_valid[d]  <= srtt_valid[d];
     end
@@ -504,12 +541,15 @@ module tb_loss_monitor;
     cfg_dest_standby_valid <= standby;
     cfg_dest_restart       <= restart;
     cfg_dest_server_parity <= parity;
+    cfg_dest_epoch         <= epoch;
     cfg_dest_intake_rate   <= 16'(rate);
     cfg_dest_loss_backoff  <= 8'(backoff);
     cfg_dest_loss_dead     <= 8'(dead);
     cfg_dest_rto_min       <= 16'(rto_min);
     @(posedge clk);
     settle_until[d] = cycle + 8;
+    // A flagged row that finds the destination out of HALTED is refused.
+    if (restart && !(enable && dst[d].state == ST_HALTED)) refusals_expected[d]++;
     // window side of the row write
     if (enable && dst[d].state == ST_DISABLED) begin
       dst[d].state = ST_ACTIVE;
@@ -613,6 +653,22 @@ module tb_loss_monitor;
              d,
              sessions_seen[d],
              replays_seen[d] + restarts_seen[d]
+             ));
+      if (restart_pulses_seen[d] != restarts_seen[d])
+        fail($sformatf(
+             "%s: destination %0d %0d restart pulses for %0d restarts",
+             where,
+             d,
+             restart_pulses_seen[d],
+             restarts_seen[d]
+             ));
+      if (refusals_seen[d] != refusals_expected[d])
+        fail($sformatf(
+             "%s: destination %0d %0d restart refusals, expected %0d",
+             where,
+             d,
+             refusals_seen[d],
+             refusals_expected[d]
              ));
       if (restarts_seen[d] != restarts_expected[d])
         fail($sformatf(

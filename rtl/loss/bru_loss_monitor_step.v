@@ -1,0 +1,248 @@
+// Intake rate steps of all destinations, one destination per cycle.
+module bru_loss_monitor_step #(
+    parameter NUM_DESTS = 32
+) (
+    clk,
+    rst,
+    s_tick,
+    row_write,
+    row_start,
+    row_index,
+    row_intake_rate,
+    row_loss_backoff,
+    row_rto_min,
+    clear_valid,
+    clear_index,
+    s_dest_loss_level,
+    s_dest_srtt,
+    s_dest_srtt_valid,
+    m_dest_intake_rate,
+    m_backoff_valid,
+    m_backoff_dest
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bru_defs.vh"
+  `include "bru_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PARAMETERS
+  localparam RATE_W = BRU_DEST_INTAKE_RATE_WIDTH;
+  localparam THRESHOLD_W = BRU_DEST_WEIGHT_LOSS_BACKOFF_WIDTH;
+  localparam TIME_W = BRU_DEST_RTO_MIN_WIDTH;
+  localparam RECOVER_SHIFT = 4;
+  localparam FLOOR_SHIFT = 6;
+  localparam [31:0] LAST_COUNT = NUM_DESTS - 1;
+  localparam [BRU_DEST_W-1:0] LAST_INDEX = LAST_COUNT[BRU_DEST_W-1:0];
+  localparam [BRU_DEST_W-1:0] INDEX_ONE = 1;
+  localparam [TIME_W-1:0] TIME_FULL = {TIME_W{1'b1}};
+  localparam [TIME_W-1:0] TIME_ONE = {{(TIME_W - 1) {1'b0}}, 1'b1};
+
+  // PORTS
+  input wire clk;
+  input wire rst;
+  input wire s_tick;
+  input wire row_write;
+  input wire row_start;  // the row write starts a session
+  input wire [BRU_DEST_W-1:0] row_index;
+  input wire [RATE_W-1:0] row_intake_rate;
+  input wire [THRESHOLD_W-1:0] row_loss_backoff;
+  input wire [TIME_W-1:0] row_rto_min;
+  input wire clear_valid;
+  input wire [BRU_DEST_W-1:0] clear_index;
+  input wire [NUM_DESTS*THRESHOLD_W-1:0] s_dest_loss_level;  // loss rate in 1/256
+  input wire [NUM_DESTS*TIME_W-1:0] s_dest_srtt;
+  input wire [NUM_DESTS-1:0] s_dest_srtt_valid;
+  output wire [NUM_DESTS*RATE_W-1:0] m_dest_intake_rate;
+  output reg m_backoff_valid;
+  output reg [BRU_DEST_W-1:0] m_backoff_dest;
+
+  // DESTINATION TABLE
+  reg [NUM_DESTS*RATE_W-1:0] row_rate_reg;
+  reg [NUM_DESTS*THRESHOLD_W-1:0] backoff_threshold_reg;
+  reg [NUM_DESTS*TIME_W-1:0] rto_min_reg;
+  reg [NUM_DESTS*RATE_W-1:0] rate_reg;
+  reg [NUM_DESTS-1:0] backed_reg;  // rate below the row's rate
+  reg [NUM_DESTS*TIME_W-1:0] elapsed_reg;  // ticks since the last step
+  reg [NUM_DESTS-1:0] tick_pending_reg;
+
+  // V: VISIT READ
+  // The scan visits every destination once per NUM_DESTS cycles, and ticks come further apart
+  // than that, so one pending bit per destination holds its tick until a visit takes it. A
+  // tick that arrives while a visit reads the bit stays for the next visit.
+  reg [BRU_DEST_W-1:0] scan_index_reg;
+
+  wire [BRU_DEST_W-1:0] scan_index = scan_index_reg;
+  wire [RATE_W-1:0] read_rate = rate_reg[scan_index*RATE_W+:RATE_W];
+  wire [RATE_W-1:0] read_row_rate = row_rate_reg[scan_index*RATE_W+:RATE_W];
+  wire [TIME_W-1:0] read_period = s_dest_srtt_valid[scan_index] ?
+      s_dest_srtt[scan_index*TIME_W+:TIME_W] : rto_min_reg[scan_index*TIME_W+:TIME_W];
+  wire [RATE_W-1:0] read_half = read_rate >> 1;
+  wire [RATE_W-1:0] read_floor = read_row_rate >> FLOOR_SHIFT;
+  wire event_at_visit = (clear_valid && clear_index == scan_index) ||
+      (row_write && row_index == scan_index);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scan_index_reg <= {BRU_DEST_W{1'b0}};
+    end else begin
+      scan_index_reg <= (scan_index_reg == LAST_INDEX) ? {BRU_DEST_W{1'b0}} : scan_index_reg + INDEX_ONE;
+    end
+  end
+
+  // C: COMPUTE AND WRITE
+  reg visit_valid_reg;
+  reg visit_stale_reg;
+  reg [BRU_DEST_W-1:0] visit_index_reg;
+  reg visit_tick_reg;
+  reg visit_backed_reg;
+  reg [RATE_W-1:0] visit_rate_reg;
+  reg [RATE_W-1:0] visit_row_rate_reg;
+  reg [RATE_W-1:0] visit_down_reg;
+  reg [RATE_W:0] visit_sum_reg;
+  reg [TIME_W-1:0] visit_elapsed_reg;
+  reg [TIME_W-1:0] visit_period_less_reg;
+  reg [THRESHOLD_W-1:0] visit_loss_reg;
+  reg [THRESHOLD_W-1:0] visit_backoff_threshold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      visit_valid_reg <= 1'b0;
+      visit_stale_reg <= 1'b0;
+    end else begin
+      visit_valid_reg <= 1'b1;
+      visit_stale_reg <= event_at_visit;
+    end
+  end
+
+  always @(posedge clk) begin
+    visit_index_reg             <= scan_index;
+    visit_tick_reg              <= tick_pending_reg[scan_index];
+    visit_backed_reg            <= backed_reg[scan_index];
+    visit_rate_reg              <= read_rate;
+    visit_row_rate_reg          <= read_row_rate;
+    visit_down_reg              <= (read_half > read_floor) ? read_half : read_floor;
+    visit_sum_reg               <= {1'b0, read_rate} + {1'b0, read_row_rate >> RECOVER_SHIFT};
+    visit_elapsed_reg           <= elapsed_reg[scan_index*TIME_W+:TIME_W];
+    visit_period_less_reg       <= (read_period == {TIME_W{1'b0}}) ? {TIME_W{1'b0}} : read_period - TIME_ONE;
+    visit_loss_reg              <= s_dest_loss_level[scan_index*THRESHOLD_W+:THRESHOLD_W];
+    visit_backoff_threshold_reg <= backoff_threshold_reg[scan_index*THRESHOLD_W+:THRESHOLD_W];
+  end
+
+  // A row write or a clear of the visited destination in either cycle of the visit wins, and
+  // the visit is dropped. Its tick stays pending for the next round unless a clear ends it.
+  wire visit_hit_now = (clear_valid && clear_index == visit_index_reg) ||
+      (row_write && row_index == visit_index_reg);
+  wire visit_apply = visit_valid_reg && !visit_stale_reg && !visit_hit_now;
+
+  wire loss_high = (visit_backoff_threshold_reg != {THRESHOLD_W{1'b0}}) &&
+      (visit_loss_reg >= visit_backoff_threshold_reg);
+  wire step_due = visit_tick_reg && (visit_elapsed_reg >= visit_period_less_reg);
+  wire backoff = step_due && loss_high;
+  wire recover = step_due && !loss_high && visit_backed_reg;
+  wire [RATE_W-1:0] rate_up = (visit_sum_reg >= {1'b0, visit_row_rate_reg}) ?
+      visit_row_rate_reg : visit_sum_reg[RATE_W-1:0];
+
+  reg [RATE_W-1:0] step_rate;
+  reg step_backed;
+  reg [TIME_W-1:0] step_elapsed;
+
+  always @* begin
+    step_rate    = visit_rate_reg;
+    step_backed  = visit_backed_reg;
+    step_elapsed = visit_elapsed_reg;
+    if (backoff) begin
+      step_rate    = visit_down_reg;
+      step_backed  = visit_down_reg != visit_row_rate_reg;
+      step_elapsed = {TIME_W{1'b0}};
+    end else if (recover) begin
+      step_rate    = rate_up;
+      step_backed  = rate_up != visit_row_rate_reg;
+      step_elapsed = {TIME_W{1'b0}};
+    end else if (visit_tick_reg && visit_elapsed_reg != TIME_FULL) begin
+      step_elapsed = visit_elapsed_reg + TIME_ONE;
+    end
+  end
+
+  // ROW WRITE RATE
+  // A new INTAKE.RATE takes effect at once unless the rate is backed off below it.
+  wire [RATE_W-1:0] row_old_rate = rate_reg[row_index*RATE_W+:RATE_W];
+  wire row_takes_rate = !backed_reg[row_index] || (row_old_rate >= row_intake_rate);
+
+  // TABLE WRITES
+  // A clear (a take or a session start) comes first, then a row write, then the visit. A clear
+  // that meets a row write of its destination takes the row's rate.
+  genvar d;
+  generate
+    for (d = 0; d < NUM_DESTS; d = d + 1) begin : dest
+      localparam [BRU_DEST_W-1:0] INDEX = d;
+      wire written = row_write && row_index == INDEX;
+      wire cleared = (clear_valid && clear_index == INDEX) || (written && row_start);
+      wire visited = visit_apply && visit_index_reg == INDEX;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          row_rate_reg[d*RATE_W+:RATE_W]                     <= BRU_DEST_INTAKE_RATE_RESET;
+          backoff_threshold_reg[d*THRESHOLD_W+:THRESHOLD_W] <= BRU_DEST_WEIGHT_LOSS_BACKOFF_RESET;
+          rto_min_reg[d*TIME_W+:TIME_W]                      <= BRU_DEST_RTO_MIN_RESET;
+        end else if (written) begin
+          row_rate_reg[d*RATE_W+:RATE_W]                     <= row_intake_rate;
+          backoff_threshold_reg[d*THRESHOLD_W+:THRESHOLD_W] <= row_loss_backoff;
+          rto_min_reg[d*TIME_W+:TIME_W]                      <= row_rto_min;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          rate_reg[d*RATE_W+:RATE_W] <= BRU_DEST_INTAKE_RATE_RESET;
+          backed_reg[d]              <= 1'b0;
+        end else if (cleared) begin
+          rate_reg[d*RATE_W+:RATE_W] <= written ? row_intake_rate : row_rate_reg[d*RATE_W+:RATE_W];
+          backed_reg[d]              <= 1'b0;
+        end else if (written) begin
+          if (row_takes_rate) begin
+            rate_reg[d*RATE_W+:RATE_W] <= row_intake_rate;
+            backed_reg[d]              <= 1'b0;
+          end
+        end else if (visited) begin
+          rate_reg[d*RATE_W+:RATE_W] <= step_rate;
+          backed_reg[d]              <= step_backed;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst || cleared) begin
+          elapsed_reg[d*TIME_W+:TIME_W] <= {TIME_W{1'b0}};
+        end else if (visited) begin
+          elapsed_reg[d*TIME_W+:TIME_W] <= step_elapsed;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst || cleared) begin
+          tick_pending_reg[d] <= 1'b0;
+        end else if (s_tick) begin
+          tick_pending_reg[d] <= 1'b1;
+        end else if (visited && visit_tick_reg) begin
+          tick_pending_reg[d] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // OUTPUTS
+  always @(posedge clk) begin
+    if (rst) begin
+      m_backoff_valid <= 1'b0;
+    end else begin
+      m_backoff_valid <= visit_apply && backoff;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_backoff_dest <= visit_index_reg;
+  end
+
+  assign m_dest_intake_rate = rate_reg;
+
+endmodule

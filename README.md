@@ -172,17 +172,10 @@ failing tests that CI reports as known.
   frame every 77 µs, and the loss rate falls by 1/64 per transmission, so
   recovery from a long burst of loss takes 1.5 to 4 ms, as the specification's
   rules give. The test uses a rate whose floor can recover within its run.
-- The restart check of the loss monitor relies on its view of the epoch
-  lagging the tracker by exactly two cycles, and control ends an outstanding
-  restart when the destination leaves HALTED, which relies on the mark
-  showing DEAD for at least one cycle. Both hold in the built wiring.
 - `FAILOVERS` also counts a failover taken after `ENABLE` was cleared or while
   a restart is outstanding, though no swap is made, and a failover taken on a
   HALTED destination before any restart commit still swaps the standby into
   the server fields. The specification states both.
-- The session and failover pulses of the loss monitor are combinational from
-  the tracker's replay handshake into control, the RTT estimator and the
-  schedulers; that path has not been synthesized.
 - A read popped before a write's give-up is reported is still issued, and if
   an earlier failed attempt wrote the metadata burst with OKAY, that read
   passes the metadata check and sends stale payload.
