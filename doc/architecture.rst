@@ -845,31 +845,39 @@ The monitor is split by how often each part of the state changes:
 - The dead threshold is compared per destination in every cycle, because a
   rate that hovers at the threshold can touch it for a few cycles only.
 - Everything that changes at microsecond ticks is shared
-  (``bru_loss_monitor_step``). The intake rate, the row's rate, the backoff
-  threshold, ``RTO.MIN``, the ticks since the last step, a backed-off bit and
-  a pending-tick bit of each destination are kept in a flip-flop table. A
-  scan visits one destination per cycle in a fixed round. In the visit cycle
-  it reads the destination's entry, its SRTT and the high byte of its loss
-  rate and prepares the halved and the raised rate. In the next cycle it
-  decides the step and writes the entry back.
+  (``bru_loss_monitor_step``). The row's rate, backoff threshold and
+  ``RTO.MIN`` sit in one RAM and the ticks since the last step in another,
+  both ``bru_ram_1r1w`` of ``NUM_DESTS`` words. The effective rate and four
+  bits per destination (backed off, tick pending, period restart, rate
+  restore) stay in flip-flops. A scan visits one destination per cycle in a
+  fixed round. It reads both RAMs in the first cycle, the flip-flops, the
+  SRTT and the high byte of the loss rate in the second, where it also
+  prepares the halved and the raised rate, and it decides the step and writes
+  back in the third.
 
 A tick sets the pending-tick bit of every destination, and the visit that
 finds it set takes the step that is due, if any. A round takes ``NUM_DESTS``
 cycles, so a step reaches the effective rate within 36 cycles of the tick, and
 ticks must come at least ``NUM_DESTS + 2`` cycles apart (533 at the reference
-clock). The step checker asserts the spacing. The table has one writer per
-cause: a take or a session start clears the entry, a row write loads the row
-fields and may lower the rate, and the visit writes the step. In that order of
-priority they meet in one cycle. A take or a row write of the destination in
-either cycle of its visit makes the visit stale, and the visit then writes
-nothing, so no forwarding is needed. A tick that meets a visit stays pending
-for the next round, and a clear drops it, because the period starts again.
+clock). The step checker asserts the spacing. Each piece of state has one
+writer per cause: a take or a session start clears it, a row write loads the
+row fields and may lower the rate, a rate restore follows a take, and the
+visit writes the step. In that order of priority they meet in one cycle. A take or a row write of the destination in
+any of the three cycles of its visit makes the visit stale, and the visit then
+writes nothing, so no forwarding is needed. A tick that meets a visit stays
+pending for the next round, and a clear drops it, because the period starts
+again. A clear sets the period-restart bit instead of writing the period
+RAM, and the next visit counts from zero.
 
-We kept the table in flip-flops. Its fields are read by a 32-way select in the
-visit cycle, while the rate, the clears and the row writes need every
-destination's rate at once or in the same cycle as the scan, which a
-``bru_ram_1r1w`` with one read port cannot give. The static row fields alone
-(1,024 bits) would not pay for a macro.
+The effective rate leaves the unit for all destinations at once and a row
+write compares it, so it stays in flip-flops. A take returns it to the row's
+rate, which is read from the row RAM in the cycle after the take (the scan's
+read of that cycle is given up and its visit is stale) and written in the
+cycle after that. A row write of the destination in between writes the rate
+itself. The RAMs hold 1,280 and 512 bits, below the flip-flop limit of
+``bru_ram_1r1w``, and are built as macros (``FORCE_MACRO``). In flip-flops
+the same fields, with their write enables and 32-way read selects, left the
+unit at about three quarters of its earlier size (syn/README.rst).
 
 A destination whose frame reaches the retry limit, or whose loss rate
 reaches the dead threshold, fails over. Dead reports carry the epoch. The
@@ -882,12 +890,14 @@ bit that the next take or session start clears, so a second report that
 arrives before the tracker has changed state is dropped as well. With a
 standby, the monitor queues a replay mark for the tracker, and without one a
 halt. Replays and halts of several destinations wait in pending bits and go
-out one per cycle in round-robin order. A halt still waiting when a replay
+out one per cycle in round-robin order, and the failover events one per
+cycle from a waiting bit per destination. A halt still waiting when a replay
 of its destination is taken belongs to the old epoch and is dropped.
 
 When the tracker accepts the replay, it increments the epoch and holds cuts
 and pops until the mark ends. In the same cycle the monitor clears the loss
-rate and returns the intake rate to the row's rate. One cycle later it pulses
+rate, and two cycles later the intake rate is back at the row's rate. One
+cycle after the take it pulses
 the session to ``bru_rtt`` (the RTT estimate is cleared) and to the
 schedulers (the intake bucket is filled), and the failover to ``bru_ctrl``.
 All three pulses are registered, so no path runs from the tracker's ready

@@ -1062,7 +1062,7 @@ is raised if it is below ``INTAKE.RATE``. Each halving, also one that finds
 the rate at its floor, counts in ``BACKOFFS`` of ``STAT_GLOBAL`` and of the
 destination and sets ``INT_STATUS.BACKOFF``. A step reaches the effective rate
 within 36 cycles of its tick, or within 68 when a row write of the destination
-meets it. A row write with a new
+or a replay take of any destination meets it. A row write with a new
 ``INTAKE.RATE`` takes effect at once unless the effective rate is backed off
 below it. The loss rate and the effective rate are not readable.
 

@@ -1184,11 +1184,13 @@ Parameter ``NUM_DESTS`` (32). Each destination keeps its loss average
 (``bru_loss_monitor_average``: the waiting transmissions, a waiting expiry and
 the loss rate), its dead threshold with a compare in every cycle, its epoch,
 and bits for enable, standby, a lock on the current epoch and a waiting
-failover, restart, halt and event. Three round-robin arbiters hand the
-waiting bits to the outputs one per cycle. The intake rate steps of all
-destinations share one scan (``bru_loss_monitor_step``) over a flip-flop table
-of the intake rate, the row's rate, the backoff threshold, ``RTO.MIN``, the
-ticks since the last step and a pending tick. Transmission and expiry inputs
+failover, restart, halt and event. Two round-robin arbiters hand the waiting
+replays and halts to the outputs one per cycle, and the lowest waiting event
+bit leaves in each cycle. The intake rate steps of all destinations share one
+scan (``bru_loss_monitor_step``). The row's rate, backoff threshold and
+``RTO.MIN`` are in one ``bru_ram_1r1w`` macro and the ticks since the last
+step in another. The effective rate and the bits for backed off, tick
+pending, period restart and rate restore are flip-flops. Transmission and expiry inputs
 are registered and then decoded per destination into registers before they
 reach the averages.
 
@@ -1285,8 +1287,9 @@ Latencies, counted from the cycle in which an input is seen at the port:
    * - event
      - effect
    * - replay take (``m_replay`` handshake)
-     - loss rate, intake rate and step period cleared at the end of the take
-       cycle; session, failover or restart-taken pulse in the next cycle
+     - loss rate and step period cleared at the end of the take cycle; the
+       intake rate back at the row's rate two cycles later; session, failover
+       or restart-taken pulse in the cycle after the take
    * - row write
      - judged two cycles later against the state seen in the cycle of the
        write; refusal pulse one cycle after that
@@ -1294,7 +1297,7 @@ Latencies, counted from the cycle in which an input is seen at the port:
      - judged two cycles later against the state seen one cycle later
    * - tick
      - step on the effective rate within 36 cycles, or 68 when a row write
-       of the destination meets the step
+       of the destination or a replay take of any destination meets the step
 
 A report is accepted when the destination is ACTIVE or STANDBY, its epoch is
 the monitor's epoch of the destination and no report of that epoch was

@@ -43,10 +43,12 @@ bind bru_loss_monitor_step bru_loss_monitor_step_chk #(
 ) loss_monitor_step_chk (
     .clk         (clk),
     .rst         (rst),
-    .s_tick      (s_tick),
-    .rate_reg    (rate_reg),
-    .row_rate_reg(row_rate_reg),
-    .backed_reg  (backed_reg)
+    .s_tick            (s_tick),
+    .visit_valid_reg   (visit_valid_reg),
+    .visit_stale_reg   (visit_stale_reg),
+    .visit_backed_reg  (visit_backed_reg),
+    .visit_rate_reg    (visit_rate_reg),
+    .visit_row_rate_reg(visit_row_rate_reg)
 );
 
 bind bru_loss_monitor_average bru_loss_monitor_average_chk loss_monitor_average_chk (

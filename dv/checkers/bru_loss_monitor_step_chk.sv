@@ -2,12 +2,14 @@
 module bru_loss_monitor_step_chk #(
     parameter NUM_DESTS = 32
 ) (
-    input logic                    clk,
-    input logic                    rst,
-    input logic                    s_tick,
-    input logic [NUM_DESTS*16-1:0] rate_reg,
-    input logic [NUM_DESTS*16-1:0] row_rate_reg,
-    input logic [   NUM_DESTS-1:0] backed_reg
+    input logic        clk,
+    input logic        rst,
+    input logic        s_tick,
+    input logic        visit_valid_reg,
+    input logic        visit_stale_reg,
+    input logic        visit_backed_reg,
+    input logic [15:0] visit_rate_reg,
+    input logic [15:0] visit_row_rate_reg
 );
 
   // TICK SPACING
@@ -17,15 +19,16 @@ module bru_loss_monitor_step_chk #(
   assert property (@(posedge clk) disable iff (rst) s_tick |=> !s_tick [* NUM_DESTS + 1]);
 
   // RATE BOUNDS
-  for (genvar d = 0; d < NUM_DESTS; d++) begin : dest
-    rate_at_most_row :
-    assert property (@(posedge clk) disable iff (rst)
-        rate_reg[d*16+:16] <= row_rate_reg[d*16+:16]);
+  // A visit that is not stale reads a consistent entry: the rate at most the row's rate, and
+  // the backed-off bit set exactly when it is below.
+  rate_at_most_row :
+  assert property (@(posedge clk) disable iff (rst)
+      visit_valid_reg && !visit_stale_reg |-> visit_rate_reg <= visit_row_rate_reg);
 
-    backed_below_row :
-    assert property (@(posedge clk) disable iff (rst)
-        backed_reg[d] == (rate_reg[d*16+:16] != row_rate_reg[d*16+:16]));
-  end
+  backed_below_row :
+  assert property (@(posedge clk) disable iff (rst)
+      visit_valid_reg && !visit_stale_reg |->
+      visit_backed_reg == (visit_rate_reg != visit_row_rate_reg));
 
 endmodule
 

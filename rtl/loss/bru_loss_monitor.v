@@ -116,9 +116,19 @@ module bru_loss_monitor #(
   output wire m_stat_backoff;
   output wire [BRU_DEST_W-1:0] m_stat_backoff_dest;
 
+  integer i;
   genvar d;
 
   // INPUT REGISTERS
+  reg [NUM_DESTS-1:0] dest_live;
+
+  always @* begin
+    for (i = 0; i < NUM_DESTS; i = i + 1) begin
+      dest_live[i] = (s_dest_state[i*STATE_W+:STATE_W] == BRU_DEST_STATE_ACTIVE) ||
+          (s_dest_state[i*STATE_W+:STATE_W] == BRU_DEST_STATE_STANDBY);
+    end
+  end
+
   reg tick_reg;
   reg row_valid_reg;
   reg [BRU_DEST_W-1:0] row_index_reg;
@@ -139,7 +149,7 @@ module bru_loss_monitor #(
   reg dead_valid_reg;
   reg [BRU_DEST_W-1:0] dead_dest_reg;
   reg [BRU_EPOCH_W-1:0] dead_epoch_reg;
-  reg [NUM_DESTS*STATE_W-1:0] state_reg;
+  reg [NUM_DESTS-1:0] live_reg;  // ACTIVE or STANDBY
 
   always @(posedge clk) begin
     if (rst) begin
@@ -148,14 +158,14 @@ module bru_loss_monitor #(
       sent_valid_reg   <= {LANES{1'b0}};
       expiry_valid_reg <= 1'b0;
       dead_valid_reg   <= 1'b0;
-      state_reg        <= {NUM_DESTS * STATE_W{1'b0}};
+      live_reg         <= {NUM_DESTS{1'b0}};
     end else begin
       tick_reg         <= s_tick;
       row_valid_reg    <= cfg_dest_we;
       sent_valid_reg   <= s_sent_valid;
       expiry_valid_reg <= s_expiry_valid;
       dead_valid_reg   <= s_dead_valid;
-      state_reg        <= s_dest_state;
+      live_reg         <= dest_live;
     end
   end
 
@@ -272,7 +282,6 @@ module bru_loss_monitor #(
   wire [BRU_DEST_W-1:0] replay_index;
   wire [NUM_DESTS-1:0] halt_grant;
   wire [BRU_DEST_W-1:0] halt_index;
-  wire [NUM_DESTS-1:0] event_grant;
 
   // EPOCHS
   // The monitor counts each destination's epoch itself: the row's epoch at a session start
@@ -308,7 +317,6 @@ module bru_loss_monitor #(
   reg [NUM_DESTS-1:0] replay_pending_reg;
   reg [NUM_DESTS-1:0] restart_pending_reg;
   reg [NUM_DESTS-1:0] halt_pending_reg;
-  reg [NUM_DESTS-1:0] event_pending_reg;
   reg [NUM_DESTS*THRESHOLD_W-1:0] dead_threshold_reg;
   reg [NUM_DESTS-1:0] loss_dead_reg;
   wire [NUM_DESTS-1:0] accept;
@@ -318,8 +326,7 @@ module bru_loss_monitor #(
   generate
     for (d = 0; d < NUM_DESTS; d = d + 1) begin : dest
       localparam [BRU_DEST_W-1:0] INDEX = d;
-      wire [STATE_W-1:0] state = state_reg[d*STATE_W+:STATE_W];
-      wire live = (state == BRU_DEST_STATE_ACTIVE) || (state == BRU_DEST_STATE_STANDBY);
+      wire live = live_reg[d];
       wire written = row_write && (row_index_hit_reg == INDEX);
       wire taken = replay_handshake && (m_replay_dest == INDEX);
       wire session_start = written && row_session_start;
@@ -344,7 +351,6 @@ module bru_loss_monitor #(
           replay_pending_reg[d]  <= 1'b0;
           restart_pending_reg[d] <= 1'b0;
           halt_pending_reg[d]    <= 1'b0;
-          event_pending_reg[d]   <= 1'b0;
           epoch_reg[d*BRU_EPOCH_W+:BRU_EPOCH_W] <= {BRU_EPOCH_W{1'b0}};
         end else begin
           // row fields
@@ -355,16 +361,13 @@ module bru_loss_monitor #(
 
           // accepted report
           if (accept[d]) begin
-            lock_reg[d]          <= 1'b1;
-            event_pending_reg[d] <= 1'b1;
+            lock_reg[d] <= 1'b1;
             if (standby_now) begin
               replay_pending_reg[d] <= 1'b1;
               standby_reg[d]        <= 1'b0;
             end else begin
               halt_pending_reg[d] <= 1'b1;
             end
-          end else if (event_grant[d]) begin
-            event_pending_reg[d] <= 1'b0;
           end
 
           // handed on
@@ -568,31 +571,22 @@ module bru_loss_monitor #(
   end
 
   // EVENT PULSES
-  // The failover event carries no destination.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BRU_DEST_W-1:0] event_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire event_any;
+  // The failover event carries no destination, so the lowest waiting bit goes out in each
+  // cycle and no arbiter is needed.
+  reg [NUM_DESTS-1:0] event_pending_reg;
 
-  bru_rr_arbiter #(
-      .COUNT(NUM_DESTS)
-  ) event_arbiter (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (event_pending_reg),
-      .advance    (event_any),
-      .grant      (event_grant),
-      .grant_index(event_index),
-      .grant_valid(event_any)
-  );
+  wire event_any = event_pending_reg != {NUM_DESTS{1'b0}};
+  wire [NUM_DESTS-1:0] event_rest = event_pending_reg & (event_pending_reg - 1'b1);
 
   always @(posedge clk) begin
     if (rst) begin
-      m_event_failover <= 1'b0;
-      m_event_halted   <= 1'b0;
+      event_pending_reg <= {NUM_DESTS{1'b0}};
+      m_event_failover  <= 1'b0;
+      m_event_halted    <= 1'b0;
     end else begin
-      m_event_failover <= event_any;
-      m_event_halted   <= halt_handshake;
+      event_pending_reg <= event_rest | accept;
+      m_event_failover  <= event_any;
+      m_event_halted    <= halt_handshake;
     end
   end
 

@@ -212,9 +212,11 @@ failing tests that CI reports as known.
   registers.
 - The arm order of one slot across lanes is shown by a directed test
   (`make test-timer_wheel`, `arm_order`) and not by an assertion.
-- Area: `bru_loss_monitor` (about 51,000 cells alone) is larger than its
-  function needs, and the builder grew by 39% with its two address entries
-  and a second copy of the IP tables for MAC updates.
+- Area: `bru_loss_monitor` went from 51,089 to 25,553 cells
+  (`syn/synth_unit.sh bru_loss_monitor`), half its size rather than well
+  under it, because the loss averages stay per destination. The builder grew
+  by 39% with its two address entries and a second copy of the IP tables for
+  MAC updates.
 - No unit has been placed and routed.
 - `.ci/run` took 42 minutes on 8 cores (167 checks passed, 12 known
   failures, two waived mutants), against an aim of half an hour. The timer
