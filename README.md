@@ -172,17 +172,10 @@ failing tests that CI reports as known.
   frame every 77 µs, and the loss rate falls by 1/64 per transmission, so
   recovery from a long burst of loss takes 1.5 to 4 ms, as the specification's
   rules give. The test uses a rate whose floor can recover within its run.
-- The restart check of the loss monitor relies on its view of the epoch
-  lagging the tracker by exactly two cycles, and control ends an outstanding
-  restart when the destination leaves HALTED, which relies on the mark
-  showing DEAD for at least one cycle. Both hold in the built wiring.
 - `FAILOVERS` also counts a failover taken after `ENABLE` was cleared or while
   a restart is outstanding, though no swap is made, and a failover taken on a
   HALTED destination before any restart commit still swaps the standby into
   the server fields. The specification states both.
-- The session and failover pulses of the loss monitor are combinational from
-  the tracker's replay handshake into control, the RTT estimator and the
-  schedulers; that path has not been synthesized.
 - A read popped before a write's give-up is reported is still issued, and if
   an earlier failed attempt wrote the metadata burst with OKAY, that read
   passes the metadata check and sends stale payload.
@@ -219,9 +212,11 @@ failing tests that CI reports as known.
   registers.
 - The arm order of one slot across lanes is shown by a directed test
   (`make test-timer_wheel`, `arm_order`) and not by an assertion.
-- Area: `bru_loss_monitor` (about 51,000 cells alone) is larger than its
-  function needs, and the builder grew by 39% with its two address entries
-  and a second copy of the IP tables for MAC updates.
+- Area: `bru_loss_monitor` went from 51,089 to 25,553 cells
+  (`syn/synth_unit.sh bru_loss_monitor`), half its size rather than well
+  under it, because the loss averages stay per destination. The builder grew
+  by 39% with its two address entries and a second copy of the IP tables for
+  MAC updates.
 - No unit has been placed and routed.
 - `.ci/run` took 42 minutes on 8 cores (167 checks passed, 12 known
   failures, two waived mutants), against an aim of half an hour. The timer
