@@ -56,6 +56,8 @@ rtl/splicer/bru_splicer_tag.v
 rtl/timer/bru_rtt.v
 rtl/timer/bru_timer_wheel.v
 rtl/timer/bru_timer_wheel_lists.v
+rtl/timer/bru_timer_wheel_buckets.v
+rtl/timer/bru_timer_wheel_node_ram.v
 rtl/window/bru_window.v
 rtl/window/bru_window_ack.v
 rtl/window/bru_window_intake.v

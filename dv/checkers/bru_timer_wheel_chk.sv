@@ -10,6 +10,9 @@ module bru_timer_wheel_chk #(
     input logic [   ARM_LANES-1:0] s_arm_valid,
     input logic [   ARM_LANES-1:0] s_arm_ready,
     input logic [ARM_LANES*14-1:0] s_arm_slot,
+    input logic [ ARM_LANES*5-1:0] s_arm_dest,
+    input logic [ARM_LANES*14-1:0] s_arm_pos,
+    input logic [ ARM_LANES*8-1:0] s_arm_epoch,
     input logic                    s_cancel_valid,
     input logic                    s_cancel_ready,
     input logic [            13:0] s_cancel_slot,
@@ -19,12 +22,15 @@ module bru_timer_wheel_chk #(
     input logic [             4:0] m_expire_dest,
     input logic [            13:0] m_expire_pos,
     input logic [             7:0] m_expire_epoch,
+    input logic [            31:0] expire_deadline,
     // list internals
     input logic                    clearing,
     input logic [            31:0] wheel_time,
     input logic                    advance,
     input logic [             2:0] stage1_op,
     input logic [            13:0] stage1_node,
+    input logic [            58:0] stage1_payload,  // deadline, destination, position, epoch
+    input logic                    stage1_level2,
     input logic [             9:0] stage1_bucket,
     input logic [             9:0] due_bucket,
     input logic                    remove_is_head,
@@ -33,6 +39,12 @@ module bru_timer_wheel_chk #(
     input logic [            13:0] add_node,
     input logic [             9:0] add_bucket,
     input logic                    add_active,
+    input logic                    head_remove,
+    input logic                    head_add,
+    input logic                    tail_remove,
+    input logic [             3:0] walk_ready,
+    input logic [            55:0] walk_heads,
+    input logic [            55:0] walk_tails,
     input logic                    pending_valid,
     input logic [     BUCKETS-1:0] occupied,
     input logic [             2:0] queue_count,
@@ -328,5 +340,220 @@ module bru_timer_wheel_chk #(
   assert property (@(posedge clk) disable iff (rst) queue_push |-> queue_count < 3'd4 ||
       m_expire_ready || !m_expire_valid)
   else $error("bru_timer_wheel_chk: expiry pushed into a full queue");
+
+  // BUCKET RAMS
+  // A walk in stage 1 takes the cached head of its bucket. The heads of level 1 have a RAM bank of
+  // their own, so the two head writes of a cycle never meet in one bank.
+  function automatic logic level1_bucket(logic [9:0] bucket);
+    return bucket[9:7] == 3'b100;
+  endfunction
+
+  wire [1:0] walk_cache = (stage1_op == OP_POP) ? {1'b0, stage1_bucket[0]} :
+      stage1_level2 ? 2'd3 : 2'd2;
+
+  walk_from_cache :
+  assert property (@(posedge clk) disable iff (rst) walk |-> walk_ready[walk_cache] &&
+      walk_heads[walk_cache*14+:14] == stage1_node)
+  else $error("bru_timer_wheel_chk: walk of node %0d not from its cached head", stage1_node);
+
+  one_head_write_per_bank :
+  assert property (@(posedge clk) disable iff (rst) head_remove && head_add |->
+      level1_bucket(stage1_bucket) != level1_bucket(add_bucket))
+  else
+    $error(
+        "bru_timer_wheel_chk: head writes of buckets %0d and %0d in one bank",
+        stage1_bucket,
+        add_bucket
+    );
+
+  one_tail_write :
+  assert property (@(posedge clk) disable iff (rst) !(tail_remove && add_active))
+  else $error("bru_timer_wheel_chk: two tail writes in one cycle");
+
+  // ARM ORDER
+  // Arms and cancels of one slot reach the lists in the order they were accepted. Arms accepted
+  // in one cycle may come in either order, and a cancel of the same cycle comes after them. An
+  // arm is known by its destination, position and epoch.
+  typedef struct {
+    longint accepted;
+    bit cancel;
+    logic [26:0] tag;
+  } order_t;
+
+  order_t order[int][$];
+  longint cycle_count = 0;
+  bit order_ok;
+
+  function automatic bit order_front_arm(int slot, logic [26:0] tag);
+    if (!order.exists(slot) || order[slot].size() == 0) return 1'b0;
+    foreach (order[slot][index]) begin
+      if (order[slot][index].accepted != order[slot][0].accepted || order[slot][index].cancel)
+        return 1'b0;
+      if (order[slot][index].tag == tag) begin
+        order[slot].delete(index);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit order_front_cancel(int slot);
+    if (!order.exists(slot) || order[slot].size() == 0 || !order[slot][0].cancel) return 1'b0;
+    void'(order[slot].pop_front());
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    order_ok <= 1'b1;
+    if (rst) begin
+      order.delete();
+    end else begin
+      if (stage1_op == OP_READ_ARM) begin
+        order_ok <= order_front_arm(int'(stage1_node), stage1_payload[26:0]);
+      end else if (stage1_op == OP_READ_CANCEL) begin
+        order_ok <= order_front_cancel(int'(stage1_node));
+      end
+      for (int lane = 0; lane < ARM_LANES; lane++) begin
+        if (s_arm_valid[lane] && s_arm_ready[lane]) begin
+          order[int'(s_arm_slot[lane*14+:14])].push_back('{cycle_count, 1'b0, {
+                                                         s_arm_dest[lane*5+:5],
+                                                         s_arm_pos[lane*14+:14],
+                                                         s_arm_epoch[lane*8+:8]
+                                                         }});
+        end
+      end
+      if (s_cancel_valid && s_cancel_ready) begin
+        order[int'(s_cancel_slot)].push_back('{cycle_count, 1'b1, 27'd0});
+      end
+    end
+  end
+
+  arm_order_kept :
+  assert property (@(posedge clk) disable iff (rst) order_ok)
+  else $error("bru_timer_wheel_chk: an arm or cancel reached the lists out of its accept order");
+
+  // TIMER LIFETIME
+  // No expiry leaves before its deadline. One slot at a time is tracked from an arm accepted
+  // while nothing else of that slot is in flight: unless another arm or cancel of the slot is
+  // accepted, its timer expires exactly once and at most one tick after its deadline. Lateness
+  // is checked only while ticks are at least LONG_TICK cycles and the output has not been held
+  // off since the arm, because dense buckets at short ticks and a held output may delay it.
+  localparam int LONG_TICK = 256;
+  localparam int TRACK_IDLE = 0;
+  localparam int TRACK_ACCEPTED = 1;
+  localparam int TRACK_ARMED = 2;
+  localparam int TRACK_FIRED = 3;
+
+  int track_state;
+  logic [13:0] track_slot;
+  logic [58:0] track_payload;
+  bit track_quiet;
+  int tick_length;
+  int last_tick_length;
+  logic [31:0] last_time;
+
+  wire [31:0] track_deadline = track_payload[58:27];
+  wire expire_taken = m_expire_valid && m_expire_ready;
+  wire track_hit = expire_taken && m_expire_slot == track_slot &&
+      {expire_deadline, m_expire_dest, m_expire_pos, m_expire_epoch} == track_payload;
+  wire track_overdue = $signed(s_time_us - track_deadline) > 1;
+  wire track_lateness_checked = track_state == TRACK_ARMED && track_quiet &&
+      last_tick_length >= LONG_TICK;
+  logic track_touched;
+  logic start_found;
+  logic [13:0] start_slot;
+
+  always_comb begin
+    track_touched = s_cancel_valid && s_cancel_ready && s_cancel_slot == track_slot;
+    start_found = 1'b0;
+    start_slot = '0;
+    for (int lane = 0; lane < ARM_LANES; lane++) begin
+      if (s_arm_valid[lane] && s_arm_ready[lane]) begin
+        if (s_arm_slot[lane*14+:14] == track_slot) track_touched = 1'b1;
+        if (!start_found) begin
+          start_found = 1'b1;
+          start_slot  = s_arm_slot[lane*14+:14];
+        end
+      end
+    end
+  end
+
+  function automatic bit start_alone(logic [13:0] slot);
+    int count;
+    count = int'(s_cancel_valid && s_cancel_ready && s_cancel_slot == slot);
+    for (int lane = 0; lane < ARM_LANES; lane++) begin
+      count += int'(s_arm_valid[lane] && s_arm_ready[lane] && s_arm_slot[lane*14+:14] == slot);
+    end
+    return count == 1 && in_flight[slot] == 0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tick_length <= 0;
+      last_tick_length <= 0;
+    end else if (s_time_us != last_time) begin
+      tick_length <= 1;
+      last_tick_length <= tick_length;
+    end else begin
+      tick_length <= tick_length + 1;
+    end
+    last_time <= s_time_us;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      track_state <= TRACK_IDLE;
+      track_slot  <= '0;
+    end else if (track_state != TRACK_IDLE && track_touched) begin
+      track_state <= TRACK_IDLE;
+    end else begin
+      case (track_state)
+        TRACK_IDLE:
+        if (start_found && start_alone(start_slot)) begin
+          track_state <= TRACK_ACCEPTED;
+          track_slot <= start_slot;
+          track_quiet <= 1'b1;
+        end
+        TRACK_ACCEPTED:
+        if (stage1_op == OP_READ_ARM && stage1_node == track_slot) begin
+          track_state   <= TRACK_ARMED;
+          track_payload <= stage1_payload;
+        end
+        TRACK_ARMED: if (track_hit) track_state <= TRACK_FIRED;
+        default: ;
+      endcase
+      if (m_expire_valid && !m_expire_ready) track_quiet <= 1'b0;
+    end
+  end
+
+
+  expiry_not_early :
+  assert property (@(posedge clk) disable iff (rst) expire_taken |->
+      $signed(s_time_us - expire_deadline) >= 0)
+  else
+    $error(
+        "bru_timer_wheel_chk: slot %0d expired at %0d before its deadline %0d",
+        m_expire_slot,
+        s_time_us,
+        expire_deadline
+    );
+
+  tracked_timer_once :
+  assert property (@(posedge clk) disable iff (rst) track_state == TRACK_FIRED |-> !track_hit)
+  else $error("bru_timer_wheel_chk: timer of slot %0d expired twice", track_slot);
+
+  tracked_timer_in_time :
+  assert property (@(posedge clk) disable iff (rst) track_lateness_checked |-> !track_overdue)
+  else
+    $error(
+        "bru_timer_wheel_chk: timer of slot %0d due %0d not expired at %0d",
+        track_slot,
+        track_deadline,
+        s_time_us
+    );
+
+  tracked_timer_checked :
+  cover property (@(posedge clk) disable iff (rst) track_lateness_checked && track_hit);
 
 endmodule

@@ -50,6 +50,10 @@ module bru_timer_wheel_lists (
   localparam [BRU_TIME_W-1:0] TIME_ONE = 1;
   localparam [SPACE_W-1:0] SPACE_ONE = 1;
   localparam [SPACE_W-1:0] SPACE_ZERO = 0;
+  localparam NODE_BANKS = (NUM_SLOTS >= 4096) ? 16 : 1;
+  localparam WALKS = 4;  // even and odd level-0 buckets, level-1 source, level-2 source
+  localparam WALK_LEVEL1 = 2;
+  localparam WALK_LEVEL2 = 3;
 
   // OPERATIONS
   // An arm takes three stage-1 cycles (read, unlink, link) and a cancel two (read, unlink).
@@ -124,14 +128,25 @@ module bru_timer_wheel_lists (
   reg [LIST_W-1:0] pending_bucket_reg;
 
   // BUCKET STATE
-  // Heads and tails are separate registers per bucket, read through flat vectors.
-  wire [BUCKETS*SLOT_W-1:0] heads;
-  wire [BUCKETS*SLOT_W-1:0] tails;
+  // Heads and tails are in RAM and meaningful only while the occupancy flop of their bucket is set.
   reg [BUCKETS-1:0] occupied_reg;
+  wire [SLOT_W-1:0] read_head;  // bucket read by the stage-1 operation of the cycle before
+  wire [SLOT_W-1:0] read_tail;
+  wire [WALKS-1:0] walk_ready;
+  wire [WALKS*SLOT_W-1:0] walk_heads;
+  wire [WALKS*SLOT_W-1:0] walk_tails;
+  wire [SLOT_W-1:0] due_head;
+  wire [SLOT_W-1:0] popped_tail;
+  wire [SLOT_W-1:0] level1_head = walk_heads[WALK_LEVEL1*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] level1_tail = walk_tails[WALK_LEVEL1*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] level2_head = walk_heads[WALK_LEVEL2*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] level2_tail = walk_tails[WALK_LEVEL2*SLOT_W+:SLOT_W];
 
   // WHEEL TIME
   reg [BRU_TIME_W-1:0] wheel_time_reg;
   wire [LIST_W-1:0] due_bucket = {1'b0, wheel_time_reg[8:0]};
+  wire [8:0] next_due_index = wheel_time_reg[8:0] + 9'd1;
+  wire [LIST_W-1:0] next_due_bucket = {1'b0, next_due_index};
   wire [6:0] level1_source_index = wheel_time_reg[14:8] + 7'd1;
   wire [5:0] level2_source_index = wheel_time_reg[19:14] + 6'd1;
   wire [LIST_W-1:0] level1_source = {LEVEL1_TAG, level1_source_index};
@@ -161,9 +176,10 @@ module bru_timer_wheel_lists (
   wire [LIST_W-1:0] list_read_data;
   wire [PAYLOAD_W-1:0] payload_read_data;
 
-  bru_ram_1r1w #(
+  bru_timer_wheel_node_ram #(
       .WIDTH(SLOT_W),
-      .DEPTH(NUM_SLOTS)
+      .DEPTH(NUM_SLOTS),
+      .BANKS(NODE_BANKS)
   ) next_ram (
       .clk          (clk),
       .rst          (rst),
@@ -175,9 +191,10 @@ module bru_timer_wheel_lists (
       .read_data    (next_read_data)
   );
 
-  bru_ram_1r1w #(
+  bru_timer_wheel_node_ram #(
       .WIDTH(SLOT_W),
-      .DEPTH(NUM_SLOTS)
+      .DEPTH(NUM_SLOTS),
+      .BANKS(NODE_BANKS)
   ) prev_ram (
       .clk          (clk),
       .rst          (rst),
@@ -189,9 +206,10 @@ module bru_timer_wheel_lists (
       .read_data    (prev_read_data)
   );
 
-  bru_ram_1r1w #(
+  bru_timer_wheel_node_ram #(
       .WIDTH(LIST_W),
-      .DEPTH(NUM_SLOTS)
+      .DEPTH(NUM_SLOTS),
+      .BANKS(NODE_BANKS)
   ) list_ram (
       .clk          (clk),
       .rst          (rst),
@@ -203,9 +221,10 @@ module bru_timer_wheel_lists (
       .read_data    (list_read_data)
   );
 
-  bru_ram_1r1w #(
+  bru_timer_wheel_node_ram #(
       .WIDTH(PAYLOAD_W),
-      .DEPTH(NUM_SLOTS)
+      .DEPTH(NUM_SLOTS),
+      .BANKS(NODE_BANKS)
   ) payload_ram (
       .clk          (clk),
       .rst          (rst),
@@ -273,8 +292,11 @@ module bru_timer_wheel_lists (
   // Every removal names its bucket in a register: the walked bucket for a pop or a cascade, and
   // the bucket read in the cycle before for an unlink. A walk always takes the head.
   wire remove_active = s1_unlink || s1_pop || s1_cascade;
-  wire [SLOT_W-1:0] remove_head = heads[s1_bucket_reg*SLOT_W+:SLOT_W];
-  wire [SLOT_W-1:0] remove_tail = tails[s1_bucket_reg*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] popped_head;
+  wire [SLOT_W-1:0] walked_head = s1_pop ? popped_head : s1_level2_reg ? level2_head : level1_head;
+  wire [SLOT_W-1:0] walked_tail = s1_pop ? popped_tail : s1_level2_reg ? level2_tail : level1_tail;
+  wire [SLOT_W-1:0] remove_head = s1_unlink ? read_head : walked_head;
+  wire [SLOT_W-1:0] remove_tail = s1_unlink ? read_tail : walked_tail;
   wire remove_is_head = (remove_head == s1_node_reg);
   wire remove_is_tail = (remove_tail == s1_node_reg);
   wire [SLOT_W-1:0] remove_next = s1_unlink ? held_next_reg : node_next;
@@ -286,7 +308,7 @@ module bru_timer_wheel_lists (
   wire [SLOT_W-1:0] add_node = pending_valid_reg ? pending_node_reg : s1_node_reg;
   wire [LIST_W-1:0] add_bucket = pending_valid_reg ? pending_bucket_reg : s1_bucket_reg;
   wire add_occupied = occupied_reg[add_bucket];
-  wire [SLOT_W-1:0] add_tail = tails[add_bucket*SLOT_W+:SLOT_W];
+  wire [SLOT_W-1:0] add_tail = read_tail;
 
   // A level-1 bucket drains into level 0 and a level-2 bucket into level 1, by deadline bits.
   wire [LIST_W-1:0] cascade_target = s1_level2_reg ? {LEVEL1_TAG, node_deadline[14:8]} :
@@ -359,36 +381,6 @@ module bru_timer_wheel_lists (
     end
   end
 
-  genvar bucket;
-  generate
-    for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin : g_bucket
-      localparam [LIST_W-1:0] INDEX = bucket;
-      reg [SLOT_W-1:0] head_reg;
-      reg [SLOT_W-1:0] tail_reg;
-      wire removed = (s1_bucket_reg == INDEX);
-      wire added = (add_bucket == INDEX);
-
-      always @(posedge clk) begin
-        if (head_add && added) begin
-          head_reg <= add_node;
-        end else if (head_remove && removed) begin
-          head_reg <= remove_next;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (add_active && added) begin
-          tail_reg <= add_node;
-        end else if (tail_remove && removed) begin
-          tail_reg <= held_prev_reg;
-        end
-      end
-
-      assign heads[bucket*SLOT_W+:SLOT_W] = head_reg;
-      assign tails[bucket*SLOT_W+:SLOT_W] = tail_reg;
-    end
-  endgenerate
-
   // PENDING LINK
   always @(posedge clk) begin
     if (rst) begin
@@ -431,19 +423,36 @@ module bru_timer_wheel_lists (
   wire pop_continues = s1_pop && !remove_is_tail;
   wire cascade_continues = s1_cascade && !remove_is_tail;
 
+  // LEVEL-0 WALK CACHES
+  // Even and odd level-0 buckets have a cache each, so the bucket after the due one is loaded
+  // before the wheel steps into it.
+  wire due_odd = wheel_time_reg[0];
+  wire due_open = occupied_reg[due_bucket];
+  wire next_open = occupied_reg[next_due_bucket];
+  wire [LIST_W-1:0] even_bucket = due_odd ? next_due_bucket : due_bucket;
+  wire [LIST_W-1:0] odd_bucket = due_odd ? due_bucket : next_due_bucket;
+  wire even_open = due_odd ? next_open : due_open;
+  wire odd_open = due_odd ? due_open : next_open;
+  wire due_ready = due_odd ? walk_ready[1] : walk_ready[0];
+  assign due_head = due_odd ? walk_heads[SLOT_W+:SLOT_W] : walk_heads[0+:SLOT_W];
+  assign popped_head = s1_bucket_reg[0] ? walk_heads[SLOT_W+:SLOT_W] : walk_heads[0+:SLOT_W];
+  assign popped_tail = s1_bucket_reg[0] ? walk_tails[SLOT_W+:SLOT_W] : walk_tails[0+:SLOT_W];
+
   // BACKGROUND CANDIDATES
   // Pops and cascades do not issue behind a read or an unlink, which may change a bucket head. A
   // link only appends to a bucket that is neither due nor, if it was empty, open for a cascade.
   // A walk starts from a head only when no cascade is in stage 1, so a pending link never meets
   // a removal from its own bucket, and a pop never follows a cascade, whose pending link takes
   // the bucket RAM write. Pops go first, so a cascade walk gives way for one cycle when the due
-  // bucket has expiries.
+  // bucket has expiries. A walk that does not continue from stage 1 starts from the cached head
+  // of its bucket, and waits while that cache is loaded.
   wire background_allowed = !clear_reg && !s1_read && !s1_unlink_arm && !s1_unlink_cancel;
   wire [SPACE_W-1:0] space_needed = s1_pop ? SPACE_ONE : SPACE_ZERO;
   wire expire_room = (s_expire_space > space_needed);
-  wire pop_wanted = expire_room && (s1_pop ? pop_continues : occupied_reg[due_bucket]);
-  wire pop_available = background_allowed && !s1_cascade && pop_wanted;
-  wire [SLOT_W-1:0] pop_address = s1_pop ? node_next : heads[due_bucket*SLOT_W+:SLOT_W];
+  wire pop_wanted = expire_room && (s1_pop ? pop_continues : due_open);
+  wire pop_possible = pop_wanted && (s1_pop || due_ready);
+  wire pop_available = background_allowed && !s1_cascade && pop_possible;
+  wire [SLOT_W-1:0] pop_address = s1_pop ? node_next : due_head;
 
   wire level1_open = occupied_reg[level1_source];
   wire level2_open = occupied_reg[level2_source];
@@ -456,19 +465,21 @@ module bru_timer_wheel_lists (
     cascade_wanted  = 1'b0;
     cascade_source  = level1_source;
     cascade_level2  = 1'b0;
-    cascade_address = heads[level1_source*SLOT_W+:SLOT_W];
+    cascade_address = level1_head;
     if (s1_cascade) begin
       cascade_wanted  = cascade_continues && !pop_wanted;
       cascade_source  = s1_bucket_reg;
       cascade_level2  = s1_level2_reg;
       cascade_address = node_next;
+    end else if (pop_wanted) begin
+      cascade_wanted = 1'b0;
     end else if (level1_open) begin
-      cascade_wanted = 1'b1;
+      cascade_wanted = walk_ready[WALK_LEVEL1];
     end else if (level2_open) begin
-      cascade_wanted  = 1'b1;
+      cascade_wanted  = walk_ready[WALK_LEVEL2];
       cascade_source  = level2_source;
       cascade_level2  = 1'b1;
-      cascade_address = heads[level2_source*SLOT_W+:SLOT_W];
+      cascade_address = level2_head;
     end
   end
 
@@ -509,15 +520,50 @@ module bru_timer_wheel_lists (
   wire [BRU_TIME_W-1:0] arm_deadline = s1_payload_reg[PAYLOAD_W-1-:BRU_TIME_W];
   wire [BRU_TIME_W-1:0] deadline_distance = arm_deadline - wheel_time_reg;
   wire overdue = deadline_distance[BRU_TIME_W-1] || (deadline_distance == {BRU_TIME_W{1'b0}});
-  wire [8:0] next_index = wheel_time_reg[8:0] + 9'd1;
   wire [BLOCK_W-1:0] block_distance = arm_deadline[BRU_TIME_W-1:8] - wheel_time_reg[BRU_TIME_W-1:8];
   wire [FRAME_W-1:0] frame_distance = arm_deadline[BRU_TIME_W-1:14] -
       wheel_time_reg[BRU_TIME_W-1:14];
   wire place_level0 = (block_distance <= BLOCK_ONE);
   wire place_level1 = (frame_distance <= FRAME_ONE);
-  wire [LIST_W-1:0] arm_bucket = overdue ? {1'b0, next_index} :
+  wire [LIST_W-1:0] arm_bucket = overdue ? next_due_bucket :
       place_level0 ? {1'b0, arm_deadline[8:0]} :
       place_level1 ? {LEVEL1_TAG, arm_deadline[14:8]} : {LEVEL2_TAG, arm_deadline[19:14]};
+
+  // BUCKET RAMS
+  // A read names the bucket of the unlink, of the link or of the pending link in the cycle
+  // before the step that needs it.
+  wire [LIST_W-1:0] unlink_bucket = pending_is_node ? pending_bucket_reg : node_list;
+  wire bucket_read_valid = (s1_read && (unlink_bucket != LIST_NONE)) || s1_unlink_arm ||
+      s1_cascade;
+  wire [LIST_W-1:0] bucket_read = s1_read ? unlink_bucket :
+      s1_unlink_arm ? arm_bucket : cascade_target;
+
+  bru_timer_wheel_buckets #(
+      .SLOT_W(SLOT_W),
+      .LIST_W(LIST_W),
+      .WALKS (WALKS)
+  ) buckets (
+      .clk                (clk),
+      .rst                (rst),
+      .s_remove_head_valid(head_remove),
+      .s_remove_tail_valid(tail_remove),
+      .s_remove_bucket    (s1_bucket_reg),
+      .s_remove_head      (remove_next),
+      .s_remove_tail      (held_prev_reg),
+      .s_add_valid        (add_active),
+      .s_add_head_valid   (head_add),
+      .s_add_bucket       (add_bucket),
+      .s_add_node         (add_node),
+      .s_read_valid       (bucket_read_valid),
+      .s_read_bucket      (bucket_read),
+      .m_read_head        (read_head),
+      .m_read_tail        (read_tail),
+      .s_walk_bucket      ({level2_source, level1_source, odd_bucket, even_bucket}),
+      .s_walk_wanted      ({level2_open, level1_open, odd_open, even_open}),
+      .m_walk_ready       (walk_ready),
+      .m_walk_head        (walk_heads),
+      .m_walk_tail        (walk_tails)
+  );
 
   // ISSUE
   // The unlink and the link of an arm, and the unlink of a cancel, follow their read directly.
@@ -528,7 +574,7 @@ module bru_timer_wheel_lists (
   wire issue_link = s1_unlink_arm;
   wire foreground_available = s_op_valid && !clear_reg && !s1_read && !s1_unlink_arm &&
       (s_op_cancel || arm_in_range);
-  wire background_wanted = !clear_reg && ((!s1_cascade && pop_wanted) || cascade_wanted);
+  wire background_wanted = !clear_reg && ((!s1_cascade && pop_possible) || cascade_wanted);
   wire issue_foreground = foreground_available && (!background_wanted || !prefer_background_reg);
   wire issue_pop = !issue_foreground && pop_available;
   wire issue_cascade = !issue_foreground && !pop_available && cascade_available;
@@ -572,7 +618,7 @@ module bru_timer_wheel_lists (
   // The unlink takes the bucket just read, with the pending link of this cycle merged in.
   always @(posedge clk) begin
     if (issue_unlink) begin
-      s1_bucket_reg <= pending_is_node ? pending_bucket_reg : node_list;
+      s1_bucket_reg <= unlink_bucket;
     end else if (issue_link) begin
       s1_bucket_reg <= arm_bucket;
     end else if (issue_foreground) begin

@@ -446,9 +446,13 @@ module tb_timer_wheel;
   endtask
 
   // SLOT CHOICE
+  // The try count is a variable, not a constant, because a constant loop is unrolled at every one
+  // of the many call sites, which multiplied the testbench build time.
+  int slot_tries = 64;
+
   function automatic int free_slot();
     int slot;
-    repeat (64) begin
+    repeat (slot_tries) begin
       slot = $urandom_range(NUM_SLOTS - 1);
       if (!current[slot].armed && !picked[slot]) begin
         picked[slot] = 1'b1;
