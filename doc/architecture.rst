@@ -505,10 +505,9 @@ Timers and RTT
 --------------
 
 The wheel keeps one node per slot with previous and next links, its bucket,
-deadline, destination, window position and epoch, in four RAMs behind
-``bru_ram_1r1w``. Bucket heads, tails and occupancy bits are flops, one
-register per bucket. The wheel
-has its own time ``W``, which follows ``TIME_US`` one tick per cycle. The
+deadline, destination, window position and epoch, in four node RAMs. Bucket
+heads and tails are in RAM too, and only the 704 occupancy bits are flops. The
+wheel has its own time ``W``, which follows ``TIME_US`` one tick per cycle. The
 bucket of ``W`` is the due bucket, and ``W`` steps once that bucket is empty.
 There are three levels:
 
@@ -537,9 +536,7 @@ happen unless ``W`` lags ``TIME_US`` by more than 59 frames.
 Arms and cancels pass a four-stage deadline pipeline (RTO and shift, shifted
 timeout clamped to ``RTO.MAX``, sum with the arm's ``TIME_US``), then a
 two-stage list pipeline. Stage 0 issues one operation and reads its node.
-Stage 1 applies it, with at most one write per RAM. Stage 1 selects a head or
-tail only by a bucket number held in a register, never by a word just read
-from RAM. The operations are:
+Stage 1 applies it, with at most one write per RAM. The operations are:
 
 - arm, in three cycles: read the node, unlink it from the bucket read if it
   is linked, then link it at the tail of its bucket, chosen in the unlink
@@ -553,6 +550,44 @@ from RAM. The operations are:
 Walks read only the next and payload RAMs, and the previous and bucket RAMs
 are read for arms and cancels alone.
 
+Bucket RAMs
+~~~~~~~~~~~
+
+The bucket state sits in ``bru_timer_wheel_buckets``: a tail RAM of 704
+words and two head RAMs, one for the 128 level-1 buckets and one for the 576
+buckets of levels 0 and 2. The heads are split by level because a cascade
+removes the head of a level-1 or level-2 bucket while its pending link may
+set the head of an empty bucket one level down in the same cycle. The tail
+RAM takes at most one write per cycle (a link or an unlink of a tail).
+
+No step selects among the buckets in the cycle that it needs a head or tail.
+Each step reads its bucket in the cycle before, through one read port:
+
+- an unlink reads head and tail of the node's bucket in the read cycle, with
+  the bucket number that the bucket RAM has just returned;
+- a link reads the tail of its bucket in the unlink cycle, where the
+  placement is chosen;
+- a pending link reads the tail of the cascade target in the cascade cycle.
+
+These three never share a cycle. A walk must know the head of its bucket to
+start and the tail to see its last node, which the read port could not
+supply at one node per cycle. Four walk caches therefore hold head and tail
+of one bucket each: the even and the odd level-0 bucket of ``W`` and
+``W + 1``, the level-1 source and the level-2 source. A cache is loaded
+through the read port in a cycle that no step uses it, and from then on it
+takes every head and tail write of stage 1 to its bucket, so it stays exact
+while arms and cancels interleave with the walk. The bucket of ``W + 1`` is
+loaded before ``W`` steps into it, so a pop still starts in the cycle after
+the step. A walk waits while its cache is loaded, and a cascade does not
+start while the due bucket holds expiries, so that it cannot keep the read
+port from the due cache.
+
+Each node RAM is split into 16 banks of 1,024 words, eight register file
+macros each. The address and write data of a bank are forced to zero unless
+that bank is accessed, so every bank has nets of its own. Without this, one
+gate drove the address pins of all 128 macros of a node RAM (640 fF), which
+synthesis left unbuffered.
+
 A pop or cascade that did not empty its bucket hands the next node to the
 read port in the same cycle, so a bucket drains at one node per cycle
 (in ``make test-timer_wheel`` about 16,000 timers of one tick leave in as
@@ -563,11 +598,11 @@ bucket has expiries. Arms and cancels alternate with pops and cascades when
 both wait, so neither side starves. An arm is never held by the expiry
 output, because a full output queue only stops the pops.
 
-Stage 1 is the only place that changes list state, so the bucket flops need
-no forwarding. The RAMs return the old word when the node read in stage 0 is
-written in the same cycle, so stage 1 replaces the read word with the write
-of that cycle (next, previous and bucket RAMs). These cases meet on one
-node or bucket:
+Stage 1 is the only place that changes list state. The RAMs return the old
+word when the node read in stage 0 is written in the same cycle, so stage 1
+replaces the read word with the write of that cycle (next, previous and
+bucket RAMs). The bucket RAMs keep the writes of the read cycle in the same
+way. These cases meet on one node or bucket:
 
 - An arm or cancel of a node that stage 1 is popping or cascading sees the
   bypassed bucket and unlinks from where the node now is, or nothing. Its read
@@ -579,7 +614,8 @@ node or bucket:
 - A pop or cascade never issues behind a read or an unlink. It may issue
   behind a link, which never goes to the due bucket and reaches an open
   cascade source only at its tail. The walk continuation is then known
-  without the RAM word, and the payload RAM needs no bypass.
+  without the RAM word, and the payload RAM needs no bypass. The link's
+  tail write reaches the walk cache in the same cycle.
 - ``W`` does not step while stage 1 holds a link, and the placement is chosen
   one cycle before, so it is at most one step old. A node placed for
   ``W - 1`` lands either in the due bucket or in the new cascade source, and
@@ -619,13 +655,12 @@ not yet taken. With all lanes, the cancel and an expiry drain busy, an arm
 waits about 20 cycles at most (19 measured by ``make test-timer_wheel``). With
 the 533-cycle tick that test measures no expiry later than its deadline tick.
 
-Two paths were suspect in synthesis: the node RAM's read data to the next
-read address in a walk, and the 704-way head and tail select on the bucket
-read from RAM in an unlink. The second is gone, because every select now
-takes its bucket from a register. The first stays within one cycle, since a
-registered walk address would halve the drain rate, and only the next and
-payload RAMs take it. The results are in the synthesis notes
-(``syn/synth_unit.sh bru_timer_wheel``).
+In synthesis the wheel has no wide select left: the widest are the 704
+occupancy bits read at five bucket numbers and the 16-way bank select of a
+node RAM behind the eight-way row select of its macros. The critical loop is
+the walk continuation, from the next RAM's read data through the write
+bypass to the read address of the next and payload RAMs. The results are in
+the synthesis notes (``syn/synth_unit.sh bru_timer_wheel``).
 
 The builder arms a frame's timer when the frame leaves header insertion, with
 the epoch the frame is sent under. Because the allocator sends the cancel

@@ -1379,8 +1379,9 @@ bru_timer_wheel
 
 Parameters ``NUM_SLOTS`` (16,384), ``NUM_DESTS`` (32) and ``ARM_LANES`` (4).
 The lists live in ``bru_timer_wheel_lists``: four node RAMs (next, previous,
-bucket and payload) and the heads, tails and occupancy bits of 704 buckets in
-flops. The wrapper holds the arm lanes, the cancel register, the four-stage
+bucket and payload, each in 16 banks of ``bru_timer_wheel_node_ram``) and the
+occupancy bits of 704 buckets in flops. Their heads and tails are in
+``bru_timer_wheel_buckets``, in RAM with four walk caches. The wrapper holds the arm lanes, the cancel register, the four-stage
 deadline pipeline, the destination rows and a four-entry output queue. It
 drops an expiry popped while an arm or cancel of the same slot is still in
 the wrapper.
