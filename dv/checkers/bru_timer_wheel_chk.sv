@@ -438,17 +438,22 @@ module bru_timer_wheel_chk #(
   // while nothing else of that slot is in flight: unless another arm or cancel of the slot is
   // accepted, its timer expires exactly once and at most one tick after its deadline. Lateness
   // is checked only while ticks are at least LONG_TICK cycles and the output has not been held
-  // off since the arm, because dense buckets at short ticks and a held output may delay it.
+  // off since the arm, because dense buckets at short ticks and a held output may delay it. An
+  // arm or cancel of the slot accepted RACE_CYCLES or more before the deadline tick removes it.
   localparam int LONG_TICK = 256;
   localparam int TRACK_IDLE = 0;
   localparam int TRACK_ACCEPTED = 1;
   localparam int TRACK_ARMED = 2;
   localparam int TRACK_FIRED = 3;
+  localparam int TRACK_SUPERSEDED = 4;
+  localparam int RACE_CYCLES = 24;
 
   int track_state;
   logic [13:0] track_slot;
   logic [58:0] track_payload;
   bit track_quiet;
+  longint track_superseded_at;
+  bit track_removed;
   int tick_length;
   int last_tick_length;
   logic [31:0] last_time;
@@ -505,6 +510,10 @@ module bru_timer_wheel_chk #(
     if (rst) begin
       track_state <= TRACK_IDLE;
       track_slot  <= '0;
+    end else if (track_state == TRACK_ARMED && track_touched) begin
+      track_state <= TRACK_SUPERSEDED;
+      track_superseded_at <= cycle_count;
+      track_removed <= 1'b0;
     end else if (track_state != TRACK_IDLE && track_touched) begin
       track_state <= TRACK_IDLE;
     end else begin
@@ -521,6 +530,14 @@ module bru_timer_wheel_chk #(
           track_payload <= stage1_payload;
         end
         TRACK_ARMED: if (track_hit) track_state <= TRACK_FIRED;
+        TRACK_FIRED: if ($signed(s_time_us - track_deadline) > 64) track_state <= TRACK_IDLE;
+        TRACK_SUPERSEDED: begin
+          if (s_time_us == track_deadline && last_time != track_deadline &&
+              cycle_count - track_superseded_at >= RACE_CYCLES) begin
+            track_removed <= 1'b1;
+          end
+          if (track_hit || $signed(s_time_us - track_deadline) > 64) track_state <= TRACK_IDLE;
+        end
         default: ;
       endcase
       if (m_expire_valid && !m_expire_ready) track_quiet <= 1'b0;
@@ -552,6 +569,11 @@ module bru_timer_wheel_chk #(
         track_deadline,
         s_time_us
     );
+
+  tracked_timer_removed :
+  assert property (@(posedge clk) disable iff (rst)
+      track_state == TRACK_SUPERSEDED && track_removed |-> !track_hit)
+  else $error("bru_timer_wheel_chk: slot %0d fired after a replacement in time", track_slot);
 
   tracked_timer_checked :
   cover property (@(posedge clk) disable iff (rst) track_lateness_checked && track_hit);
