@@ -550,8 +550,8 @@ Stage 1 applies it, with at most one write per RAM. The operations are:
 Walks read only the next and payload RAMs, and the previous and bucket RAMs
 are read for arms and cancels alone.
 
-Bucket RAMs
-~~~~~~~~~~~
+Head and tail RAMs
+~~~~~~~~~~~~~~~~~~
 
 The bucket state sits in ``bru_timer_wheel_buckets``: a tail RAM of 704
 words and two head RAMs, one for the 128 level-1 buckets and one for the 576
@@ -564,7 +564,7 @@ No step selects among the buckets in the cycle that it needs a head or tail.
 Each step reads its bucket in the cycle before, through one read port:
 
 - an unlink reads head and tail of the node's bucket in the read cycle, with
-  the bucket number that the bucket RAM has just returned;
+  the bucket number that the node bucket RAM has just returned;
 - a link reads the tail of its bucket in the unlink cycle, where the
   placement is chosen;
 - a pending link reads the tail of the cascade target in the cascade cycle.
@@ -593,7 +593,7 @@ read port in the same cycle, so a bucket drains at one node per cycle
 (in ``make test-timer_wheel`` about 16,000 timers of one tick leave in as
 many cycles). Pops
 go ahead of cascades. A pop cannot follow a cascade, whose pending link takes
-the bucket RAM write, so a cascade walk leaves one cycle idle when the due
+the write port of the node bucket RAM, so a cascade walk leaves one cycle idle when the due
 bucket has expiries. Arms and cancels alternate with pops and cascades when
 both wait, so neither side starves. An arm is never held by the expiry
 output, because a full output queue only stops the pops.
@@ -601,8 +601,8 @@ output, because a full output queue only stops the pops.
 Stage 1 is the only place that changes list state. The RAMs return the old
 word when the node read in stage 0 is written in the same cycle, so stage 1
 replaces the read word with the write of that cycle (next, previous and
-bucket RAMs). The bucket RAMs keep the writes of the read cycle in the same
-way. These cases meet on one node or bucket:
+node bucket RAMs). The head and tail RAMs keep the writes of the read cycle
+in the same way. These cases meet on one node or bucket:
 
 - An arm or cancel of a node that stage 1 is popping or cascading sees the
   bypassed bucket and unlinks from where the node now is, or nothing. Its read
