@@ -29,7 +29,7 @@ module bru_timer_wheel_chk #(
     input logic                    advance,
     input logic [             2:0] stage1_op,
     input logic [            13:0] stage1_node,
-    input logic [            58:0] stage1_payload,  // deadline, destination, position, epoch
+    input logic [            58:0] stage1_payload,   // deadline, destination, position, epoch
     input logic                    stage1_level2,
     input logic [             9:0] stage1_bucket,
     input logic [             9:0] due_bucket,
@@ -357,8 +357,11 @@ module bru_timer_wheel_chk #(
   else $error("bru_timer_wheel_chk: walk of node %0d not from its cached head", stage1_node);
 
   one_head_write_per_bank :
-  assert property (@(posedge clk) disable iff (rst) head_remove && head_add |->
-      level1_bucket(stage1_bucket) != level1_bucket(add_bucket))
+  assert property (@(posedge clk) disable iff (rst) head_remove && head_add |-> level1_bucket(
+      stage1_bucket
+  ) != level1_bucket(
+      add_bucket
+  ))
   else
     $error(
         "bru_timer_wheel_chk: head writes of buckets %0d and %0d in one bank",
@@ -416,11 +419,9 @@ module bru_timer_wheel_chk #(
       end
       for (int lane = 0; lane < ARM_LANES; lane++) begin
         if (s_arm_valid[lane] && s_arm_ready[lane]) begin
-          order[int'(s_arm_slot[lane*14+:14])].push_back('{cycle_count, 1'b0, {
-                                                         s_arm_dest[lane*5+:5],
-                                                         s_arm_pos[lane*14+:14],
-                                                         s_arm_epoch[lane*8+:8]
-                                                         }});
+          order[int'(s_arm_slot[lane*14+:14])].push_back(
+              '{cycle_count, 1'b0,
+              {s_arm_dest[lane*5+:5], s_arm_pos[lane*14+:14], s_arm_epoch[lane*8+:8]}});
         end
       end
       if (s_cancel_valid && s_cancel_ready) begin
@@ -521,7 +522,7 @@ module bru_timer_wheel_chk #(
         TRACK_IDLE:
         if (start_found && start_alone(start_slot)) begin
           track_state <= TRACK_ACCEPTED;
-          track_slot <= start_slot;
+          track_slot  <= start_slot;
           track_quiet <= 1'b1;
         end
         TRACK_ACCEPTED:
@@ -546,8 +547,9 @@ module bru_timer_wheel_chk #(
 
 
   expiry_not_early :
-  assert property (@(posedge clk) disable iff (rst) expire_taken |->
-      $signed(s_time_us - expire_deadline) >= 0)
+  assert property (@(posedge clk) disable iff (rst) expire_taken |-> $signed(
+      s_time_us - expire_deadline
+  ) >= 0)
   else
     $error(
         "bru_timer_wheel_chk: slot %0d expired at %0d before its deadline %0d",

@@ -144,8 +144,9 @@ module bru_timer_wheel_buckets (
   wire level1_add = s_add_head_valid && add_level1;
 
   wire outer_write_enable = outer_remove || outer_add;
-  wire [OUTER_W-1:0] outer_write_address = outer_remove ? outer_index(s_remove_bucket) :
-      outer_index(s_add_bucket);
+  wire [OUTER_W-1:0] remove_outer = outer_index(s_remove_bucket);
+  wire [OUTER_W-1:0] add_outer = outer_index(s_add_bucket);
+  wire [OUTER_W-1:0] outer_write_address = outer_remove ? remove_outer : add_outer;
   wire [SLOT_W-1:0] outer_write_data = outer_remove ? s_remove_head : s_add_node;
   wire level1_write_enable = level1_remove || level1_add;
   wire [LEVEL1_W-1:0] level1_write_address = level1_remove ? s_remove_bucket[LEVEL1_W-1:0] :
@@ -241,8 +242,8 @@ module bru_timer_wheel_buckets (
   end
 
   wire read_level1 = is_level1(read_bucket_reg[LIST_W-1-:3]);
-  wire outer_hit = outer_bypass_valid_reg &&
-      (outer_bypass_address_reg == outer_index(read_bucket_reg));
+  wire [OUTER_W-1:0] read_outer = outer_index(read_bucket_reg);
+  wire outer_hit = outer_bypass_valid_reg && (outer_bypass_address_reg == read_outer);
   wire level1_hit = level1_bypass_valid_reg &&
       (level1_bypass_address_reg == read_bucket_reg[LEVEL1_W-1:0]);
   wire tail_hit = tail_bypass_valid_reg && (tail_bypass_address_reg == read_bucket_reg);

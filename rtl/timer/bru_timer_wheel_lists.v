@@ -533,8 +533,7 @@ module bru_timer_wheel_lists (
   // A read names the bucket of the unlink, of the link or of the pending link in the cycle
   // before the step that needs it.
   wire [LIST_W-1:0] unlink_bucket = pending_is_node ? pending_bucket_reg : node_list;
-  wire bucket_read_valid = (s1_read && (unlink_bucket != LIST_NONE)) || s1_unlink_arm ||
-      s1_cascade;
+  wire bucket_read_valid = (s1_read && (unlink_bucket != LIST_NONE)) || s1_unlink_arm || s1_cascade;
   wire [LIST_W-1:0] bucket_read = s1_read ? unlink_bucket :
       s1_unlink_arm ? arm_bucket : cascade_target;
 
