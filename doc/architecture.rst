@@ -99,8 +99,8 @@ Units
        and RTO per destination
    * - ``bru_egress_sched``
      - 4
-     - grants of new frames by virtual finish time, port, retransmit-share and
-       destination token buckets
+     - grants of new frames by the sliding-window deficit rule, port,
+       retransmit-share and destination token buckets
    * - ``bru_pkt_builder``
      - 4
      - Ethernet, IPv4, UDP and transport headers, both checksums, timer arm,
@@ -643,24 +643,46 @@ again each cycle, so a row write takes effect one cycle later. Time is a
 Egress scheduling
 -----------------
 
-Each port's scheduler grants new frames to the destinations of that port.
-Deficit round robin cannot hold every destination within one maximum frame of
-its weighted share over any 64 frames when weights differ, because it bunches
-a heavy destination's frames into the rounds the light ones skip. The
-scheduler therefore orders grants by virtual finish time (WF2Q+). A
-destination's finish tag grows by its frame's wire bytes times a
-software-written inverse weight, worked out by shifts and adds over several
-cycles, and the eligible destination with the smallest tag wins.
-Retransmitted bytes (``s_retx_sent_*``) are charged to the destination's tag
-as well, so its retransmissions come out of its own share. This order still
-misses the fairness target (``make test-sched_fairness``).
+Each port's scheduler grants new frames to the destinations of that port by a
+sliding-window deficit rule. The port keeps a history of its last 63 committed
+frames, each as its destination and wire bytes, and the bytes each destination
+holds in that history. A grant goes to the eligible destination whose bytes in
+the history plus its next frame would exceed its weighted share of the history
+plus that frame by the least. Deficit round robin cannot hold every destination
+within one maximum frame of its weighted share over any 64 frames, because it
+bunches a heavy destination's frames into the rounds the light ones skip, and
+WF2Q+ misses it too, since it lets each destination's lag swing by about one
+frame either way.
+
+A frame enters the history when the splicer reports its cut with the real
+length. A refused cut leaves no entry, and a retransmission makes none. An
+entry leaves when the 64th frame after it enters. Shares are taken over the
+backlogged destinations, which are those that want a cut (eligible apart from
+intake credit and the cut in flight) and those with a cut in flight. With
+``B`` a destination's bytes in the history, ``H`` the bytes of the whole
+history, ``f`` its next frame, ``w`` its weight and ``W`` the weight sum of the
+backlogged destinations, the excess is::
+
+    E = (B + f) * W - (H + f) * w
+
+This is the byte excess over the share times ``W``, which is common to every
+destination, so the order needs no divide. The next frame is taken as the
+destination's last frame on the port (a maximum frame before its first). The
+smallest excess wins, and a tie goes to the lowest destination number. Weights
+are integers from 1 to 255, and control refuses a zero weight. A weight commit
+or a change of the backlogged set applies to the whole history at the next
+decision.
+
+Retransmitted bytes no longer count against a destination, as they did in
+the WF2Q+ tags. The history holds only the frames the scheduler grants, and
+retransmissions are paced by their own share.
 
 A destination is eligible when one of its streams is frame-ready, its window
 and quota have room, its server address is resolved, it is enabled and
-neither dead nor halted, and its intake bucket has credit. A grant reserves
-queue space for a maximum frame. The splicer reports the real length, and the
-scheduler keeps at most one cut in flight per destination. Each new-frame
-queue holds at least two maximum frames.
+neither dead nor halted, it has no cut in flight and its intake bucket is not
+negative. A grant reserves queue space for a maximum frame. The splicer
+reports the real length, and the scheduler keeps at most one cut in flight per
+destination. Each new-frame queue holds at least two maximum frames.
 
 For a port change the scheduler reports a destination busy from its grant
 until the builder returns the queue credit of the frame, because the payload
@@ -669,33 +691,89 @@ A queue of the destinations of cut frames, in the order of the cut results,
 names the frame of each credit. The builder reports the frame from its
 descriptor until it has left, so the two bits overlap.
 
+Decision pipeline
+~~~~~~~~~~~~~~~~~
+
+The history is a ring of 64 entries in flops, one of them always free. A cut
+result writes its entry and, once 63 are held, reads the oldest one in the same
+cycle, so the destination sums and ``H`` take the entering and the leaving
+frame in one update. The sums are 20 bits (64 maximum frames), and the weight
+sums are 13 bits (32 weights of up to 255), each an adder tree over two stages.
+
+A decision is a sweep over the port's destinations in eight lanes of four, one
+destination per lane per cycle. ``H`` and ``W`` are taken when the sweep
+starts. In each lane one stage forms ``B + f`` and ``H + f``, the next
+multiplies them by ``W`` and by ``w`` (20 x 13 and 20 x 8 bits, each product
+in a stage of its own), a third subtracts, and a fourth keeps the lane's
+smallest excess. A tree of three compare stages then picks among the lanes.
+The products drop their two low bits, so the subtraction and the compares are
+32 bits wide, and an excess moves by less than four units of ``1/W`` byte. A
+sweep takes 10 cycles, and sweeps follow each other without a gap.
+
+The last result is held for the grant until the next sweep replaces it. A
+grant uses it up, and a history update aborts the running sweep and drops the
+held result, so a decision never mixes the sums from before and after a
+frame. The winner is checked against the current eligibility, the port bucket
+and the queue credit when it is granted. A change of the backlogged set, the
+eligible set or a weight reaches the decision within 24 cycles. Grants of one
+port come no faster than one per minimum frame, which is 28 cycles at
+25 Gb/s, and a sweep aborted by the previous frame's cut result still ends in
+time for the next grant.
+
 Buckets
 ~~~~~~~
 
 The port token bucket paces every frame to the port rate, counting preamble,
 FCS and gap. A grant takes the destination's last wire length from it, the
 cut result settles the difference, and a retransmission may take it one frame
-negative. The port's retransmit share is kept in the builder.
+negative. The port's retransmit share (``RETX_SHARE``) is kept in the builder,
+which takes a retransmission ahead of new frames while that bucket has credit.
 
-Each destination has two buckets in wire bytes, both filled on the
-microsecond tick and both full at session start:
+Each destination has two buckets, both filled on the microsecond tick and
+both full at session start:
 
-- the intake bucket, at the effective intake rate from the loss monitor
-  (``s_dest_intake_rate``), up to ``INTAKE.BURST``, charged with every cut
-  result and every retransmission pop;
-- the retransmit bucket, at the row's ``RETX_RATE``, up to one maximum frame
-  (9,038 wire bytes), charged with every pop. A zero ``RETX_RATE`` sets no
-  limit, and the bucket is kept full.
+- the intake bucket, in wire bytes, at the effective intake rate from the
+  loss monitor (``s_dest_intake_rate``), up to ``INTAKE.BURST``, charged with
+  every cut result and every pop;
+- the retransmit bucket, which holds the destination's part of the port's
+  retransmit share, charged with every pop.
+
+The port's share is divided among the port's enabled destinations by weight.
+With ``S`` the share in bytes per microsecond (``RETX_SHARE / 256`` of the
+port rate) and ``V`` the weight sum of the enabled destinations, a
+destination's part is ``S * w / V``, capped by its ``RETX_RATE``, and its
+depth is one maximum frame of it (``9,038 * w / V``). The level is kept in
+units of ``1/V`` byte, so the fill is ``min(RETX_RATE * V, S * w)``, the depth
+``9,038 * w`` and a pop's charge its wire bytes times ``V``, and nothing is
+divided. When ``V`` changes, every level of the port keeps its value in these
+units, which scales it in bytes by the old sum over the new. One engine steps
+through the destinations one per cycle and works out the fills and depths,
+with each product in a stage of its own, so a weight or enable commit reaches
+the buckets within 40 cycles. The pop's charge is one 14 x 13-bit product, in
+the cycle after the pop.
+
+We divide over the enabled destinations and not over the backlogged ones. A
+destination whose streams have run dry has no weight among the backlogged, so
+its last lost frame would earn no credit and never be resent, and ``base``
+would stay held. Dividing at all keeps one destination from spending the
+credit another's resend needs. A stalled server's expired frames are popped
+at its part of the share, so the builder's share bucket keeps credit for the
+other destinations' resends, which then leave ahead of new frames. At the
+reset values (``RETX_RATE`` 3,125, ``RETX_SHARE`` 26, equal weights) the part
+is the smaller term, so the isolation holds without software setting rates.
+``RETX_RATE`` only lowers a destination's part. Note that the share is then
+the most a port retransmits, so ``RETX_SHARE`` must cover the port's loss.
 
 A session that the tracker takes after a failover or restart fills the intake
 bucket again (``s_refill_*``), two cycles after the pulse. A pop of that
 cycle belongs to the old session and is not charged to the intake bucket.
 
-The buckets are 18-bit signed levels in flops, one adder each, and take one
-change per cycle. A pop goes first because it is a pulse, the tick waits
-behind it, and a cut charge from the charge engine waits behind both. Pops of
-one port come no faster than its retransmit queue drains, so the tick waits a
-few cycles at most, and the checker asserts that no tick is lost.
+The intake buckets are 18-bit signed levels and the retransmit buckets 32-bit
+ones, in flops, with one adder each, and each takes one change per cycle. A
+pop goes first because it is a pulse, the tick waits behind it, and a cut
+charge waits behind both in a queue. Pops of one port come no faster than its
+retransmit queue drains, so the tick waits a few cycles at most, and the
+checker asserts that no tick is lost.
 
 Pop gating
 ~~~~~~~~~~
@@ -704,36 +782,43 @@ The retransmit pump does not wait for a grant. Instead each scheduler drives
 ``m_dest_pop_allow``, the top level ORs the four vectors, and the window
 tracker holds the pops of every destination whose bit is low. The pump skips
 held destinations, so one destination's empty bucket never delays another's
-pops. A bit is high for an enabled destination of the port while both its
-buckets are not negative and it owes no cut.
+pops. A destination's bit depends on its own two buckets and nothing else,
+never on a grant, a cut or another destination.
 
-Cuts and pops share the intake bucket, and the turn rule keeps either from
-starving the other. A destination wants a cut when it is eligible but for its
-intake credit and its cut in flight. Each pop charged while it wants a cut
-owes one cut, each grant to it pays one, and pops wait while a cut is owed.
-The count clears when the destination no longer wants a cut and saturates at
-seven. A full window or quota therefore gives the whole intake to
-retransmissions, and otherwise new frames get at least every other frame.
+- The pop of an expired frame goes while the intake bucket is above minus one
+  maximum frame (-9,038) and the retransmit bucket is above minus its depth.
+- A replay pop needs both buckets at zero or above, like a new frame.
 
-A pop is registered with its wire length (length plus 98) and charged in the
-next cycle, and the bit follows the charged level one cycle later. The bit is
-also cleared in the cycle after the pop, before the charge is in. Pops that
-slip through while the gate closes (one at the scheduler, more in the
-tracker's pipeline) overdraw the buckets, and the count makes cuts pay them
-back. A grant reaches the count one cycle late, like a pop, so a pop in the
-cycle in which the cut request rises counts as after that cut.
+A destination whose intake credit its own grants have spent therefore still
+resends at once, and its new frames, which need the intake bucket at zero or
+above, repay the overdraft. New frames cannot starve behind pops, because due
+frames are bounded by the window and pops by the retransmit bucket. A replay
+is paced to the standby's intake and to the destination's part of the share.
 
-Grant-history rule
-~~~~~~~~~~~~~~~~~~
+The retransmit bucket may go only its own depth below zero, not a maximum
+frame. With a full maximum frame a stalled destination's first expiries would
+pop its depth, a maximum frame and one frame more in one burst, about
+12,800 bytes at four equal weights, which takes the builder's share bucket
+(9,038 deep) below zero and holds the other destinations' resends behind new
+frames for about 12 µs at 25 Gb/s. With its own depth the burst is at most two
+depths and one frame.
 
-We modelled a rule that grants the destination whose bytes over the port's
-last 63 frames, plus its next frame, would exceed its weighted share by the
-least (``make test-sched_rule``, seed 1, a cycle model with the planned
-arithmetic). It missed the bound as well, by 2,230 bytes over the share at
-weights 3:1:1:1:1:1:1:1 and 2,554 at 8:4:2:1:1:1:1:1 against 1,498. The causes
-found were refused cuts leaving empty history entries, bytes a destination
-sent before it rejoined the backlogged set holding it back, and weight commits
-applied to the whole history. The rule is not built.
+The tracker's pump picks a destination before it reads the frame, so the
+scheduler cannot see whether the next pop is a replay. It keeps a replay flag
+per destination from the pops it sees instead. A replay mark clears the retry
+count of every frame it marks and an expiry raises it, so a pop with a retry
+count of zero is a replay pop. The flag is set by a session refill and by a
+replay pop, and cleared by a pop with a nonzero retry count, and the gate
+applies the rule of the flag's kind. The first pop after the kind changes is
+therefore gated as the kind before it, for example a replayed frame lost
+again waits for credit at zero when it is popped during the replay.
+
+A pop is registered with its wire length (length plus 98), its charge is
+multiplied in the next cycle and taken in the one after, and the bit follows
+the charged levels from the fourth cycle after the pop. The bit is low in the
+three cycles between. Pops that slip through while the gate closes (the
+tracker's pipeline holds up to four) overdraw the buckets further, and the
+refill pays them back like any other overdraft.
 
 Packet builder
 --------------
@@ -1075,12 +1160,15 @@ Budgets
 - Timer wheel. Arms, cancels and expiries come to about 0.05 operations per
   cycle at full load. A level-2 cascade moves up to about 2,200 nodes, spread
   over the 256 µs before they fall due.
-- Fairness. The built WF2Q+ order misses the 64-frame bound, and so does the
-  grant-history rule in its model (see egress scheduling).
+- Fairness. The sliding-window deficit rule is built for the 64-frame bound
+  on continuously backlogged destinations. ``make test-sched_fairness`` and
+  the top-level fairness test measure it.
 - Timing. At the slow corner a 32-bit add takes 1.1 ns of the 1.875 ns
   period, so a stage holds at most one such add or compare. The 256-bit
   one's-complement sums, the byte rotator and wide priority encoders take two
-  stages. There is no divide, and no multiply on signals.
+  stages. There is no divide. The scheduler multiplies (20 x 13, 20 x 8,
+  16 x 13 and 14 x 13 bits), and a 16 x 16 multiply takes 1.5 ns, so each
+  product has a stage of its own.
 
 Verification
 ------------

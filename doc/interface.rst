@@ -1135,64 +1135,143 @@ destination is eligible when every one of these holds:
 - one of its streams has an event ready for a cut;
 - it has window room and it holds fewer than ``WINDOW.QUOTA`` slots, with a
   free slot in the pool;
+- no cut of it is in flight;
 - its intake bucket is not negative.
 
-Grants follow virtual finish times (WF2Q+). Each frame's wire bytes (payload
-plus the wire overhead) times ``INV_WEIGHT`` are added to the destination's
-finish tag, retransmissions included. A destination's weight is
-``2^16 / INV_WEIGHT``.
+A destination is backlogged while it meets the first four conditions, or
+while a cut of it is in flight. Bytes are wire bytes, a frame's payload plus
+98.
 
-The fairness rule is that of the requirements: over any 64 consecutive frames
-of eight backlogged destinations, each destination's bytes stay within one
-maximum frame of its weighted share. Bytes are wire bytes, a destination's
-share of a run of frames is its weight over the sum of the eight weights
-times the wire bytes of the run, and a maximum frame is the largest frame of
-the traffic, its payload plus the wire overhead. The built scheduler misses
-this rule. The sched_fairness test measures a worst deviation of 2,523 wire
-bytes against a bound of 1,498 (1,400-byte payloads), and the README's
-known-issues list carries it.
+Grant rule
+~~~~~~~~~~
+
+Each port keeps a history of its last 63 new frames whose cuts succeeded,
+each with its destination and wire bytes. A refused cut and a retransmission
+make no entry. When the 64th frame after an entry enters, that entry leaves.
+The history is empty after reset and is cleared by nothing else. For an
+eligible destination ``d`` let
+
+- ``B_d`` be its bytes in the history and ``H`` the bytes of the whole
+  history;
+- ``f_d`` be the wire bytes of its last new frame on the port, 9,038 before
+  its first after reset;
+- ``w_d`` be its ``WEIGHT.WEIGHT`` and ``W`` the sum of ``WEIGHT.WEIGHT`` over
+  the backlogged destinations of the port.
+
+Its excess is ``E_d = P_d - Q_d``, where ``P_d = ((B_d + f_d) x W) >> 2`` and
+``Q_d = ((H + f_d) x w_d) >> 2``. The grant goes to the eligible destination
+with the smallest excess, and a tie goes to the lowest destination number.
+The history, the weights, the backlogged set and the eligible set that a
+grant uses are at most 24 cycles old. When none of them has changed in the 24
+cycles before a grant, the grant follows the rule exactly.
+
+The rule holds each destination within one maximum frame of its weighted
+share in this case, which is the fairness target: over any 64 consecutive new
+frames of a port, each destination's bytes stay within one maximum frame of
+``w_d / W`` times the bytes of the 64 frames, when
+
+- the same destinations are backlogged, with unchanged weights, from the 63rd
+  frame before the 64 (or from reset, if that is later) to the last of them;
+- each of them is eligible whenever it has no cut in flight, apart from the
+  cycles between a cut result and its next ready event, and no cut is
+  refused;
+- no other destination takes a new frame on the port in that time.
+
+A maximum frame is the largest frame of the traffic in wire bytes. The
+``sched_fairness`` and ``fairness`` tests measure this bound. For any other
+traffic the specification gives no byte bound, and a test checks each grant
+against the rule above instead. What the rule does give there:
+
+- a destination that is not ready, whose cut is refused or whose intake
+  bucket is negative takes nothing and saves nothing. Its shortfall is made
+  up only as far as the 63-frame history shows it, and a destination idle
+  for 63 frames of the port competes as if it had sent nothing;
+- a frame counts against its destination for exactly 63 further frames of
+  the port, whatever the destination does meanwhile;
+- a weight commit or a change of the backlogged set applies to the bytes
+  already in the history, so shares move at once, and the bound above holds
+  again from the 63rd frame after the change.
+
+Pacing and buckets
+~~~~~~~~~~~~~~~~~~
 
 The port bucket paces all frames to the port rate (3,125 bytes per µs at
 25 Gb/s, 1,250 at 10 Gb/s), counting wire bytes. A retransmission may take
 it one frame negative.
 
-Each destination has two buckets of its own, counted in wire bytes, filled
-every microsecond and full at session start:
+Each destination has two buckets of its own, filled every microsecond and
+full at session start. The intake bucket, in wire bytes, fills at the
+effective intake rate (see the loss monitor) up to ``INTAKE.BURST``. It is
+charged with every new frame of the destination and every retransmission pop.
 
-- the intake bucket fills at the effective intake rate (see the loss
-  monitor) up to ``INTAKE.BURST``. It is charged with every new frame of the
-  destination and every retransmission pop, and new frames wait while it is
-  negative;
-- the destination's retransmit bucket fills at ``RETX_RATE`` up to one frame
-  of the largest payload (9,038 wire bytes), and it is charged with every
-  pop.
+The retransmit bucket holds the destination's part of the port's retransmit
+share, divided among the port's enabled destinations by weight. Let ``R`` be
+the port rate in bytes per µs and ``V`` the sum of ``WEIGHT.WEIGHT`` over the
+destinations with ``CTRL.ENABLE`` set and ``CTRL.PORT`` equal to the port,
+whatever their state. The level is kept in units of ``1/V`` byte:
 
-A destination's retransmissions are popped only while both its buckets are
-not negative and it owes no cut (pop gating). Cuts and pops take turns on the
-intake bucket. While a destination wants a cut (it meets every eligibility
-condition above apart from the intake bucket, with or without a cut in
-flight), each of its pops owes one cut, each grant to it pays one, and pops
-wait while a cut is owed. The count is cleared when the destination no longer
-wants a cut and never exceeds seven. The scheduler takes a ``RETX_RATE`` of
-zero as no retransmit limit, so pops then wait only for the intake bucket and
-the turns. Control refuses a zero ``RETX_RATE`` on commit (``ZERO_WEIGHT``),
-so every committed row has a limit.
+.. list-table::
+   :header-rows: 1
 
-The gate closes in the cycle after a pop, and a pop that the window tracker
-has already taken is still sent and charged (at most four). The pop that
-empties a bucket can take it one frame negative. A test can therefore check
-the following, with ``t`` the length of an interval in µs and ``F`` the
-largest frame of the traffic in wire bytes:
+   * - quantity
+     - in units of 1/V byte
+     - in bytes
+   * - fill per µs
+     - ``min(RETX_RATE x V, (RETX_SHARE x R x w_d) >> 8)``
+     - ``min(RETX_RATE, RETX_SHARE x R x w_d / (256 V))``
+   * - depth ``D_d``, the level at session start
+     - ``9,038 x w_d``
+     - ``9,038 x w_d / V``
+   * - charge of a pop
+     - ``(length + 98) x V``
+     - ``length + 98``
+
+When ``V`` changes, every level of the port keeps its value in these units,
+so in bytes it scales by the old sum over the new. A commit of a weight, an
+enable or a port reaches the fills and depths within 40 cycles. ``RETX_RATE``
+only lowers a destination's part, and control refuses a zero ``RETX_RATE``
+(``ZERO_WEIGHT``). At the reset values (``RETX_RATE`` 3,125, ``RETX_SHARE``
+26, equal weights) the part of the share is the smaller term, for example
+79.3 bytes per µs for each of four destinations of a 25 Gb/s port. The
+retransmissions of a port therefore never exceed ``RETX_SHARE / 256`` of its
+rate plus the depths, and ``RETX_SHARE`` must be set above the port's loss
+rate.
+
+Pop gating
+~~~~~~~~~~
+
+A destination's retransmissions are popped while its own two buckets allow
+it, whatever its grants, its cuts and the other destinations:
+
+- a pop of an expired frame while the intake bucket is above -9,038 and the
+  retransmit bucket is above ``-D_d``;
+- a replay pop while both buckets are at zero or above.
+
+New frames need the intake bucket at zero or above, so they repay an
+overdraft that pops leave. A pop with a retry count of zero is a replay pop,
+since a replay mark clears the retry counts it marks and an expiry raises
+them. The scheduler learns the kind only from the pops it sees, so the gate of
+a destination follows the last one: after a session refill or a replay pop it
+applies the replay rule, and after a pop with a nonzero retry count the
+expired rule. The first pop after a change of kind is therefore gated as the
+kind before it.
+
+The gate closes in the three cycles after a pop and follows the charged
+levels from the fourth. A pop that the window tracker has already taken is
+still sent and charged (at most four). A test can therefore check the
+following, with ``t`` the length of an interval in µs, ``F`` the largest frame
+of the traffic in wire bytes, and ``r_d`` and ``D_d`` in bytes:
 
 - a destination's pops over ``t`` come to at most
-  ``9,038 + RETX_RATE x (t + 1) + 5F`` wire bytes;
+  ``2 D_d + r_d x (t + 1) + 5F`` wire bytes, with ``r_d`` its fill per µs;
 - its new frames and pops together come to at most
-  ``INTAKE.BURST + rate x (t + 1) + 6F``, with the effective intake rate;
-- a destination whose buckets are empty, or which owes cuts, never delays the
-  pops of another destination, so a stalled server's retransmissions never
-  hold back another server's;
-- while a destination wants cuts and has due frames, its pops since it began
-  to want them never exceed its grants by more than five, so neither starves.
+  ``INTAKE.BURST + 9,038 + rate x (t + 1) + 6F``, with the effective intake
+  rate;
+- a pop never waits for a grant or a cut, and a destination's buckets never
+  delay the pops of another destination, so a stalled server's
+  retransmissions never hold back another server's;
+- while its buckets allow, a destination's due frames are popped whether or
+  not it has new frames waiting.
 
 The retransmit bucket of a port guarantees the retransmit share. It is empty
 after reset, earns ``RETX_SHARE / 256`` of the port rate in wire bytes every
@@ -1700,7 +1779,7 @@ Destination rows
      - 31:16 ``RETX_RATE``
      - RW
      - 3125
-     - retransmit bucket rate in wire bytes per µs, not zero
+     - largest retransmit bucket fill in wire bytes per µs, not zero
    * - 0x1C
      - ``REGION`` (checked)
      - 13:0 ``BASE``
@@ -1745,10 +1824,10 @@ Destination rows
      - largest timeout in µs
    * - 0x2C
      - ``WEIGHT`` (checked)
-     - 15:0 ``INV_WEIGHT``
+     - 7:0 ``WEIGHT``
      - RW
-     - 256
-     - ``2^16 / weight``
+     - 1
+     - scheduler weight, not zero
    * -
      -
      - 23:16 ``LOSS_BACKOFF``
@@ -2062,7 +2141,7 @@ values in its shadow.
      - ``RTO.MIN`` is zero or above ``RTO.MAX``
    * - 11
      - ``ZERO_WEIGHT``
-     - ``INV_WEIGHT``, ``RETX_RATE``, ``MEM_WEIGHT.WRITE`` or
+     - ``WEIGHT.WEIGHT``, ``RETX_RATE``, ``MEM_WEIGHT.WRITE`` or
        ``MEM_WEIGHT.READ`` is zero
    * - 12
      - ``PORT_DISABLED``

@@ -150,9 +150,9 @@ as ``s_tick`` and ``s_time_us``.
        ``cfg_dest_standby_valid``
      - 32, 48, 1
      - standby server address
-   * - ``cfg_dest_inv_weight``
-     - 16
-     - inverse weight for virtual finish time, 2^16 / weight
+   * - ``cfg_dest_weight``
+     - 8
+     - scheduler weight, 1 to 255
    * - ``cfg_dest_quota``
      - 15
      - DRAM slots the destination may hold
@@ -769,15 +769,15 @@ builder's new-frame queue.
      - dir
      - width
      - meaning
-   * - ``cfg_port_rate_25g``
+   * - ``cfg_port_rate_25g``, ``cfg_port_retx_share``
      - in
-     - 1
-     - this port's rate
+     - 1, 8
+     - this port's rate and retransmit share
    * - ``cfg_dest_we``, ``cfg_dest_index``, ``cfg_dest_enable``,
-       ``cfg_dest_port``, ``cfg_dest_inv_weight``, ``cfg_dest_intake_burst``,
+       ``cfg_dest_port``, ``cfg_dest_weight``, ``cfg_dest_intake_burst``,
        ``cfg_dest_retx_rate``
      - in
-     - 1, 5, 1, 2, 16, 16, 16
+     - 1, 5, 1, 2, 8, 16, 16
      - destination rows (``INTAKE.RATE`` comes from the loss monitor)
    * - ``s_dest_intake_rate``
      - in
@@ -806,11 +806,13 @@ builder's new-frame queue.
      - in
      - 1, 5, 14
      - a retransmission left the port
-   * - ``s_pop_valid``, ``s_pop_dest``, ``s_pop_length``
+   * - ``s_pop_valid``, ``s_pop_dest``, ``s_pop_length``,
+       ``s_pop_retries``
      - in
-     - 1, 5, 14
+     - 1, 5, 14, 4
      - a retransmission pop (the window tracker's ``m_read`` handshake),
-       given to all four schedulers, and each charges only its own destinations
+       given to all four schedulers, and each charges only its own
+       destinations; a retry count of zero marks a replay pop
    * - ``s_tick``
      - in
      - 1
@@ -829,18 +831,19 @@ builder's new-frame queue.
      - out
      - ``NUM_DESTS``
      - pops of the destination are allowed. It is low for other ports' and
-       disabled destinations, in reset, and in the two cycles after a pop of
-       the destination
+       disabled destinations, in reset, and in the three cycles after a pop
+       of the destination
 
-``m_dest_pop_allow`` follows a pop's charge from the third cycle after the
+``m_dest_pop_allow`` follows a pop's charge from the fourth cycle after the
 handshake. A tick and a cut result reach it once the buckets have taken them,
-a tick within a few cycles and a cut result after the charge engine, and the
-unit test allows 64 cycles for both.
+a tick within a few cycles and a cut result after the charge queue, and the
+unit test allows 64 cycles for both. A weight, enable or port commit reaches
+the retransmit fills and depths within 40 cycles, and a grant within 24.
 
-A refill reaches the intake bucket two cycles after the pulse. A pop of the
-destination in the cycle of the pulse was made under the old session and is
-not charged to the intake bucket, and the retransmit bucket and the turn count
-are left as they are.
+A refill reaches the intake bucket two cycles after the pulse and sets the
+destination's replay flag. A pop of the destination in the cycle of the pulse
+was made under the old session and is not charged to the intake bucket, and
+the retransmit bucket is left as it is.
 
 A new frame carries no destination on its way into the builder, which learns
 it from the descriptor after the payload. The scheduler therefore keeps its
