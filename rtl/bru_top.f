@@ -41,12 +41,11 @@ rtl/memif/bru_mem_if_write_issue.v
 rtl/memif/bru_mem_if_write_response.v
 rtl/rxparse/bru_rx_parser.v
 rtl/sched/bru_egress_sched.v
-rtl/sched/bru_egress_sched_charge.v
+rtl/sched/bru_egress_sched_history.v
 rtl/sched/bru_egress_sched_intake.v
 rtl/sched/bru_egress_sched_pace.v
-rtl/sched/bru_egress_sched_search.v
-rtl/sched/bru_egress_sched_tags.v
-rtl/sched/bru_egress_sched_vtime.v
+rtl/sched/bru_egress_sched_share.v
+rtl/sched/bru_egress_sched_sweep.v
 rtl/splicer/bru_splicer.v
 rtl/splicer/bru_splicer_choice.v
 rtl/splicer/bru_splicer_output.v

@@ -1,4 +1,4 @@
-// Handshake, credit and grant assertions for bru_egress_sched.
+// Handshake, credit, history and grant assertions for bru_egress_sched.
 module bru_egress_sched_chk #(
     parameter int PORT = 0,
     parameter int NUM_DESTS = 32,
@@ -18,7 +18,7 @@ module bru_egress_sched_chk #(
     input logic [                       4:0] cfg_dest_index,
     input logic                              cfg_dest_enable,
     input logic [                       1:0] cfg_dest_port,
-    input logic [                      15:0] cfg_dest_inv_weight,
+    input logic [                       7:0] cfg_dest_weight,
     input logic [             NUM_DESTS-1:0] s_dest_ready,
     input logic [             NUM_DESTS-1:0] s_dest_window_room,
     input logic [             NUM_DESTS-1:0] s_dest_quota_room,
@@ -38,10 +38,15 @@ module bru_egress_sched_chk #(
     input logic [$clog2(QUEUE_FRAMES+1)-1:0] free_frames,
     input logic                              cut_charge_push,
     input logic                              cut_charge_room,
-    input logic                              retx_charge_push,
-    input logic                              retx_charge_room,
-    input logic [          NUM_DESTS*32-1:0] lead,
     input logic                              tick_waiting,
+    input logic                              retx_tick_waiting,
+    input logic                              history_enter,
+    input logic [                       5:0] history_count,
+    input logic [          NUM_DESTS*20-1:0] history_bytes,
+    input logic [                      19:0] history_total,
+    input logic                              result_valid,
+    input logic [     $clog2(NUM_DESTS)-1:0] result_dest,
+    input logic [             NUM_DESTS-1:0] eligible,
     input logic                              unsent_push,
     input logic                              unsent_room,
     input logic                              credit_back,
@@ -52,9 +57,7 @@ module bru_egress_sched_chk #(
 
   localparam int RESERVE_WORDS = 281;
   localparam int MAX_PAYLOAD = 8940;
-  // A tag stays within a quarter of the tag range of the virtual time, plus one frame
-  // increment or one virtual-time advance for the cycle before it is clamped.
-  localparam longint LEAD_LIMIT = 64'd7 << 28;
+  localparam int HISTORY_FRAMES = 63;
 
   logic clocked = 1'b0;
   always_ff @(posedge clk) clocked <= 1'b1;
@@ -90,19 +93,27 @@ module bru_egress_sched_chk #(
   else $error("bru_egress_sched_chk: m_dest_pop_allow high in reset");
 
   // POP GATING
-  // A pop takes its destination's allowance away in the next cycle, and only enabled
-  // destinations of this port are ever allowed.
-  logic pop_seen;
-  logic [4:0] pop_seen_dest;
+  // A pop takes its destination's allowance away for the three cycles until its charges are
+  // in, and only enabled destinations of this port are ever allowed.
+  logic [2:0] pop_seen;
+  logic [2:0][4:0] pop_seen_dest;
 
   always_ff @(posedge clk) begin
-    pop_seen <= !rst && s_pop_valid && s_pop_dest < NUM_DESTS;
-    pop_seen_dest <= s_pop_dest;
+    pop_seen <= {pop_seen[1:0], !rst && s_pop_valid && s_pop_dest < NUM_DESTS};
+    pop_seen_dest <= {pop_seen_dest[1:0], s_pop_dest};
   end
 
-  pop_closes_allow :
-  assert property (@(posedge clk) disable iff (rst) pop_seen |-> !m_dest_pop_allow[pop_seen_dest])
-  else $error("bru_egress_sched_chk: destination %0d still allowed after its pop", pop_seen_dest);
+  for (genvar age = 0; age < 3; age++) begin : pop_ages
+    pop_closes_allow :
+    assert property (@(posedge clk) disable iff (rst)
+        pop_seen[age] |-> !m_dest_pop_allow[pop_seen_dest[age]])
+    else
+      $error(
+          "bru_egress_sched_chk: destination %0d allowed %0d cycles after its pop",
+          pop_seen_dest[age],
+          age + 1
+      );
+  end
 
   for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : allow_rows
     allow_enabled_own_port :
@@ -116,7 +127,7 @@ module bru_egress_sched_chk #(
 
   // Pops never come so close together that a tick waits until the next one.
   tick_kept :
-  assert property (@(posedge clk) disable iff (rst) s_tick |-> !tick_waiting)
+  assert property (@(posedge clk) disable iff (rst) s_tick |-> !tick_waiting && !retx_tick_waiting)
   else $error("bru_egress_sched_chk: microsecond tick lost behind pop charges");
 
   // CUT HANDSHAKE
@@ -193,22 +204,69 @@ module bru_egress_sched_chk #(
   assert property (@(posedge clk) disable iff (rst) cut_charge_push |-> cut_charge_room)
   else $error("bru_egress_sched_chk: cut charge lost");
 
-  retx_charge_kept :
-  assert property (@(posedge clk) disable iff (rst) retx_charge_push |-> retx_charge_room)
-  else $error("bru_egress_sched_chk: retransmission charge lost");
+  // HISTORY
+  // The history holds at most 63 frames, its total is the sum of the destinations' bytes,
+  // and it changes only when a committed frame enters.
+  logic [25:0] bytes_sum;
 
-  // TAGS
-  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : tag_range
-    lead_in_range :
-    assert property (@(posedge clk) disable iff (rst) clocked && !$past(
-        rst
-    ) |-> $signed(
-        lead[dest*32+:32]
-    ) < LEAD_LIMIT && $signed(
-        lead[dest*32+:32]
-    ) > -LEAD_LIMIT)
-    else $error("bru_egress_sched_chk: tag of destination %0d too far from the virtual time", dest);
+  always_comb begin
+    bytes_sum = '0;
+    for (int dest = 0; dest < NUM_DESTS; dest++) bytes_sum += 26'(history_bytes[dest*20+:20]);
   end
+
+  history_held :
+  assert property (@(posedge clk) disable iff (rst) history_count <= HISTORY_FRAMES)
+  else $error("bru_egress_sched_chk: history holds %0d frames", history_count);
+
+  history_total_is_sum :
+  assert property (@(posedge clk) disable iff (rst) 26'(history_total) == bytes_sum)
+  else
+    $error(
+        "bru_egress_sched_chk: history total %0d against %0d in the destinations",
+        history_total,
+        bytes_sum
+    );
+
+  history_only_on_commit :
+  assert property (@(posedge clk) disable iff (rst) clocked && !$past(
+      rst
+  ) && history_total != $past(
+      history_total
+  ) |-> $past(
+      history_enter
+  ))
+  else $error("bru_egress_sched_chk: history changed without a committed frame");
+
+  // DECISION
+  // A decision never outlives a history update, and it names a destination that was
+  // eligible when the sweep read it, up to 16 cycles before it is used up or replaced.
+  localparam int SWEEP_CYCLES = 16;
+  int unsigned since_eligible[NUM_DESTS];
+  logic [NUM_DESTS-1:0] eligible_seen;
+
+  always_ff @(posedge clk) begin
+    for (int dest = 0; dest < NUM_DESTS; dest++) begin
+      if (rst) since_eligible[dest] <= SWEEP_CYCLES + 1;
+      else if (eligible[dest]) since_eligible[dest] <= 0;
+      else if (since_eligible[dest] <= SWEEP_CYCLES) since_eligible[dest] <= since_eligible[dest] + 1;
+    end
+  end
+
+  always_comb begin
+    for (int dest = 0; dest < NUM_DESTS; dest++)
+      eligible_seen[dest] = since_eligible[dest] <= SWEEP_CYCLES;
+  end
+  decision_dropped_on_update :
+  assert property (@(posedge clk) disable iff (rst) history_enter |=> !result_valid)
+  else $error("bru_egress_sched_chk: decision kept across a history update");
+
+  decision_range :
+  assert property (@(posedge clk) disable iff (rst) result_valid |-> result_dest < NUM_DESTS)
+  else $error("bru_egress_sched_chk: decision for destination %0d out of range", result_dest);
+
+  decision_was_eligible :
+  assert property (@(posedge clk) disable iff (rst) result_valid |-> eligible_seen[result_dest])
+  else $error("bru_egress_sched_chk: decision for destination %0d never eligible", result_dest);
 
   // FRAMES NOT YET CREDITED
   // Every cut frame holds a frame credit, so the queue of their destinations never fills, and
@@ -229,8 +287,8 @@ module bru_egress_sched_chk #(
   else $error("bru_egress_sched_chk: intake bucket not filled by a refill");
 
   // CONFIGURATION
-  inverse_weight_nonzero :
-  assert property (@(posedge clk) disable iff (rst) cfg_dest_we |-> cfg_dest_inv_weight != 0)
-  else $error("bru_egress_sched_chk: zero inverse weight written");
+  weight_nonzero :
+  assert property (@(posedge clk) disable iff (rst) cfg_dest_we |-> cfg_dest_weight != 0)
+  else $error("bru_egress_sched_chk: zero weight written");
 
 endmodule

@@ -60,7 +60,7 @@ module bru_ctrl #(
     cfg_dest_standby_ip,
     cfg_dest_standby_mac,
     cfg_dest_standby_valid,
-    cfg_dest_inv_weight,
+    cfg_dest_weight,
     cfg_dest_quota,
     cfg_dest_region_base,
     cfg_dest_region_log2,
@@ -240,7 +240,7 @@ module bru_ctrl #(
   output wire [IP_W-1:0] cfg_dest_standby_ip;
   output wire [MAC_W-1:0] cfg_dest_standby_mac;
   output wire cfg_dest_standby_valid;
-  output wire [BRU_DEST_WEIGHT_INV_WEIGHT_WIDTH-1:0] cfg_dest_inv_weight;
+  output wire [BRU_DEST_WEIGHT_WEIGHT_WIDTH-1:0] cfg_dest_weight;
   output wire [BRU_DEST_WINDOW_QUOTA_WIDTH-1:0] cfg_dest_quota;
   output wire [BRU_DEST_REGION_BASE_WIDTH-1:0] cfg_dest_region_base;
   output wire [BRU_DEST_REGION_LOG2_WIDTH-1:0] cfg_dest_region_log2;
@@ -734,7 +734,7 @@ module bru_ctrl #(
       .cfg_dest_standby_ip      (cfg_dest_standby_ip),
       .cfg_dest_standby_mac     (cfg_dest_standby_mac),
       .cfg_dest_standby_valid   (cfg_dest_standby_valid),
-      .cfg_dest_inv_weight      (cfg_dest_inv_weight),
+      .cfg_dest_weight          (cfg_dest_weight),
       .cfg_dest_quota           (cfg_dest_quota),
       .cfg_dest_region_base     (cfg_dest_region_base),
       .cfg_dest_region_log2     (cfg_dest_region_log2),

@@ -65,7 +65,7 @@ module bru_ctrl_commit #(
     cfg_dest_standby_ip,
     cfg_dest_standby_mac,
     cfg_dest_standby_valid,
-    cfg_dest_inv_weight,
+    cfg_dest_weight,
     cfg_dest_quota,
     cfg_dest_region_base,
     cfg_dest_region_log2,
@@ -247,7 +247,7 @@ module bru_ctrl_commit #(
   output wire [IP_W-1:0] cfg_dest_standby_ip;
   output wire [MAC_W-1:0] cfg_dest_standby_mac;
   output wire cfg_dest_standby_valid;
-  output wire [BRU_DEST_WEIGHT_INV_WEIGHT_WIDTH-1:0] cfg_dest_inv_weight;
+  output wire [BRU_DEST_WEIGHT_WEIGHT_WIDTH-1:0] cfg_dest_weight;
   output wire [BRU_DEST_WINDOW_QUOTA_WIDTH-1:0] cfg_dest_quota;
   output wire [BRU_DEST_REGION_BASE_WIDTH-1:0] cfg_dest_region_base;
   output wire [LOG2_W-1:0] cfg_dest_region_log2;
@@ -400,7 +400,9 @@ module bru_ctrl_commit #(
       BRU_DEST_STANDBY_MAC_HI_MAC_WIDTH];
   wire [WORD_W-1:0] row_region = row_words_reg[REGION_WORD*WORD_W+:WORD_W];
   wire [WORD_W-1:0] row_rto = row_words_reg[RTO_WORD*WORD_W+:WORD_W];
-  wire [WORD_W-1:0] row_weight = row_words_reg[WEIGHT_WORD*WORD_W+:WORD_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_W-1:0] row_weight = row_words_reg[WEIGHT_WORD*WORD_W+:WORD_W];  // bits 15:8 reserved
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [WORD_W-1:0] row_intake = row_words_reg[INTAKE_WORD*WORD_W+:WORD_W];
 
   wire row_enable = row_ctrl[BRU_DEST_CTRL_ENABLE_LSB];
@@ -414,8 +416,8 @@ module bru_ctrl_commit #(
       row_words_reg[WINDOW_WORD*WORD_W+BRU_DEST_WINDOW_QUOTA_LSB+:BRU_DEST_WINDOW_QUOTA_WIDTH];
   wire [RTO_W-1:0] row_rto_min = row_rto[BRU_DEST_RTO_MIN_LSB+:RTO_W];
   wire [RTO_W-1:0] row_rto_max = row_rto[BRU_DEST_RTO_MAX_LSB+:RTO_W];
-  wire [BRU_DEST_WEIGHT_INV_WEIGHT_WIDTH-1:0] row_inv_weight =
-      row_weight[BRU_DEST_WEIGHT_INV_WEIGHT_LSB+:BRU_DEST_WEIGHT_INV_WEIGHT_WIDTH];
+  wire [BRU_DEST_WEIGHT_WEIGHT_WIDTH-1:0] row_sched_weight =
+      row_weight[BRU_DEST_WEIGHT_WEIGHT_LSB+:BRU_DEST_WEIGHT_WEIGHT_WIDTH];
   wire [BRU_EPOCH_W-1:0] row_epoch = row_ctrl[BRU_DEST_CTRL_EPOCH_LSB+:BRU_EPOCH_W];
   wire [RETX_RATE_W-1:0] row_retx_rate =
       row_words_reg[STANDBY_MAC_HI_WORD*WORD_W+BRU_DEST_STANDBY_MAC_HI_RETX_RATE_LSB+:RETX_RATE_W];
@@ -560,7 +562,7 @@ module bru_ctrl_commit #(
                           dest_state != BRU_DEST_STATE_DISABLED) ||
         (row_enable && dest_state == BRU_DEST_STATE_DRAINING);
     timeout_bad_reg <= row_rto_min == 0 || row_rto_min > row_rto_max;
-    weight_bad_reg <= row_inv_weight == 0 || row_retx_rate == 0;
+    weight_bad_reg <= row_sched_weight == 0 || row_retx_rate == 0;
     port_disabled_reg <= row_enable && !cfg_port_enable[row_port];
     epoch_reused_reg <= row_enable && dest_state == BRU_DEST_STATE_DISABLED &&
         row_epoch == dest_epoch_reg[dest_index*BRU_EPOCH_W+:BRU_EPOCH_W];
@@ -990,7 +992,7 @@ module bru_ctrl_commit #(
     row_standby_mac_hi, row_words_reg[STANDBY_MAC_LO_WORD*WORD_W+:WORD_W]
   };
   assign cfg_dest_standby_valid = row_ctrl[BRU_DEST_CTRL_STANDBY_VALID_LSB];
-  assign cfg_dest_inv_weight = row_inv_weight;
+  assign cfg_dest_weight = row_sched_weight;
   assign cfg_dest_quota = row_window_quota;
   assign cfg_dest_region_base = row_region_base;
   assign cfg_dest_region_log2 = row_region_log2;

@@ -1,13 +1,14 @@
-// Per-port egress scheduler: weighted fair grants of new frames, pacing and pop gating.
+// Per-port egress scheduler: sliding-window deficit grants of new frames, pacing and pop gating.
 module bru_egress_sched (
     clk,
     rst,
     cfg_port_rate_25g,
+    cfg_port_retx_share,
     cfg_dest_we,
     cfg_dest_index,
     cfg_dest_enable,
     cfg_dest_port,
-    cfg_dest_inv_weight,
+    cfg_dest_weight,
     cfg_dest_intake_burst,
     cfg_dest_retx_rate,
     s_dest_intake_rate,
@@ -26,11 +27,11 @@ module bru_egress_sched (
     s_queue_credit_valid,
     s_queue_credit_words,
     s_retx_sent_valid,
-    s_retx_sent_dest,
     s_retx_sent_length,
     s_pop_valid,
     s_pop_dest,
     s_pop_length,
+    s_pop_retries,
     s_tick,
     s_refill_valid,
     s_refill_dest,
@@ -48,15 +49,21 @@ module bru_egress_sched (
 
   // PARAMETERS
   localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
-  localparam INV_W = 16;
+  localparam WEIGHT_W = 8;
+  localparam WEIGHT_SUM_W = WEIGHT_W + DEST_INDEX_W;
+  localparam SHARE_W = 8;
   localparam RATE_W = 16;
   localparam BURST_W = 16;
   localparam CREDIT_WORDS_W = 9;
   localparam WIRE_W = BRU_LEN_W;
-  localparam TAG_W = 32;
-  localparam INC_W = WIRE_W + INV_W;
-  localparam SYSTEM_INV_W = 30;
-  localparam GENERATION_W = 4;
+  localparam SUM_W = 20;  // 64 maximum frames and the cuts in flight
+  localparam RUN_W = 32;
+  localparam LANES = (NUM_DESTS < 8) ? NUM_DESTS : 8;
+  localparam PORT_FILL_W = SHARE_W + 12;  // share times a port rate of up to 3,125 bytes per us
+  localparam FILL_W = PORT_FILL_W;
+  localparam DEPTH_W = WIRE_W + WEIGHT_W;
+  localparam CHARGE_W = WIRE_W + WEIGHT_SUM_W;
+  localparam PART_W = 32;
   localparam WORDS_W = $clog2(QUEUE_WORDS + 1);
   localparam FRAMES_W = $clog2(QUEUE_FRAMES + 1);
   localparam SUM_WORDS_W = WORDS_W + 2;
@@ -64,16 +71,16 @@ module bru_egress_sched (
   localparam WORD_BYTES_LOG2 = BRU_DATA_BYTES_LOG2;
   localparam [WIRE_W-1:0] WIRE_OVERHEAD = BRU_WIRE_OVERHEAD;
   localparam [WIRE_W-1:0] WIRE_MAX = BRU_MAX_PAYLOAD + BRU_WIRE_OVERHEAD;
-  localparam NOMINAL_SHIFT = 10;  // first finish estimate of a session, 1 KB of wire
   localparam [SUM_WORDS_W-1:0] RESERVE_SUM = RESERVE_WORDS;
   localparam [SUM_WORDS_W-1:0] UNUSED_BASE = RESERVE_WORDS - 1;  // reservation less the descriptor
   localparam [SUM_WORDS_W-1:0] SUM_ZERO = 0;
+  localparam [SUM_W-1:0] SUM_ZERO_BYTES = 0;
   localparam [SUM_WORDS_W-1:0] WORDS_FULL = QUEUE_WORDS;
   localparam [FRAMES_W-1:0] FRAMES_FULL = QUEUE_FRAMES;
   localparam [FRAMES_W-1:0] FRAMES_ZERO = 0;
   localparam [BRU_PORT_W-1:0] OWN_PORT = PORT;
   localparam [BRU_DEST_W:0] DEST_LIMIT = NUM_DESTS[BRU_DEST_W:0];
-  localparam [INV_W-1:0] INV_RESET = 256;
+  localparam [WEIGHT_W-1:0] WEIGHT_RESET = 1;
   localparam [RATE_W-1:0] RATE_RESET = 3125;
   localparam [BURST_W-1:0] BURST_RESET = 16384;
   localparam [RATE_W-1:0] RETX_RATE_RESET = 3125;
@@ -84,18 +91,18 @@ module bru_egress_sched (
   localparam CUTS_BY_FRAMES = (QUEUE_FRAMES < NUM_DESTS) ? QUEUE_FRAMES : NUM_DESTS;
   localparam CUTS_MAX = (CUTS_BY_WORDS < CUTS_BY_FRAMES) ? CUTS_BY_WORDS : CUTS_BY_FRAMES;
   localparam CUT_CHARGE_DEPTH = (CUTS_MAX > 2) ? CUTS_MAX : 2;
-  localparam RETX_CHARGE_DEPTH = 4;
 
   input wire clk;
   input wire rst;
 
   // CONFIGURATION
   input wire cfg_port_rate_25g;
+  input wire [SHARE_W-1:0] cfg_port_retx_share;
   input wire cfg_dest_we;
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
   input wire cfg_dest_enable;
   input wire [BRU_PORT_W-1:0] cfg_dest_port;
-  input wire [INV_W-1:0] cfg_dest_inv_weight;
+  input wire [WEIGHT_W-1:0] cfg_dest_weight;
   input wire [BURST_W-1:0] cfg_dest_intake_burst;
   input wire [RATE_W-1:0] cfg_dest_retx_rate;
   input wire [NUM_DESTS*RATE_W-1:0] s_dest_intake_rate;
@@ -120,11 +127,11 @@ module bru_egress_sched (
   input wire s_queue_credit_valid;
   input wire [CREDIT_WORDS_W-1:0] s_queue_credit_words;
   input wire s_retx_sent_valid;
-  input wire [BRU_DEST_W-1:0] s_retx_sent_dest;
   input wire [BRU_LEN_W-1:0] s_retx_sent_length;
   input wire s_pop_valid;
   input wire [BRU_DEST_W-1:0] s_pop_dest;
   input wire [BRU_LEN_W-1:0] s_pop_length;
+  input wire [BRU_RETRY_W-1:0] s_pop_retries;
   input wire s_tick;
   input wire s_refill_valid;
   input wire [BRU_DEST_W-1:0] s_refill_dest;
@@ -132,41 +139,33 @@ module bru_egress_sched (
   output wire [NUM_DESTS-1:0] m_dest_pop_allow;
 
   // INTERNAL WIRES
-  wire [NUM_DESTS*TAG_W-1:0] lead;
-  wire [NUM_DESTS*INC_W-1:0] estimate;
-  wire [GENERATION_W-1:0] lead_generation;
-  wire [GENERATION_W-1:0] generation;
-  wire [NUM_DESTS-1:0] linger;
-  wire period_end;
-  wire [SYSTEM_INV_W-1:0] system_inv;
-  wire [SYSTEM_INV_W+1:0] system_inv_triple;
+  wire [NUM_DESTS*SUM_W-1:0] history_bytes;
+  wire [SUM_W-1:0] history_total;
+  wire [RUN_W-1:0] history_run;
+  wire [NUM_DESTS*RUN_W-1:0] history_last;
+  wire [NUM_DESTS*FILL_W-1:0] part_fill;
+  wire [NUM_DESTS*DEPTH_W-1:0] part_depth;
+  wire [PORT_FILL_W-1:0] port_fill;
+  wire [WEIGHT_SUM_W-1:0] enabled_weights;
   wire result_valid;
   wire [DEST_INDEX_W-1:0] result_dest;
-  wire [TAG_W-1:0] result_key;
-  wire result_grant;
-  wire [GENERATION_W-1:0] result_generation;
   wire apply_valid;
   wire apply_ready;
   wire [DEST_INDEX_W-1:0] apply_dest;
-  wire apply_new;
   wire [WIRE_W-1:0] apply_wire;
-  wire [INC_W-1:0] apply_increment;
-  wire [TAG_W-1:0] apply_advance;
   wire apply_fire = apply_valid && apply_ready;
-  wire jump;
 
   // DESTINATION ROWS
   reg [NUM_DESTS-1:0] enable_reg;
   reg [NUM_DESTS*BRU_PORT_W-1:0] port_reg;
-  reg [NUM_DESTS*INV_W-1:0] inv_reg;
+  reg [NUM_DESTS*WEIGHT_W-1:0] weight_reg;
   reg [NUM_DESTS*BURST_W-1:0] burst_reg;
   reg [NUM_DESTS*RATE_W-1:0] retx_rate_reg;
   reg [NUM_DESTS*RATE_W-1:0] rate_reg;  // effective intake rates
+  reg [SHARE_W-1:0] share_reg;
   reg start_valid_reg;
   reg [DEST_INDEX_W-1:0] start_dest_reg;
-  reg [INV_W-1:0] start_inv_reg;
-  reg write_valid_reg;
-  reg [DEST_INDEX_W-1:0] write_dest_reg;
+  reg [DEPTH_W-1:0] start_depth_reg;
 
   // Indices from NUM_DESTS up name no destination of this scheduler.
   function dest_in_range;
@@ -181,15 +180,15 @@ module bru_egress_sched (
 
   always @(posedge clk) begin
     if (rst) begin
-      enable_reg <= {NUM_DESTS{1'b0}};
-      port_reg   <= {(NUM_DESTS * BRU_PORT_W) {1'b0}};
-      inv_reg    <= {NUM_DESTS{INV_RESET}};
-      burst_reg  <= {NUM_DESTS{BURST_RESET}};
+      enable_reg    <= {NUM_DESTS{1'b0}};
+      port_reg      <= {(NUM_DESTS * BRU_PORT_W) {1'b0}};
+      weight_reg    <= {NUM_DESTS{WEIGHT_RESET}};
+      burst_reg     <= {NUM_DESTS{BURST_RESET}};
       retx_rate_reg <= {NUM_DESTS{RETX_RATE_RESET}};
     end else if (row_write) begin
       enable_reg[row_dest] <= cfg_dest_enable;
       port_reg[row_dest*BRU_PORT_W+:BRU_PORT_W] <= cfg_dest_port;
-      inv_reg[row_dest*INV_W+:INV_W] <= cfg_dest_inv_weight;
+      weight_reg[row_dest*WEIGHT_W+:WEIGHT_W] <= cfg_dest_weight;
       burst_reg[row_dest*BURST_W+:BURST_W] <= cfg_dest_intake_burst;
       retx_rate_reg[row_dest*RATE_W+:RATE_W] <= cfg_dest_retx_rate;
     end
@@ -197,29 +196,28 @@ module bru_egress_sched (
 
   always @(posedge clk) begin
     if (rst) begin
-      rate_reg <= {NUM_DESTS{RATE_RESET}};
+      rate_reg  <= {NUM_DESTS{RATE_RESET}};
+      share_reg <= {SHARE_W{1'b0}};
     end else begin
-      rate_reg <= s_dest_intake_rate;
+      rate_reg  <= s_dest_intake_rate;
+      share_reg <= cfg_port_retx_share;
     end
   end
 
-  // A rising enable starts a session: the tag meets the virtual time and the intake and
-  // retransmit buckets are filled one cycle after the row lands.
+  // A rising enable starts a session: the intake and retransmit buckets are filled one
+  // cycle after the row lands, the retransmit bucket to the depth of the row's weight.
   always @(posedge clk) begin
     if (rst) begin
       start_valid_reg <= 1'b0;
-      write_valid_reg <= 1'b0;
     end else begin
       start_valid_reg <= row_write && cfg_dest_enable && !enable_reg[row_dest];
-      write_valid_reg <= row_write;
     end
   end
 
   always @(posedge clk) begin
     if (row_write) begin
-      start_dest_reg <= row_dest;
-      start_inv_reg  <= cfg_dest_inv_weight;
-      write_dest_reg <= row_dest;
+      start_dest_reg  <= row_dest;
+      start_depth_reg <= WIRE_MAX * cfg_dest_weight;
     end
   end
 
@@ -246,6 +244,7 @@ module bru_egress_sched (
   end
 
   // ELIGIBILITY
+  // A destination is backlogged while it wants a cut or has one in flight.
   wire [NUM_DESTS-1:0] intake_credit;
   wire [NUM_DESTS-1:0] pop_credit;
   wire port_credit;
@@ -254,6 +253,7 @@ module bru_egress_sched (
   reg [NUM_DESTS-1:0] busy_next;
   wire [NUM_DESTS-1:0] own_port;
   reg [NUM_DESTS-1:0] eligible_reg;
+  reg [NUM_DESTS-1:0] backlogged_reg;
 
   genvar dest;
   generate
@@ -262,18 +262,17 @@ module bru_egress_sched (
     end
   endgenerate
 
-  reg [NUM_DESTS-1:0] want_reg;  // would take a cut but for intake credit
   wire [NUM_DESTS-1:0] want = s_dest_ready & s_dest_window_room & s_dest_quota_room &
       s_dest_resolved & ~s_dest_halted & enable_reg & own_port;
   wire [NUM_DESTS-1:0] eligible = want & intake_credit & ~busy_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      eligible_reg <= {NUM_DESTS{1'b0}};
-      want_reg     <= {NUM_DESTS{1'b0}};
+      eligible_reg   <= {NUM_DESTS{1'b0}};
+      backlogged_reg <= {NUM_DESTS{1'b0}};
     end else begin
-      eligible_reg <= eligible;
-      want_reg     <= want;
+      eligible_reg   <= eligible;
+      backlogged_reg <= want | busy_reg;
     end
   end
 
@@ -283,7 +282,6 @@ module bru_egress_sched (
   reg [DEST_INDEX_W-1:0] done_dest_reg;
   reg [WIRE_W-1:0] done_length_reg;
   reg retx_valid_reg;
-  reg [DEST_INDEX_W-1:0] retx_dest_reg;
   reg [WIRE_W-1:0] retx_length_reg;
   reg credit_valid_reg;
   reg [CREDIT_WORDS_W-1:0] credit_words_reg;
@@ -307,7 +305,6 @@ module bru_egress_sched (
       done_length_reg <= s_cut_done_length;
     end
     if (s_retx_sent_valid) begin
-      retx_dest_reg   <= s_retx_sent_dest[DEST_INDEX_W-1:0];
       retx_length_reg <= s_retx_sent_length;
     end
     if (s_queue_credit_valid) begin
@@ -316,39 +313,45 @@ module bru_egress_sched (
   end
 
   // RETRANSMISSION POPS
-  // Only pops of this port's destinations are charged. A pop takes the destination's pop
-  // allowance away at once, before its charge reaches the buckets. Pops reach the buckets
-  // one cycle late, and so do grants for the turn rule, so a pop in the cycle the cut
-  // request rises counts as after the cut.
+  // Only pops of this port's destinations are charged. A pop reaches the intake bucket one
+  // cycle after the handshake and, with its wire bytes times the enabled weight sum, the
+  // retransmit bucket a cycle later. Its destination's allowance is held low until then.
   reg pop_valid_reg;
   reg [DEST_INDEX_W-1:0] pop_dest_reg;
   reg [WIRE_W-1:0] pop_wire_reg;
+  reg pop_replay_reg;
+  reg retx_charge_valid_reg;
+  reg [DEST_INDEX_W-1:0] retx_charge_dest_reg;
+  reg [CHARGE_W-1:0] retx_charge_reg;
   reg [NUM_DESTS-1:0] allow_reg;
-  reg turn_grant_reg;
   reg [DEST_INDEX_W-1:0] m_cut_dest_reg;
 
   wire [DEST_INDEX_W-1:0] pop_dest = s_pop_dest[DEST_INDEX_W-1:0];
   wire pop_own = s_pop_valid && dest_in_range(s_pop_dest) && own_port[pop_dest];
   wire [NUM_DESTS-1:0] pop_hold = ({{(NUM_DESTS - 1) {1'b0}}, pop_own} << pop_dest) |
-      ({{(NUM_DESTS - 1) {1'b0}}, pop_valid_reg} << pop_dest_reg);
+      ({{(NUM_DESTS - 1) {1'b0}}, pop_valid_reg} << pop_dest_reg) |
+      ({{(NUM_DESTS - 1) {1'b0}}, retx_charge_valid_reg} << retx_charge_dest_reg);
 
   always @(posedge clk) begin
     if (rst) begin
-      pop_valid_reg  <= 1'b0;
-      allow_reg      <= {NUM_DESTS{1'b0}};
-      turn_grant_reg <= 1'b0;
+      pop_valid_reg         <= 1'b0;
+      retx_charge_valid_reg <= 1'b0;
+      allow_reg             <= {NUM_DESTS{1'b0}};
     end else begin
-      pop_valid_reg  <= pop_own;
-      turn_grant_reg <= grant;
-      allow_reg      <= enable_reg & own_port & pop_credit & ~pop_hold;
+      pop_valid_reg         <= pop_own;
+      retx_charge_valid_reg <= pop_valid_reg;
+      allow_reg             <= enable_reg & own_port & pop_credit & ~pop_hold;
     end
   end
 
   always @(posedge clk) begin
     if (s_pop_valid) begin
-      pop_dest_reg <= pop_dest;
-      pop_wire_reg <= s_pop_length + WIRE_OVERHEAD;
+      pop_dest_reg   <= pop_dest;
+      pop_wire_reg   <= s_pop_length + WIRE_OVERHEAD;
+      pop_replay_reg <= s_pop_retries == {BRU_RETRY_W{1'b0}};
     end
+    retx_charge_dest_reg <= pop_dest_reg;
+    retx_charge_reg      <= pop_wire_reg * enabled_weights;
   end
 
   // CUT RESULTS
@@ -364,9 +367,8 @@ module bru_egress_sched (
   reg cut_charge_valid_reg;
   reg [DEST_INDEX_W-1:0] cut_charge_dest_reg;
   reg [WIRE_W-1:0] cut_charge_wire_reg;
-  reg retx_charge_valid_reg;
-  reg [DEST_INDEX_W-1:0] retx_charge_dest_reg;
-  reg [WIRE_W-1:0] retx_charge_wire_reg;
+  reg retx_sent_valid_reg;
+  reg [WIRE_W-1:0] retx_sent_wire_reg;
   reg [NUM_DESTS*WIRE_W-1:0] last_wire_reg;
   reg reserve_valid_reg;
   reg [WIRE_W-1:0] reserve_bytes_reg;
@@ -383,17 +385,17 @@ module bru_egress_sched (
 
   always @(posedge clk) begin
     if (rst) begin
-      cut_charge_valid_reg  <= 1'b0;
-      retx_charge_valid_reg <= 1'b0;
-      result_valid_reg      <= 1'b0;
-      return_words_reg      <= SUM_ZERO;
-      return_frame_reg      <= 1'b0;
-      builder_words_reg     <= SUM_ZERO;
-      builder_frame_reg     <= 1'b0;
+      cut_charge_valid_reg <= 1'b0;
+      retx_sent_valid_reg  <= 1'b0;
+      result_valid_reg     <= 1'b0;
+      return_words_reg     <= SUM_ZERO;
+      return_frame_reg     <= 1'b0;
+      builder_words_reg    <= SUM_ZERO;
+      builder_frame_reg    <= 1'b0;
     end else begin
-      cut_charge_valid_reg  <= done_frame;
-      retx_charge_valid_reg <= retx_valid_reg;
-      result_valid_reg      <= done_valid_reg;
+      cut_charge_valid_reg <= done_frame;
+      retx_sent_valid_reg  <= retx_valid_reg;
+      result_valid_reg     <= done_valid_reg;
       if (done_frame) begin
         return_words_reg <= UNUSED_BASE - done_words;
       end else if (done_refused) begin
@@ -409,17 +411,16 @@ module bru_egress_sched (
   end
 
   always @(posedge clk) begin
-    cut_charge_dest_reg  <= done_dest_reg;
-    cut_charge_wire_reg  <= done_wire;
-    retx_charge_dest_reg <= retx_dest_reg;
-    retx_charge_wire_reg <= retx_wire;
-    result_ok_reg        <= done_ok_reg;
-    result_reserved_reg  <= last_wire_reg[done_dest_reg*WIRE_W+:WIRE_W];
+    cut_charge_dest_reg <= done_dest_reg;
+    cut_charge_wire_reg <= done_wire;
+    retx_sent_wire_reg  <= retx_wire;
+    result_ok_reg       <= done_ok_reg;
+    result_reserved_reg <= last_wire_reg[done_dest_reg*WIRE_W+:WIRE_W];
   end
 
   // LAST WIRE LENGTHS
   // Each destination's last frame length is the amount its next grant takes from the
-  // port bucket before the cut result is known.
+  // port bucket before the cut result is known, and its next frame in the excess.
   always @(posedge clk) begin
     if (rst) begin
       last_wire_reg     <= {NUM_DESTS{WIRE_MAX}};
@@ -436,54 +437,147 @@ module bru_egress_sched (
     reserve_bytes_reg <= last_wire_reg[result_dest*WIRE_W+:WIRE_W];
   end
 
-  // VIRTUAL TIME RATE
-  bru_egress_sched_vtime #(
-      .NUM_DESTS   (NUM_DESTS),
-      .DEST_INDEX_W(DEST_INDEX_W),
-      .INV_W       (INV_W),
-      .SYSTEM_INV_W(SYSTEM_INV_W),
-      .INV_RESET   (INV_RESET)
-  ) vtime (
-      .clk                (clk),
-      .rst                (rst),
-      .s_write_valid      (write_valid_reg),
-      .s_write_dest       (write_dest_reg),
-      .s_inv              (inv_reg),
-      .s_linger           (linger),
-      .m_period_end       (period_end),
-      .m_system_inv       (system_inv),
-      .m_system_inv_triple(system_inv_triple)
+  // NEXT FRAMES
+  // A destination that has sent no frame on the port since reset is expected to send one
+  // like the port's last, so a late starter is not held back by a maximum frame.
+  reg [NUM_DESTS-1:0] sent_reg;
+  reg [WIRE_W-1:0] port_wire_reg;
+  wire [NUM_DESTS*WIRE_W-1:0] next_wire;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sent_reg      <= {NUM_DESTS{1'b0}};
+      port_wire_reg <= WIRE_MAX;
+    end else if (done_frame) begin
+      sent_reg[done_dest_reg] <= 1'b1;
+      port_wire_reg <= done_wire;
+    end
+  end
+
+  generate
+    for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin : next_frame
+      assign next_wire[dest*WIRE_W+:WIRE_W] = sent_reg[dest] ?
+          last_wire_reg[dest*WIRE_W+:WIRE_W] : port_wire_reg;
+    end
+  endgenerate
+
+  // CUT CHARGES
+  // Every queued charge belongs to a destination with a cut in flight, so the queue never
+  // fills; the checker asserts room.
+  wire cut_queue_valid;
+  wire [DEST_INDEX_W+WIRE_W-1:0] cut_queue_data;
+
+  bru_fifo #(
+      .WIDTH(DEST_INDEX_W + WIRE_W),
+      .DEPTH(CUT_CHARGE_DEPTH)
+  ) cut_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(cut_charge_valid_reg),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .s_data ({cut_charge_dest_reg, cut_charge_wire_reg}),
+      .m_valid(cut_queue_valid),
+      .m_ready(apply_ready),
+      .m_data (cut_queue_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count  ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // CHARGES
-  bru_egress_sched_charge #(
+  assign apply_valid = cut_queue_valid;
+  assign apply_dest  = cut_queue_data[WIRE_W+:DEST_INDEX_W];
+  assign apply_wire  = cut_queue_data[WIRE_W-1:0];
+
+  // GRANT HISTORY
+  bru_egress_sched_history #(
       .NUM_DESTS   (NUM_DESTS),
       .DEST_INDEX_W(DEST_INDEX_W),
       .WIRE_W      (WIRE_W),
-      .INV_W       (INV_W),
-      .SYSTEM_INV_W(SYSTEM_INV_W),
-      .TAG_W       (TAG_W),
-      .CUT_DEPTH   (CUT_CHARGE_DEPTH),
-      .RETX_DEPTH  (RETX_CHARGE_DEPTH)
-  ) charge (
-      .clk                (clk),
-      .rst                (rst),
-      .s_cut_valid        (cut_charge_valid_reg),
-      .s_cut_dest         (cut_charge_dest_reg),
-      .s_cut_wire         (cut_charge_wire_reg),
-      .s_retx_valid       (retx_charge_valid_reg),
-      .s_retx_dest        (retx_charge_dest_reg),
-      .s_retx_wire        (retx_charge_wire_reg),
-      .s_inv              (inv_reg),
-      .s_system_inv       (system_inv),
-      .s_system_inv_triple(system_inv_triple),
-      .m_apply_valid      (apply_valid),
-      .m_apply_ready      (apply_ready),
-      .m_apply_dest       (apply_dest),
-      .m_apply_new        (apply_new),
-      .m_apply_wire       (apply_wire),
-      .m_apply_increment  (apply_increment),
-      .m_apply_advance    (apply_advance)
+      .SUM_W       (SUM_W),
+      .RUN_W       (RUN_W)
+  ) history (
+      .clk          (clk),
+      .rst          (rst),
+      .s_enter_valid(done_frame),
+      .s_enter_dest (done_dest_reg),
+      .s_enter_wire (done_wire),
+      .m_bytes      (history_bytes),
+      .m_total      (history_total),
+      .m_run        (history_run),
+      .m_last       (history_last)
+  );
+
+  // CUTS IN FLIGHT
+  // A granted cut counts as its destination's last frame until its result, so a decision
+  // made while cuts are in flight sees them. The grant's amount is added a cycle after the
+  // grant and taken back when the result arrives.
+  reg [SUM_W-1:0] pending_reg;
+
+  wire [SUM_W-1:0] pending_added = reserve_valid_reg ?
+      {{(SUM_W - WIRE_W) {1'b0}}, reserve_bytes_reg} : SUM_ZERO_BYTES;
+  wire [SUM_W-1:0] pending_removed = done_valid_reg ?
+      {{(SUM_W - WIRE_W) {1'b0}}, last_wire_reg[done_dest_reg*WIRE_W+:WIRE_W]} : SUM_ZERO_BYTES;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pending_reg <= SUM_ZERO_BYTES;
+    end else begin
+      pending_reg <= pending_reg + pending_added - pending_removed;
+    end
+  end
+
+  // DECISION
+  // A cut result and the pending amount of a grant change the sums at the end of their
+  // cycle, so they abort the running sweep.
+  bru_egress_sched_sweep #(
+      .NUM_DESTS   (NUM_DESTS),
+      .DEST_INDEX_W(DEST_INDEX_W),
+      .WIRE_W      (WIRE_W),
+      .SUM_W       (SUM_W),
+      .RUN_W       (RUN_W),
+      .WEIGHT_W    (WEIGHT_W),
+      .LANES       (LANES)
+  ) sweep (
+      .clk         (clk),
+      .rst         (rst),
+      .s_bytes     (history_bytes),
+      .s_total     (history_total),
+      .s_pending   (pending_reg),
+      .s_run       (history_run),
+      .s_last      (history_last),
+      .s_next      (next_wire),
+      .s_weight    (weight_reg),
+      .s_backlogged(backlogged_reg),
+      .s_eligible  (eligible_reg),
+      .s_abort     (done_valid_reg || reserve_valid_reg),
+      .s_take      (grant),
+      .m_valid     (result_valid),
+      .m_dest      (result_dest)
+  );
+
+  // RETRANSMIT SHARE
+  bru_egress_sched_share #(
+      .NUM_DESTS   (NUM_DESTS),
+      .DEST_INDEX_W(DEST_INDEX_W),
+      .WEIGHT_W    (WEIGHT_W),
+      .SHARE_W     (SHARE_W),
+      .PORT_FILL_W (PORT_FILL_W),
+      .FILL_W      (FILL_W),
+      .DEPTH_W     (DEPTH_W),
+      .FRAME_MAX   (WIRE_MAX)
+  ) share (
+      .clk         (clk),
+      .rst         (rst),
+      .s_rate_25g  (cfg_port_rate_25g),
+      .s_share     (share_reg),
+      .s_enabled   (enable_reg & own_port),
+      .s_weight    (weight_reg),
+      .m_weight_sum(enabled_weights),
+      .m_port_fill (port_fill),
+      .m_fill      (part_fill),
+      .m_depth     (part_depth)
   );
 
   // INTAKE AND RETRANSMIT BUCKETS
@@ -493,31 +587,40 @@ module bru_egress_sched (
       .RATE_W      (RATE_W),
       .BURST_W     (BURST_W),
       .WIRE_W      (WIRE_W),
-      .RETX_DEPTH  (WIRE_MAX)
+      .PORT_FILL_W (PORT_FILL_W),
+      .FILL_W      (FILL_W),
+      .DEPTH_W     (DEPTH_W),
+      .CHARGE_W    (CHARGE_W),
+      .PART_W      (PART_W),
+      .FRAME_MAX   (WIRE_MAX)
   ) intake (
-      .clk           (clk),
-      .rst           (rst),
-      .s_tick        (s_tick),
-      .s_rate        (rate_reg),
-      .s_burst       (burst_reg),
-      .s_retx_rate   (retx_rate_reg),
-      .s_start_valid (start_valid_reg),
-      .s_start_dest  (start_dest_reg),
-      .s_refill_valid(refill_valid_reg),
-      .s_refill_dest (refill_dest_reg),
-      .s_apply_valid (apply_valid),
-      .s_apply_new   (apply_new),
-      .s_apply_dest  (apply_dest),
-      .s_apply_wire  (apply_wire),
-      .m_apply_ready (apply_ready),
-      .s_pop_valid   (pop_valid_reg),
-      .s_pop_dest    (pop_dest_reg),
-      .s_pop_wire    (pop_wire_reg),
-      .s_want        (want_reg),
-      .s_grant_valid (turn_grant_reg),
-      .s_grant_dest  (m_cut_dest_reg),
-      .m_credit      (intake_credit),
-      .m_pop_credit  (pop_credit)
+      .clk                (clk),
+      .rst                (rst),
+      .s_tick             (s_tick),
+      .s_rate             (rate_reg),
+      .s_burst            (burst_reg),
+      .s_retx_rate        (retx_rate_reg),
+      .s_part_fill        (part_fill),
+      .s_part_depth       (part_depth),
+      .s_port_fill        (port_fill),
+      .s_start_valid      (start_valid_reg),
+      .s_start_dest       (start_dest_reg),
+      .s_start_depth      (start_depth_reg),
+      .s_refill_valid     (refill_valid_reg),
+      .s_refill_dest      (refill_dest_reg),
+      .s_apply_valid      (apply_valid),
+      .s_apply_dest       (apply_dest),
+      .s_apply_wire       (apply_wire),
+      .m_apply_ready      (apply_ready),
+      .s_pop_valid        (pop_valid_reg),
+      .s_pop_dest         (pop_dest_reg),
+      .s_pop_wire         (pop_wire_reg),
+      .s_pop_replay       (pop_replay_reg),
+      .s_part_charge_valid(retx_charge_valid_reg),
+      .s_part_charge_dest (retx_charge_dest_reg),
+      .s_part_charge      (retx_charge_reg),
+      .m_credit           (intake_credit),
+      .m_pop_credit       (pop_credit)
   );
 
   // PORT BUCKET
@@ -534,64 +637,9 @@ module bru_egress_sched (
       .s_result_ok      (result_ok_reg),
       .s_result_bytes   (cut_charge_wire_reg),
       .s_result_reserved(result_reserved_reg),
-      .s_retx_valid     (retx_charge_valid_reg),
-      .s_retx_bytes     (retx_charge_wire_reg),
+      .s_retx_valid     (retx_sent_valid_reg),
+      .s_retx_bytes     (retx_sent_wire_reg),
       .m_credit         (port_credit)
-  );
-
-  // TAGS AND SEARCH
-  wire [NUM_DESTS-1:0] active = eligible_reg | busy_reg;
-  wire [INC_W-1:0] start_estimate = {
-    {(INC_W - INV_W - NOMINAL_SHIFT) {1'b0}}, start_inv_reg, {NOMINAL_SHIFT{1'b0}}
-  };
-
-  bru_egress_sched_tags #(
-      .NUM_DESTS   (NUM_DESTS),
-      .DEST_INDEX_W(DEST_INDEX_W),
-      .TAG_W       (TAG_W),
-      .INC_W       (INC_W),
-      .GENERATION_W(GENERATION_W)
-  ) tags (
-      .clk              (clk),
-      .rst              (rst),
-      .s_apply_valid    (apply_fire),
-      .s_apply_dest     (apply_dest),
-      .s_apply_new      (apply_new),
-      .s_apply_increment(apply_increment),
-      .s_apply_advance  (apply_advance),
-      .s_jump_valid     (jump),
-      .s_jump_advance   (result_key),
-      .s_grant_valid    (grant),
-      .s_start_valid    (start_valid_reg),
-      .s_start_dest     (start_dest_reg),
-      .s_start_estimate (start_estimate),
-      .s_active         (active),
-      .s_period_end     (period_end),
-      .m_lead           (lead),
-      .m_estimate       (estimate),
-      .m_lead_generation(lead_generation),
-      .m_generation     (generation),
-      .m_linger         (linger)
-  );
-
-  bru_egress_sched_search #(
-      .NUM_DESTS   (NUM_DESTS),
-      .DEST_INDEX_W(DEST_INDEX_W),
-      .TAG_W       (TAG_W),
-      .INC_W       (INC_W),
-      .GENERATION_W(GENERATION_W)
-  ) search (
-      .clk         (clk),
-      .rst         (rst),
-      .s_eligible  (eligible_reg),
-      .s_lead      (lead),
-      .s_estimate  (estimate),
-      .s_generation(lead_generation),
-      .m_valid     (result_valid),
-      .m_dest      (result_dest),
-      .m_key       (result_key),
-      .m_grant     (result_grant),
-      .m_generation(result_generation)
   );
 
   // QUEUE CREDITS
@@ -600,8 +648,8 @@ module bru_egress_sched (
   reg m_cut_valid_reg;
 
   wire queue_credit = free_words_reg >= RESERVE_WORDS && free_frames_reg != FRAMES_ZERO;
-  // A grant takes its reservation one cycle later, which is safe because the next grant
-  // waits for a fresh search.
+  // A grant takes its reservation one cycle later, which is safe because a grant uses up
+  // the decision and the next one comes from a later sweep.
   wire [SUM_WORDS_W-1:0] words_sum = free_words_reg + return_words_reg + builder_words_reg -
       (reserve_valid_reg ? RESERVE_SUM : SUM_ZERO);
   wire [FRAMES_W-1:0] frames_sum = free_frames_reg + {{(FRAMES_W - 1) {1'b0}}, return_frame_reg} +
@@ -618,22 +666,9 @@ module bru_egress_sched (
   end
 
   // GRANT
-  // A search result counts only if no tag, virtual time or grant changed since its
-  // snapshot. The winner is checked again against this cycle's inputs.
-  wire result_fresh = result_valid && result_generation == generation;
-
-  assign grant = result_fresh && result_grant && eligible[result_dest] && port_credit &&
-      queue_credit && !m_cut_valid_reg;
-
-  // The virtual time moves to the search key when it is out of step with the tags: up to
-  // the smallest start tag when no tag has reached it, and down to the smallest finish
-  // tag when a finish tag lies behind it, which undoes an overshoot after the backlogged
-  // set has grown and the rate has not caught up yet.
-  wire key_negative = result_key[TAG_W-1];
-  wire key_zero = result_key == {TAG_W{1'b0}};
-
-  assign jump = result_fresh && !apply_fire && (result_grant ? key_negative :
-      !key_negative && !key_zero);
+  // The held decision is checked again against this cycle's eligibility and credits.
+  assign grant = result_valid && eligible[result_dest] && port_credit && queue_credit &&
+      !m_cut_valid_reg && !reserve_valid_reg;
 
   always @* begin
     busy_next = busy_reg;
@@ -643,7 +678,7 @@ module bru_egress_sched (
     if (done_refused) begin
       busy_next[done_dest_reg] = 1'b0;
     end
-    if (apply_fire && apply_new) begin
+    if (apply_fire) begin
       busy_next[apply_dest] = 1'b0;
     end
   end

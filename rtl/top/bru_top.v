@@ -149,7 +149,7 @@ module bru_top #(
   wire [IP_W-1:0] cfg_dest_standby_ip;
   wire [MAC_W-1:0] cfg_dest_standby_mac;
   wire cfg_dest_standby_valid;
-  wire [BRU_DEST_WEIGHT_INV_WEIGHT_WIDTH-1:0] cfg_dest_inv_weight;
+  wire [BRU_DEST_WEIGHT_WEIGHT_WIDTH-1:0] cfg_dest_weight;
   wire [BRU_DEST_WINDOW_QUOTA_WIDTH-1:0] cfg_dest_quota;
   wire [BRU_DEST_REGION_BASE_WIDTH-1:0] cfg_dest_region_base;
   wire [BRU_DEST_REGION_LOG2_WIDTH-1:0] cfg_dest_region_log2;
@@ -209,7 +209,6 @@ module bru_top #(
   wire [PORTS-1:0] queue_credit_valid;
   wire [PORTS*CREDIT_W-1:0] queue_credit_words;
   wire [PORTS-1:0] retx_sent_valid;
-  wire [PORTS*BRU_DEST_W-1:0] retx_sent_dest;
   wire [PORTS*BRU_LEN_W-1:0] retx_sent_length;
 
   // SLOTS AND SEQUENCE NUMBERS
@@ -491,7 +490,7 @@ module bru_top #(
       .cfg_dest_standby_ip(cfg_dest_standby_ip),
       .cfg_dest_standby_mac(cfg_dest_standby_mac),
       .cfg_dest_standby_valid(cfg_dest_standby_valid),
-      .cfg_dest_inv_weight(cfg_dest_inv_weight),
+      .cfg_dest_weight(cfg_dest_weight),
       .cfg_dest_quota(cfg_dest_quota),
       .cfg_dest_region_base(cfg_dest_region_base),
       .cfg_dest_region_log2(cfg_dest_region_log2),
@@ -1092,11 +1091,12 @@ module bru_top #(
           .clk(clk),
           .rst(rst),
           .cfg_port_rate_25g(cfg_port_rate_25g[unit]),
+          .cfg_port_retx_share(cfg_port_retx_share[unit*BRU_PORT_CTRL_RETX_SHARE_WIDTH+:BRU_PORT_CTRL_RETX_SHARE_WIDTH]),
           .cfg_dest_we(cfg_dest_we),
           .cfg_dest_index(cfg_dest_index),
           .cfg_dest_enable(cfg_dest_enable),
           .cfg_dest_port(cfg_dest_port),
-          .cfg_dest_inv_weight(cfg_dest_inv_weight),
+          .cfg_dest_weight(cfg_dest_weight),
           .cfg_dest_intake_burst(cfg_dest_intake_burst),
           .cfg_dest_retx_rate(cfg_dest_retx_rate),
           .s_dest_intake_rate(dest_intake_rate),
@@ -1115,12 +1115,12 @@ module bru_top #(
           .s_queue_credit_valid(queue_credit_valid[unit]),
           .s_queue_credit_words(queue_credit_words[unit*CREDIT_W+:CREDIT_W]),
           .s_retx_sent_valid(retx_sent_valid[unit]),
-          .s_retx_sent_dest(retx_sent_dest[unit*BRU_DEST_W+:BRU_DEST_W]),
           .s_retx_sent_length(retx_sent_length[unit*BRU_LEN_W+:BRU_LEN_W]),
           .s_tick(tick),
           .s_pop_valid(read_valid && read_ready),
           .s_pop_dest(read_dest),
           .s_pop_length(read_length),
+          .s_pop_retries(read_retries),
           .s_refill_valid(session_valid),
           .s_refill_dest(session_dest),
           .m_dest_pop_allow(dest_pop_allow[unit*NUM_DESTS+:NUM_DESTS]),
@@ -1191,7 +1191,7 @@ module bru_top #(
           .m_read_drop_valid(read_drop_valid[unit]),
           .m_read_drop_slot(read_drop_slot[unit*BRU_SLOT_W+:BRU_SLOT_W]),
           .m_retx_sent_valid(retx_sent_valid[unit]),
-          .m_retx_sent_dest(retx_sent_dest[unit*BRU_DEST_W+:BRU_DEST_W]),
+          .m_retx_sent_dest(),
           .m_retx_sent_length(retx_sent_length[unit*BRU_LEN_W+:BRU_LEN_W]),
           .m_stat_frame(stat_port_frame[unit]),
           .m_stat_retx(stat_port_retx[unit]),

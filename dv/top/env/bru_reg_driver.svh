@@ -242,7 +242,7 @@ class bru_reg_driver;
        32'(dc.window) | (32'(dc.quota) << bru_regs_pkg::BRU_DEST_WINDOW_QUOTA_LSB));
     wr(a + bru_regs_pkg::BRU_DEST_START_SEQ_OFFSET, dc.init_seq);
     wr(a + bru_regs_pkg::BRU_DEST_WEIGHT_OFFSET,
-       32'(dc.inv()) | (32'(dc.loss_backoff) << bru_regs_pkg::BRU_DEST_WEIGHT_LOSS_BACKOFF_LSB) |
+       32'(dc.weight) | (32'(dc.loss_backoff) << bru_regs_pkg::BRU_DEST_WEIGHT_LOSS_BACKOFF_LSB) |
        (32'(dc.loss_dead) << bru_regs_pkg::BRU_DEST_WEIGHT_LOSS_DEAD_LSB));
     wr(a + bru_regs_pkg::BRU_DEST_RTO_OFFSET,
        32'(dc.rto_min_us) | (32'(dc.rto_max_us) << bru_regs_pkg::BRU_DEST_RTO_MAX_LSB));

@@ -18,11 +18,10 @@ class bru_dest_cfg;
   int        quota        = 1024;  // slots
   bit [31:0] init_seq     = 0;
   bit [ 7:0] epoch        = 0;
-  int        weight       = 256;  // weight is 2^16 / INV_WEIGHT
+  int        weight       = 1;  // WEIGHT
   int        region_base  = 0;
   int        region_log2  = 9;
   int        intake_mbps  = 0;  // zero is unpaced
-  int        inv_weight   = 0;  // INV_WEIGHT when nonzero, else from weight
   bit        standby_valid = 0;
   bit        restart_armed = 0;  // a halted row restarts at the standby fields' address
   // after a failover or restart the replay may overtake a queued first copy
@@ -49,9 +48,6 @@ class bru_dest_cfg;
     return server_mac != 0 ? server_mac : resolved_mac;
   endfunction
 
-  function int inv();
-    return inv_weight != 0 ? inv_weight : 65536 / weight;
-  endfunction
 endclass
 
 class bru_stream_cfg;

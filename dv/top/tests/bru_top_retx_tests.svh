@@ -602,7 +602,7 @@
       for (int d = 0; d < 4; d++) begin
         env.cfg.dests[d].enable = 1;
         env.cfg.dests[d].port = 0;
-        env.cfg.dests[d].inv_weight = 512 / w[d];
+        env.cfg.dests[d].weight = w[d];
         env.cfg.dests[d].window = 128;
         env.cfg.dests[d].quota = 64;
         set_rto(d, 50, 200);
@@ -723,7 +723,7 @@
 
     task set_weights(int weights[8]);
       for (int d = 0; d < 8; d++) begin
-        env.cfg.dests[d].inv_weight = 1024 / weights[d];
+        env.cfg.dests[d].weight = weights[d];
         env.regs.config_dest(d);
       end
     endtask
@@ -738,7 +738,7 @@
       for (int d = 0; d < 8; d++) begin
         env.cfg.dests[d].enable = 1;
         env.cfg.dests[d].port = 0;
-        env.cfg.dests[d].inv_weight = 1024 / w1[d];
+        env.cfg.dests[d].weight = w1[d];
         for (int k = 0; k < 2; k++) begin
           int s = (d % 4) * 16 + (d / 4) * 2 + k;
           used.push_back(s);

@@ -379,7 +379,7 @@ package ctrl_env_pkg;
         return BRU_REFUSE_DEST_BUSY;
       end
       if (rto_min == 0 || rto_min > rto_max) return BRU_REFUSE_TIMEOUT_RANGE;
-      if ((words[11] & BRU_DEST_WEIGHT_INV_WEIGHT_MASK) == 0 ||
+      if ((words[11] & BRU_DEST_WEIGHT_WEIGHT_MASK) == 0 ||
           (words[6] & BRU_DEST_STANDBY_MAC_HI_RETX_RATE_MASK) == 0) begin
         return BRU_REFUSE_ZERO_WEIGHT;
       end
@@ -789,7 +789,7 @@ package ctrl_env_pkg;
       words[8]  = {1'b0, vif.dest_quota, 3'b000, vif.dest_window_limit};
       words[9]  = vif.dest_start_seq;
       words[10] = {vif.dest_rto_max, vif.dest_rto_min};
-      words[11] = {vif.dest_loss_dead, vif.dest_loss_backoff, vif.dest_inv_weight};
+      words[11] = {vif.dest_loss_dead, vif.dest_loss_backoff, 8'h0, vif.dest_weight};
       words[12] = {vif.dest_intake_burst, vif.dest_intake_rate};
       row.index = vif.dest_index;
       row.port  = vif.dest_port;

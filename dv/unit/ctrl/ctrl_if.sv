@@ -59,7 +59,7 @@ interface ctrl_if (
   logic [  31:0] dest_standby_ip;
   logic [  47:0] dest_standby_mac;
   logic          dest_standby_valid;
-  logic [  15:0] dest_inv_weight;
+  logic [   7:0] dest_weight;
   logic [  14:0] dest_quota;
   logic [  13:0] dest_region_base;
   logic [   3:0] dest_region_log2;
@@ -210,7 +210,7 @@ module ctrl_dut #(
       .cfg_dest_standby_ip      (bus.dest_standby_ip),
       .cfg_dest_standby_mac     (bus.dest_standby_mac),
       .cfg_dest_standby_valid   (bus.dest_standby_valid),
-      .cfg_dest_inv_weight      (bus.dest_inv_weight),
+      .cfg_dest_weight          (bus.dest_weight),
       .cfg_dest_quota           (bus.dest_quota),
       .cfg_dest_region_base     (bus.dest_region_base),
       .cfg_dest_region_log2     (bus.dest_region_log2),

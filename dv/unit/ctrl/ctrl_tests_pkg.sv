@@ -111,7 +111,7 @@ package ctrl_tests_pkg;
     // A destination row with random addresses and the given checked fields.
     // The session epoch differs from the current one, so enabling never hits EPOCH_REUSED.
     task write_dest(int dest, bit enable, int port, int base, int log2, int limit, int rto_min,
-                    int rto_max, int inv_weight);
+                    int rto_max, int weight);
       bit [7:0] epoch = env.model.dest_epoch[dest] + 8'($urandom_range(255, 1));
       env.write_check(dest_address(dest, 0), {
                       8'h0,
@@ -131,7 +131,7 @@ package ctrl_tests_pkg;
       env.write_check(dest_address(dest, 8), {1'b0, 15'($urandom), 3'b000, 13'(limit)});
       env.write_check(dest_address(dest, 9), $urandom);
       env.write_check(dest_address(dest, 10), {16'(rto_max), 16'(rto_min)});
-      env.write_check(dest_address(dest, 11), {16'($urandom), 16'(inv_weight)});
+      env.write_check(dest_address(dest, 11), {16'($urandom), 8'h0, 8'(weight)});
       env.write_check(dest_address(dest, 12), $urandom);
     endtask
 
@@ -241,11 +241,11 @@ package ctrl_tests_pkg;
       commit_and_check(BRU_COMMIT_KIND_PORT, 5, "port index range");
       commit_and_check(BRU_COMMIT_KIND_GLOBAL, 1, "commit of kind zero");
       // An enabled destination on port 1 keeps the port from being disabled.
-      write_dest(1, 1, 1, 512, 9, 100, 10, 20, 256);
+      write_dest(1, 1, 1, 512, 9, 100, 10, 20, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 1, "destination on port 1");
       write_port(1, 0);
       commit_and_check(BRU_COMMIT_KIND_PORT, 1, "port in use");
-      write_dest(1, 0, 1, 512, 9, 100, 10, 20, 256);
+      write_dest(1, 0, 1, 512, 9, 100, 10, 20, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 1, "destination disabled");
       commit_and_check(BRU_COMMIT_KIND_PORT, 1, "port now free");
       write_port(1, 1);
@@ -289,27 +289,27 @@ package ctrl_tests_pkg;
     task test_dest_commits();
       int last = env.model.num_dests - 1;
       int fse = env.model.frame_state_entries;
-      write_dest(2, 1, 0, 0, 9, 512, 200, 10000, 256);
+      write_dest(2, 1, 0, 0, 9, 512, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 2, "destination accepted");
-      write_dest(3, 1, 0, 64, 6, 0, 200, 10000, 256);
+      write_dest(3, 1, 0, 64, 6, 0, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 3, "window limit zero");
-      write_dest(3, 1, 0, 64, 6, 65, 200, 10000, 256);
+      write_dest(3, 1, 0, 64, 6, 65, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 3, "window above region");
-      write_dest(3, 1, 0, 0, 5, 1, 200, 10000, 256);
+      write_dest(3, 1, 0, 0, 5, 1, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 3, "region too small");
-      write_dest(3, 1, 0, 0, 13, 1, 200, 10000, 256);
+      write_dest(3, 1, 0, 0, 13, 1, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 3, "region too large");
-      write_dest(3, 1, 0, 96, 6, 1, 200, 10000, 256);
+      write_dest(3, 1, 0, 96, 6, 1, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 3, "region misaligned");
-      write_dest(3, 1, 0, fse, 6, 1, 200, 10000, 256);
+      write_dest(3, 1, 0, fse, 6, 1, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 3, "region past the frame state");
-      write_dest(3, 1, 0, fse - 512, 10, 1, 200, 10000, 256);
+      write_dest(3, 1, 0, fse - 512, 10, 1, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 3, "region end past the frame state");
-      write_dest(3, 1, 0, fse - 1024, 10, 1024, 200, 10000, 256);
+      write_dest(3, 1, 0, fse - 1024, 10, 1024, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 3, "region at the end");
-      write_dest(4, 1, 0, 128, 6, 64, 0, 10000, 256);
+      write_dest(4, 1, 0, 128, 6, 64, 0, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 4, "timeout zero");
-      write_dest(4, 1, 0, 128, 6, 64, 300, 299, 256);
+      write_dest(4, 1, 0, 128, 6, 64, 300, 299, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 4, "timeout inverted");
       write_dest(4, 1, 0, 128, 6, 64, 300, 300, 0);
       commit_and_check(BRU_COMMIT_KIND_DEST, 4, "zero weight");
@@ -323,17 +323,17 @@ package ctrl_tests_pkg;
       commit_and_check(BRU_COMMIT_KIND_DEST, 63, "destination index range");
       // Busy destination: region changes need DISABLED, enabling needs not DRAINING.
       set_state(2, BRU_DEST_STATE_ACTIVE);
-      write_dest(2, 1, 0, 512, 9, 512, 200, 10000, 256);
+      write_dest(2, 1, 0, 512, 9, 512, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 2, "region change while active");
-      write_dest(2, 1, 0, 0, 9, 100, 200, 10000, 256);
+      write_dest(2, 1, 0, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 2, "same region while active");
       set_state(2, BRU_DEST_STATE_DRAINING);
-      write_dest(2, 1, 0, 0, 9, 100, 200, 10000, 256);
+      write_dest(2, 1, 0, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 2, "enable while draining");
-      write_dest(2, 0, 0, 0, 9, 100, 200, 10000, 256);
+      write_dest(2, 0, 0, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 2, "disable while draining");
       set_state(2, BRU_DEST_STATE_DISABLED);
-      write_dest(2, 1, 2, 1024, 8, 256, 1, 65535, 65535);
+      write_dest(2, 1, 2, 1024, 8, 256, 1, 65535, 255);
       commit_and_check(BRU_COMMIT_KIND_DEST, 2, "region change while disabled");
       write_dest(last, 1, 0, 0, 12, 4096, 1, 1, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, last, "last destination");
@@ -367,7 +367,7 @@ package ctrl_tests_pkg;
           int limit = pick($urandom_range(size, 1), $urandom_range(8191), 5);
           int rto_min = pick($urandom_range(1000, 1), 0, 5);
           int rto_max = pick($urandom_range(65535, 1000), $urandom_range(rto_min), 5);
-          int weight = pick($urandom_range(65535, 1), 0, 5);
+          int weight = pick($urandom_range(255, 1), 0, 5);
           int port = $urandom_range(3);
           if (fse / size < 1) base = 0;
           if (dest < dests) begin
@@ -393,11 +393,11 @@ package ctrl_tests_pkg;
         write_port(port, 1);
         commit_and_check(BRU_COMMIT_KIND_PORT, port, "ports on");
       end
-      write_dest(5, 1, 1, 0, 9, 100, 200, 10000, 256);
+      write_dest(5, 1, 1, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 5, "destination on port 1");
       // Port 3 has no enabled destination, so only the pending move holds it.
       set_busy(5, 1);
-      write_dest(5, 1, 3, 0, 9, 100, 200, 10000, 256);
+      write_dest(5, 1, 3, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 5, "port change deferred");
       env.read_check(dest_address(5, 13));
       if (env.vif.port_pending[5] !== 1'b1) env.error("port change not shown as pending");
@@ -415,15 +415,15 @@ package ctrl_tests_pkg;
       write_port(1, 1);
       commit_and_check(BRU_COMMIT_KIND_PORT, 1, "port 1 on");
       set_busy(5, 1);
-      write_dest(5, 1, 1, 0, 9, 100, 200, 10000, 256);
+      write_dest(5, 1, 1, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 5, "second deferral");
-      write_dest(5, 1, 3, 0, 9, 100, 200, 10000, 256);
+      write_dest(5, 1, 3, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 5, "change back");
       set_busy(5, 0);
       env.check_rows("no move after the change back");
       env.read_check(dest_address(5, 13));
       // A port change of a destination with nothing outstanding applies at once.
-      write_dest(5, 1, 0, 0, 9, 100, 200, 10000, 256);
+      write_dest(5, 1, 0, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, 5, "immediate port change");
     endtask
 
@@ -440,7 +440,7 @@ package ctrl_tests_pkg;
 
     task test_failover();
       int dest = 6;
-      write_dest(dest, 1, 0, 1024, 9, 100, 200, 10000, 256);
+      write_dest(dest, 1, 0, 1024, 9, 100, 200, 10000, 1);
       env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "destination with standby");
       // A shadow edit of the standby that was never committed does not take part.
@@ -486,7 +486,7 @@ package ctrl_tests_pkg;
     task test_restart();
       int dest = 4;
       bit [31:0] ctrl;
-      write_dest(dest, 1, 0, 2048, 9, 100, 200, 10000, 256);
+      write_dest(dest, 1, 0, 2048, 9, 100, 200, 10000, 1);
       env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "restart: session start");
       set_state(dest, BRU_DEST_STATE_ACTIVE);
@@ -530,7 +530,7 @@ package ctrl_tests_pkg;
     task test_swap_in_commit();
       int dest = 7;
       int steps[2] = '{9, 11};
-      write_dest(dest, 1, 1, 3072, 9, 100, 200, 10000, 256);
+      write_dest(dest, 1, 1, 3072, 9, 100, 200, 10000, 1);
       set_state(dest, BRU_DEST_STATE_DISABLED);
       env.write_check(dest_address(dest, 0), env.model.shadow_dest(dest, 0) | 32'h2);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "swap in commit: session");
@@ -563,7 +563,7 @@ package ctrl_tests_pkg;
     task test_swap_priority();
       int dest = 9 % env.model.num_dests;
       bit done = 0;
-      write_dest(dest, 1, 2, 0, 9, 100, 200, 10000, 256);
+      write_dest(dest, 1, 2, 0, 9, 100, 200, 10000, 1);
       set_state(dest, BRU_DEST_STATE_DISABLED);
       env.write_check(BRU_PORT_BASE + 2 * BRU_PORT_STRIDE, 32'h1);
       env.commit(BRU_COMMIT_KIND_PORT, 2);
@@ -605,7 +605,7 @@ package ctrl_tests_pkg;
       int dests[$] = '{12, 3, 9, 20};
       foreach (dests[k]) begin
         if (dests[k] >= env.model.num_dests) continue;
-        write_dest(dests[k], 1, 0, 512 * k, 9, 100, 200, 10000, 256);
+        write_dest(dests[k], 1, 0, 512 * k, 9, 100, 200, 10000, 1);
         env.write_check(dest_address(dests[k], 0), env.model.shadow_dest(dests[k], 0) | 32'h2);
         commit_and_check(BRU_COMMIT_KIND_DEST, dests[k], "standby for the burst");
       end
@@ -632,7 +632,7 @@ package ctrl_tests_pkg;
     task test_epoch();
       int dest = 11 % env.model.num_dests;
       bit [31:0] ctrl;
-      write_dest(dest, 0, 0, 0, 9, 100, 200, 10000, 256);
+      write_dest(dest, 0, 0, 0, 9, 100, 200, 10000, 1);
       commit_and_check(BRU_COMMIT_KIND_DEST, dest, "epoch row disabled");
       for (int round = 0; round < 4; round++) begin
         bit [7:0] current = 8'($urandom);
@@ -966,7 +966,7 @@ package ctrl_tests_pkg;
       bit got_data = 0;
       write_port(0, 1);
       commit_and_check(BRU_COMMIT_KIND_PORT, 0, "port for the reset test");
-      write_dest(8, 1, 0, 0, 9, 100, 200, 10000, 256);
+      write_dest(8, 1, 0, 0, 9, 100, 200, 10000, 1);
       env.traffic_percent = 40;
       env.traffic_on = 1;
       wait_cycles(300);
@@ -1083,7 +1083,7 @@ package ctrl_tests_pkg;
     // Reads of the row being committed, of other rows and of counters go on while
     // the engine walks the row, and must return the shadow and counts as usual.
     task test_concurrent();
-      write_dest(9, 1, 0, 2048, 9, 100, 200, 10000, 256);
+      write_dest(9, 1, 0, 2048, 9, 100, 200, 10000, 1);
       write_stream(50, 1, 1, 100);
       for (int round = 0; round < 6; round++) begin
         fork
@@ -1112,7 +1112,7 @@ package ctrl_tests_pkg;
     task measure_latency();
       write_stream(60, 0, 0, 100);
       env.commit(BRU_COMMIT_KIND_STREAM, 60);
-      write_dest(10, 0, 0, 0, 9, 100, 200, 10000, 256);
+      write_dest(10, 0, 0, 0, 9, 100, 200, 10000, 1);
       env.commit(BRU_COMMIT_KIND_DEST, 10);
       env.check_rows("latency");
     endtask

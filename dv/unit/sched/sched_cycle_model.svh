@@ -6,18 +6,19 @@
     int dest;
     bit enable;
     int port;
-    int inv_weight;
+    int weight;
     int rate;
     int burst;
   } row_t;
 
   bit cfg_enable[NUM_DESTS];
   int cfg_port[NUM_DESTS];
-  int cfg_inv[NUM_DESTS];
+  int cfg_weight[NUM_DESTS];
   int cfg_rate[NUM_DESTS];
   int cfg_burst[NUM_DESTS];
   row_t row_requests[$];
   bit rate_25g = 1'b1;
+  int retx_share = 26;
 
   // WANTED INPUT LEVELS AND KNOBS
   bit want_ready[NUM_DESTS];
@@ -37,7 +38,24 @@
   int unsigned p_toggle = 0;  // per 1,000 cycles per toggling destination
   int unsigned p_mixed = 0;  // percent of cuts with a random length
   int fixed_length = -1;  // every cut this payload length when not negative
+  bit in_order_cuts = 1'b0;  // cut results in grant order, as one splicer gives them
   dest_streams streams[NUM_DESTS];
+
+  // RETRANSMISSION POPS
+  // The gate is open for every destination unless a test drives it from the scheduler.
+  logic                 s_pop_valid = 1'b0;
+  logic [          4:0] s_pop_dest = '0;
+  logic [         13:0] s_pop_length = '0;
+  logic [          3:0] s_pop_retries = '0;
+  int                   pop_retries_value[NUM_DESTS];  // retry count of the next pop
+  int                   due_frames[NUM_DESTS];  // frames waiting for the gate alone
+  int                   due_since[NUM_DESTS];
+  int                   due_waits[$];  // cycles each due frame waited for its pop
+  logic [NUM_DESTS-1:0] pop_gate;
+  bit                   use_pop_gate = 1'b0;
+  bit                   single_pop = 1'b0;  // at most one pop per cycle
+  bit                   popped = 1'b0;
+  int                   pops[NUM_DESTS];
 
   // GRANT RECORD
   typedef struct {
@@ -67,7 +85,15 @@
     int length;
   } retx_t;
 
+  typedef struct {
+    int dest;
+    int wire_bytes;
+    int phase;
+    int cycle;
+  } commit_t;
+
   grant_t      grants                [        $];
+  commit_t     commits               [        $];
   cut_t        outstanding           [        $];
   queued_t     new_queue             [        $];
   retx_t       retx_queue            [        $];
@@ -99,10 +125,11 @@
     foreach (cfg_enable[dest]) begin
       cfg_enable[dest] = 1'b0;
       cfg_port[dest] = 0;
-      cfg_inv[dest] = 256;
+      cfg_weight[dest] = 1;
       cfg_rate[dest] = 3125;
       cfg_burst[dest] = 16384;
       in_flight[dest] = 1'b0;
+      due_frames[dest] = 0;
     end
     outstanding.delete();
     new_queue.delete();
@@ -153,17 +180,6 @@
   } retx_event_t;
   retx_event_t retx_log[$];
 
-  // RETRANSMISSION POPS
-  // The gate is open for every destination unless a test drives it from the scheduler.
-  logic                 s_pop_valid = 1'b0;
-  logic [          4:0] s_pop_dest = '0;
-  logic [         13:0] s_pop_length = '0;
-  logic [NUM_DESTS-1:0] pop_gate;
-  bit                   use_pop_gate = 1'b0;
-  bit                   single_pop = 1'b0;  // at most one pop per cycle
-  bit                   popped = 1'b0;
-  int                   pops[NUM_DESTS];
-
   always @(posedge clk) begin
     cycle++;
 
@@ -204,6 +220,7 @@
           cfg_dest_index <= row.dest;
           cfg_dest_enable <= row.enable;
           cfg_dest_port <= row.port;
+          cfg_dest_weight <= row.weight;
           cfg_dest_intake_rate <= row.rate;
           cfg_dest_intake_burst <= row.burst;
         end
@@ -279,7 +296,7 @@
         automatic int dest = cfg_dest_index;
         cfg_enable[dest] = cfg_dest_enable;
         cfg_port[dest] = cfg_dest_port;
-        cfg_inv[dest] = cfg_dest_inv_weight;
+        cfg_weight[dest] = cfg_dest_weight;
         cfg_rate[dest] = cfg_dest_intake_rate;
         cfg_burst[dest] = cfg_dest_intake_burst;
       end
@@ -288,7 +305,8 @@
       begin
         automatic int pick = -1;
         foreach (outstanding[index]) begin
-          if (outstanding[index].due <= cycle && pick < 0) pick = index;
+          if (outstanding[index].due <= cycle && pick < 0 && (!in_order_cuts || index == 0))
+            pick = index;
         end
         if (pick >= 0) begin
           automatic int index = outstanding[pick].grant;
@@ -314,6 +332,7 @@
           grants[index].ok = ok;
           if (ok) begin
             automatic queued_t frame;
+            commits.push_back('{dest, length + OVERHEAD, phase, cycle});
             grants[index].wire_bytes = length + OVERHEAD;
             frames_ok[dest]++;
             model_words += RESERVE_WORDS - 1 - payload_words(length);
@@ -334,19 +353,29 @@
       // RETRANSMISSIONS WAITING IN THE BUILDER
       // A retransmission is popped only while its destination's pop gate is open, and the
       // pop is reported on s_pop_* for a scheduler that charges it.
+      // Due frames pop as soon as the gate allows, without the random draw and past the
+      // usual queue limit, so their waits measure the gate alone.
       s_pop_valid <= 1'b0;
       foreach (retx_source[dest]) begin
-        if (retx_source[dest] && (!use_pop_gate || pop_gate[dest]) && !(single_pop && popped) &&
-            retx_queue.size() < 4 && $urandom_range(9999) < p_retx) begin
+        automatic bit due = due_frames[dest] > 0;
+        if ((due || (retx_source[dest] && retx_queue.size() < 4 &&
+                     $urandom_range(9999) < p_retx)) &&
+            (!use_pop_gate || pop_gate[dest]) && !(single_pop && popped)) begin
           automatic retx_t frame;
           frame.dest   = dest;
           frame.length = streams[dest].next_length();
           retx_queue.push_back(frame);
-          s_pop_valid  <= 1'b1;
-          s_pop_dest   <= dest;
-          s_pop_length <= frame.length;
+          s_pop_valid   <= 1'b1;
+          s_pop_dest    <= dest;
+          s_pop_length  <= frame.length;
+          s_pop_retries <= pop_retries_value[dest];
           popped = 1'b1;
           pops[dest]++;
+          if (due) begin
+            due_waits.push_back(cycle - due_since[dest]);
+            due_frames[dest]--;
+            due_since[dest] = cycle;
+          end
         end
       end
       popped = 1'b0;
@@ -383,7 +412,7 @@
         cfg_dest_index <= row.dest;
         cfg_dest_enable <= row.enable;
         cfg_dest_port <= row.port;
-        cfg_dest_inv_weight <= row.inv_weight;
+        cfg_dest_weight <= row.weight;
         cfg_dest_intake_rate <= row.rate;
         cfg_dest_intake_burst <= row.burst;
       end else begin
@@ -413,17 +442,18 @@
       if (s_tick) ticks++;
       m_cut_ready <= $urandom_range(99) < p_cut_ready;
       cfg_port_rate_25g <= rate_25g;
+      cfg_port_retx_share <= retx_share;
     end
     m_cut_ready_last = m_cut_ready;
   end
 
   // SCENARIO HELPERS
-  task automatic write_row(int dest, bit enable, int port, int inv_weight, int rate, int burst);
+  task automatic write_row(int dest, bit enable, int port, int weight, int rate, int burst);
     row_t row;
     row.dest = dest;
     row.enable = enable;
     row.port = port;
-    row.inv_weight = inv_weight;
+    row.weight = weight;
     row.rate = rate;
     row.burst = burst;
     row_requests.push_back(row);
@@ -448,8 +478,9 @@
       toggle[dest] = 1'b0;
       retx_source[dest] = 1'b0;
       mixed_lengths[dest] = 1'b0;
+      pop_retries_value[dest] = 1;
       if (cfg_enable[dest])
-        write_row(dest, 1'b0, cfg_port[dest], cfg_inv[dest], cfg_rate[dest], cfg_burst[dest]);
+        write_row(dest, 1'b0, cfg_port[dest], cfg_weight[dest], cfg_rate[dest], cfg_burst[dest]);
     end
     p_retx = 0;
     wait_rows();

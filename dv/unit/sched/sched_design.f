@@ -2,10 +2,9 @@ rtl/lib/bru_fifo.v
 rtl/lib/bru_ram_1r1w.v
 rtl/lib/bru_rr_arbiter.v
 rtl/lib/bru_dest_count.v
-rtl/sched/bru_egress_sched_tags.v
-rtl/sched/bru_egress_sched_search.v
-rtl/sched/bru_egress_sched_charge.v
-rtl/sched/bru_egress_sched_vtime.v
+rtl/sched/bru_egress_sched_history.v
+rtl/sched/bru_egress_sched_sweep.v
+rtl/sched/bru_egress_sched_share.v
 rtl/sched/bru_egress_sched_intake.v
 rtl/sched/bru_egress_sched_pace.v
 rtl/sched/bru_egress_sched.v

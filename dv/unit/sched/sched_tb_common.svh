@@ -24,7 +24,8 @@
   logic [             4:0] cfg_dest_index;
   logic                    cfg_dest_enable;
   logic [             1:0] cfg_dest_port;
-  logic [            15:0] cfg_dest_inv_weight;
+  logic [             7:0] cfg_port_retx_share;
+  logic [             7:0] cfg_dest_weight;
   logic [            15:0] cfg_dest_intake_rate;
   logic [            15:0] cfg_dest_intake_burst;
   logic [            15:0] cfg_dest_retx_rate;
@@ -74,11 +75,12 @@
       .clk                  (clk),
       .rst                  (rst),
       .cfg_port_rate_25g    (cfg_port_rate_25g),
+      .cfg_port_retx_share  (cfg_port_retx_share),
       .cfg_dest_we          (cfg_dest_we),
       .cfg_dest_index       (cfg_dest_index),
       .cfg_dest_enable      (cfg_dest_enable),
       .cfg_dest_port        (cfg_dest_port),
-      .cfg_dest_inv_weight  (cfg_dest_inv_weight),
+      .cfg_dest_weight      (cfg_dest_weight),
       .cfg_dest_intake_burst(cfg_dest_intake_burst),
       .cfg_dest_retx_rate   (cfg_dest_retx_rate),
       .s_dest_intake_rate   (s_dest_intake_rate),
@@ -97,11 +99,11 @@
       .s_queue_credit_valid (s_queue_credit_valid),
       .s_queue_credit_words (s_queue_credit_words),
       .s_retx_sent_valid    (s_retx_sent_valid),
-      .s_retx_sent_dest     (s_retx_sent_dest),
       .s_retx_sent_length   (s_retx_sent_length),
       .s_pop_valid          (s_pop_valid),
       .s_pop_dest           (s_pop_dest),
       .s_pop_length         (s_pop_length),
+      .s_pop_retries        (s_pop_retries),
       .s_tick               (s_tick),
       .s_refill_valid       (s_refill_valid),
       .s_refill_dest        (s_refill_dest),
@@ -120,9 +122,13 @@
 
   // WEIGHTED TRAFFIC
   // The eight destinations of a phase are backlogged with unequal weights until they have
-  // taken target_frames frames between them, and then the traffic drains.
+  // taken target_frames frames between them, and then the traffic drains. Cuts are refused
+  // at weighted_refuse per mille.
+  int unsigned weighted_refuse = 20;
+  int weighted_stop_cycle = 0;
+  int weighted_latency_high = 60;  // the cycle in which the destinations stopped being ready
   task automatic weighted_traffic(int which, string name, bit fast, int dests[8],
-                                  int inv_weights[8], int target_frames, output int counted);
+                                  int weights[8], int target_frames, output int counted);
     int counted_start = 0;
     int waited = 0;
     phase = which + 1;
@@ -130,17 +136,17 @@
     rate_25g = fast;
     p_cut_ready = 70;
     latency_low = 8;
-    latency_high = 60;
-    p_refuse = 20;
+    latency_high = weighted_latency_high;
+    p_refuse = weighted_refuse;
     p_stall = 0;
     for (int index = 0; index < 8; index++) begin
       int dest = dests[index];
       streams[dest] = new();
       set_inputs(dest, 1'b1);
-      write_row(dest, 1'b1, PORT, inv_weights[index], FULL_INTAKE, FULL_INTAKE);
+      write_row(dest, 1'b1, PORT, weights[index], FULL_INTAKE, FULL_INTAKE);
     end
     // Ready destinations elsewhere or disabled must never be granted.
-    write_row(3, 1'b1, OTHER_PORT, 4096, FULL_INTAKE, FULL_INTAKE);
+    write_row(3, 1'b1, OTHER_PORT, 16, FULL_INTAKE, FULL_INTAKE);
     set_inputs(3, 1'b1);
     set_inputs(4, 1'b1);
     wait_rows();
@@ -152,6 +158,7 @@
       foreach (dests[index]) counted += frames_ok[dests[index]];
     end
     if (waited >= 4_000_000) fail($sformatf("%s: phase did not finish", name));
+    weighted_stop_cycle = cycle;
     quiet_all();
     drain(100_000);
   endtask
@@ -172,6 +179,7 @@
     quiet_all();
     cfg_dest_we = 1'b0;
     cfg_port_rate_25g = 1'b1;
+    cfg_port_retx_share = 8'd26;
     m_cut_ready = 1'b0;
     s_cut_done_valid = 1'b0;
     s_queue_credit_valid = 1'b0;
