@@ -164,6 +164,8 @@ module bru_egress_sched (
   reg [NUM_DESTS*RATE_W-1:0] rate_reg;  // effective intake rates
   reg [SHARE_W-1:0] share_reg;
   reg start_valid_reg;
+  reg write_valid_reg;
+  reg write_settle_reg;  // the written row's fill and depth are not in yet
   reg [DEST_INDEX_W-1:0] start_dest_reg;
   reg [DEPTH_W-1:0] start_depth_reg;
 
@@ -208,9 +210,13 @@ module bru_egress_sched (
   // cycle after the row lands, the retransmit bucket to the depth of the row's weight.
   always @(posedge clk) begin
     if (rst) begin
-      start_valid_reg <= 1'b0;
+      start_valid_reg  <= 1'b0;
+      write_valid_reg  <= 1'b0;
+      write_settle_reg <= 1'b0;
     end else begin
-      start_valid_reg <= row_write && cfg_dest_enable && !enable_reg[row_dest];
+      start_valid_reg  <= row_write && cfg_dest_enable && !enable_reg[row_dest];
+      write_valid_reg  <= row_write;
+      write_settle_reg <= write_valid_reg;
     end
   end
 
@@ -572,6 +578,8 @@ module bru_egress_sched (
       .rst         (rst),
       .s_rate_25g  (cfg_port_rate_25g),
       .s_share     (share_reg),
+      .s_write_valid(write_valid_reg),
+      .s_write_dest(start_dest_reg),
       .s_enabled   (enable_reg & own_port),
       .s_weight    (weight_reg),
       .m_weight_sum(enabled_weights),
@@ -603,6 +611,7 @@ module bru_egress_sched (
       .s_part_fill        (part_fill),
       .s_part_depth       (part_depth),
       .s_port_fill        (port_fill),
+      .s_part_hold        (row_write || write_valid_reg || write_settle_reg),
       .s_start_valid      (start_valid_reg),
       .s_start_dest       (start_dest_reg),
       .s_start_depth      (start_depth_reg),

@@ -21,6 +21,7 @@ module bru_egress_sched_intake #(
     input  wire [ NUM_DESTS*FILL_W-1:0] s_part_fill,
     input  wire [NUM_DESTS*DEPTH_W-1:0] s_part_depth,
     input  wire [      PORT_FILL_W-1:0] s_port_fill,
+    input  wire                         s_part_hold,
     input  wire                         s_start_valid,
     input  wire [     DEST_INDEX_W-1:0] s_start_dest,
     input  wire [          DEPTH_W-1:0] s_start_depth,
@@ -58,13 +59,14 @@ module bru_egress_sched_intake #(
   // CHARGE AND FILL ORDER
   // The byte buckets take one change per cycle. A pop is a pulse and always goes first,
   // the tick waits behind it, and a cut charge waits behind both. The part buckets take a
-  // pop's charge one cycle later, and their tick waits behind that. Pops of one port are
-  // far apart, so a tick waits a few cycles at most.
+  // pop's charge one cycle later, and their tick waits behind that and while a row write
+  // is still on its way to the fills. Pops of one port are far apart, so a tick waits a few
+  // cycles at most.
   reg  tick_wait_reg;
   reg  part_tick_wait_reg;
 
   wire tick_go = tick_wait_reg && !s_pop_valid;
-  wire part_tick_go = part_tick_wait_reg && !s_part_charge_valid;
+  wire part_tick_go = part_tick_wait_reg && !s_part_charge_valid && !s_part_hold;
 
   always @(posedge clk) begin
     if (rst) begin

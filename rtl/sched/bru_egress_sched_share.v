@@ -13,6 +13,8 @@ module bru_egress_sched_share #(
     input  wire                          rst,
     input  wire                          s_rate_25g,
     input  wire [           SHARE_W-1:0] s_share,
+    input  wire                          s_write_valid,
+    input  wire [      DEST_INDEX_W-1:0] s_write_dest,
     input  wire [         NUM_DESTS-1:0] s_enabled,
     input  wire [NUM_DESTS*WEIGHT_W-1:0] s_weight,
     output wire [WEIGHT_W+DEST_INDEX_W-1:0] m_weight_sum,
@@ -85,7 +87,9 @@ module bru_egress_sched_share #(
   end
 
   // ENGINE
-  // One destination per cycle: the products in one stage and the write in the next.
+  // One destination per cycle: the products in one stage and the write in the next. A
+  // destination whose row was just written goes first, so a session start finds its new
+  // fill and depth within a few cycles; the others are refreshed in turn.
   reg [DEST_INDEX_W-1:0] index_reg;
   reg product_valid_reg;
   reg [DEST_INDEX_W-1:0] product_dest_reg;
@@ -94,7 +98,8 @@ module bru_egress_sched_share #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [DEPTH_W-1:0] depth_product_reg;
 
-  wire [WEIGHT_W-1:0] weight = s_weight[index_reg*WEIGHT_W+:WEIGHT_W];
+  wire [DEST_INDEX_W-1:0] engine_dest = s_write_valid ? s_write_dest : index_reg;
+  wire [WEIGHT_W-1:0] weight = s_weight[engine_dest*WEIGHT_W+:WEIGHT_W];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -107,7 +112,7 @@ module bru_egress_sched_share #(
   end
 
   always @(posedge clk) begin
-    product_dest_reg  <= index_reg;
+    product_dest_reg  <= engine_dest;
     share_product_reg <= port_share_reg * weight;
     depth_product_reg <= FRAME_BYTES * weight;
   end
