@@ -659,22 +659,37 @@ length. A refused cut leaves no entry, and a retransmission makes none. An
 entry leaves when the 64th frame after it enters. Shares are taken over the
 backlogged destinations, which are those that want a cut (eligible apart from
 intake credit and the cut in flight) and those with a cut in flight. With
-``B`` a destination's bytes in the history, ``H`` the bytes of the whole
-history, ``f`` its next frame, ``w`` its weight and ``W`` the weight sum of the
-backlogged destinations, the excess is::
+``B`` a destination's bytes in the history, ``H`` the bytes of the history and
+of the cuts in flight, ``f`` its next frame, ``w`` its weight and ``W`` the
+weight sum of the backlogged destinations, the excess is::
 
-    E = (B + f) * W - (H + f) * w
+    E = (B + f) * W - (max(H, S) + f) * w
 
 This is the byte excess over the share times ``W``, which is common to every
-destination, so the order needs no divide. The next frame is taken as the
-destination's last frame on the port (a maximum frame before its first). The
-smallest excess wins, and a tie goes to the lowest destination number. Weights
-are integers from 1 to 255, and control refuses a zero weight. A weight commit
-or a change of the backlogged set applies to the whole history at the next
-decision.
+destination, so the order needs no divide. The smallest excess wins, and a tie
+goes to the lowest destination number. Weights are integers from 1 to 255, and
+control refuses a zero weight. A weight commit or a change of the backlogged
+set applies to the whole history at the next decision.
 
-Retransmitted bytes no longer count against a destination, as they did in
-the WF2Q+ tags. The history holds only the frames the scheduler grants, and
+Three terms go beyond the history itself:
+
+- A cut in flight counts in ``H`` at its destination's last frame length from
+  the grant to its cut result. Grants of small frames come faster than cut
+  results, and without it each decision would miss the frames granted just
+  before it.
+- ``S`` is what the port has sent since the destination's last frame. A light
+  destination holds less than a frame of share in 63 frames (at weights 255:1
+  its share is a quarter of a frame), so on the history alone its excess never
+  becomes the least and it is never granted. ``S`` takes over once it is longer
+  than the history, so the excess of a waiting destination falls by ``w`` for
+  every byte the port sends. It saturates at 2^27 bytes, which covers a
+  maximum frame times the largest weight sum.
+- The next frame is the destination's last frame on the port. Before its
+  first frame it is the port's last frame (a maximum frame after reset), so a
+  destination that starts late is not held back by a maximum-frame estimate.
+
+Retransmitted bytes no longer count against a destination, as they did in the
+WF2Q+ tags. The history holds only the frames the scheduler grants, and
 retransmissions are paced by their own share.
 
 A destination is eligible when one of its streams is frame-ready, its window
@@ -696,29 +711,42 @@ Decision pipeline
 
 The history is a ring of 64 entries in flops, one of them always free. A cut
 result writes its entry and, once 63 are held, reads the oldest one in the same
-cycle, so the destination sums and ``H`` take the entering and the leaving
-frame in one update. The sums are 20 bits (64 maximum frames), and the weight
-sums are 13 bits (32 weights of up to 255), each an adder tree over two stages.
+cycle, so the destination sums and the history total take the entering and the
+leaving frame in one update. The sums are 20 bits (64 maximum frames and the
+cuts in flight). A 32-bit run total counts every frame of the port and wraps,
+and each destination keeps its value after its last frame, so ``S`` is one
+subtraction. The weight sums are 13 bits (32 weights of up to 255), each an
+adder tree over two stages.
 
 A decision is a sweep over the port's destinations in eight lanes of four, one
-destination per lane per cycle. ``H`` and ``W`` are taken when the sweep
-starts. In each lane one stage forms ``B + f`` and ``H + f``, the next
-multiplies them by ``W`` and by ``w`` (20 x 13 and 20 x 8 bits, each product
-in a stage of its own), a third subtracts, and a fourth keeps the lane's
-smallest excess. A tree of three compare stages then picks among the lanes.
-The products drop their two low bits, so the subtraction and the compares are
-32 bits wide, and an excess moves by less than four units of ``1/W`` byte. A
-sweep takes 10 cycles, and sweeps follow each other without a gap.
+destination per lane per cycle. The sweep takes ``H``, the run total and ``W``
+in its first round and carries them with its destinations. Each lane has one
+stage per step: read the destination, form ``B + f`` and ``S``, take the
+larger of ``S`` and ``H``, add ``f``, multiply the two sums by ``W`` and by
+``w`` (20 x 13 and 28 x 8 bits, each product in a stage of its own),
+subtract, and keep the lane's smallest excess. A tree of three compare stages
+then picks among the lanes. The products drop their two low bits and the
+second saturates at 31 bits, so the subtraction and the compares are 32 bits
+wide and an excess moves by less than four units of ``1/W`` byte. A sweep
+takes 13 cycles, and sweeps follow each other every four cycles.
 
 The last result is held for the grant until the next sweep replaces it. A
-grant uses it up, and a history update aborts the running sweep and drops the
-held result, so a decision never mixes the sums from before and after a
-frame. The winner is checked against the current eligibility, the port bucket
-and the queue credit when it is granted. A change of the backlogged set, the
-eligible set or a weight reaches the decision within 24 cycles. Grants of one
-port come no faster than one per minimum frame, which is 28 cycles at
-25 Gb/s, and a sweep aborted by the previous frame's cut result still ends in
-time for the next grant.
+grant uses it up. A cut result, and the cut-in-flight amount a cycle after a
+grant, abort the running sweep and drop the held result, so a decision never
+mixes sums from before and after a change. The winner is checked against the
+current eligibility, the port bucket and the queue credit when it is granted.
+A change of the backlogged set, the eligible set or a weight reaches the
+decision within 24 cycles. Grants of one port come no faster than one per
+minimum frame, which is 28 cycles at 25 Gb/s, and a decision takes 14 cycles
+after the grant before it.
+
+The one cut in flight per destination still limits the rule at the smallest
+frames. When a destination's cut takes longer than a frame time, it cannot
+take two frames in a row, and ``make test-sched`` measures a worst 64-frame
+window of 227 wire bytes off the share against a frame of 162 at 64-byte
+payloads with cut results within 20 cycles. The bound is stated for the frames
+of the fairness target, 1,290 and 1,498 wire bytes, where a frame takes 255
+cycles or more at 25 Gb/s.
 
 Buckets
 ~~~~~~~
@@ -729,51 +757,67 @@ cut result settles the difference, and a retransmission may take it one frame
 negative. The port's retransmit share (``RETX_SHARE``) is kept in the builder,
 which takes a retransmission ahead of new frames while that bucket has credit.
 
-Each destination has two buckets, both filled on the microsecond tick and
-both full at session start:
+Each destination has three buckets, all filled on the microsecond tick and
+full at session start:
 
 - the intake bucket, in wire bytes, at the effective intake rate from the
   loss monitor (``s_dest_intake_rate``), up to ``INTAKE.BURST``, charged with
   every cut result and every pop;
-- the retransmit bucket, which holds the destination's part of the port's
-  retransmit share, charged with every pop.
+- the rate bucket, in wire bytes, at ``RETX_RATE``, up to one maximum frame,
+  charged with every pop;
+- the part bucket, which holds the destination's part of the port's
+  retransmit share.
 
 The port's share is divided among the port's enabled destinations by weight.
 With ``S`` the share in bytes per microsecond (``RETX_SHARE / 256`` of the
 port rate) and ``V`` the weight sum of the enabled destinations, a
-destination's part is ``S * w / V``, capped by its ``RETX_RATE``, and its
-depth is one maximum frame of it (``9,038 * w / V``). The level is kept in
-units of ``1/V`` byte, so the fill is ``min(RETX_RATE * V, S * w)``, the depth
-``9,038 * w`` and a pop's charge its wire bytes times ``V``, and nothing is
-divided. When ``V`` changes, every level of the port keeps its value in these
-units, which scales it in bytes by the old sum over the new. One engine steps
-through the destinations one per cycle and works out the fills and depths,
-with each product in a stage of its own, so a weight or enable commit reaches
-the buckets within 40 cycles. The pop's charge is one 14 x 13-bit product, in
-the cycle after the pop.
+destination's part is ``S * w / V`` and its depth one maximum frame of it
+(``9,038 * w / V``). The level is kept in units of ``1/V`` byte, so the fill
+is ``S * w``, the depth ``9,038 * w`` and a pop's charge its wire bytes times
+``V``, and nothing is divided. When ``V`` changes, every part of the port
+keeps its level in these units, which scales it in bytes by the old sum over
+the new. One engine steps through the destinations one per cycle and works
+out the fills and depths, with each product in a stage of its own. A
+destination whose row was just written goes first, and the part ticks wait
+the three cycles until its new values are in, so a session start never meets
+the fill of an old weight. The pop's charge is one 14 x 13-bit product, in the
+cycle after the pop.
+
+Parts alone would be a hard cap. A destination of weight 1 beside one of 255
+would resend at 1.2 bytes per µs at the reset values, and one busy
+destination among 16 enabled ones would get a sixteenth of the share however
+idle the others are. The port therefore keeps a spare bucket as well: the
+whole share, up to one maximum frame, less every pop of the port. While it is
+full the share is going unused, and an expired frame whose part is spent may
+pop from it. Such a pop is not charged to the part, and every pop, however it
+was allowed, is charged to the spare. Each destination keeps its own part
+whatever the others do, and the share that no destination uses goes to
+whoever pops next.
 
 We divide over the enabled destinations and not over the backlogged ones. A
 destination whose streams have run dry has no weight among the backlogged, so
 its last lost frame would earn no credit and never be resent, and ``base``
 would stay held. Dividing at all keeps one destination from spending the
-credit another's resend needs. A stalled server's expired frames are popped
-at its part of the share, so the builder's share bucket keeps credit for the
-other destinations' resends, which then leave ahead of new frames. At the
-reset values (``RETX_RATE`` 3,125, ``RETX_SHARE`` 26, equal weights) the part
-is the smaller term, so the isolation holds without software setting rates.
-``RETX_RATE`` only lowers a destination's part. Note that the share is then
-the most a port retransmits, so ``RETX_SHARE`` must cover the port's loss.
+credit another's resend needs: a stalled server's expired frames are popped at
+its part and from the spare, so the builder's share bucket keeps credit for
+the other destinations' resends, which then leave ahead of new frames. Note
+that the part follows the weight, not the traffic. A stalled destination of a
+high weight keeps its part in use, and the others then get only their own
+parts.
+
+``RETX_RATE`` caps a destination's pops of every kind, whatever its part. At
+the reset value (3,125, a 25 Gb/s port) it caps nothing.
 
 A session that the tracker takes after a failover or restart fills the intake
 bucket again (``s_refill_*``), two cycles after the pulse. A pop of that
 cycle belongs to the old session and is not charged to the intake bucket.
 
-The intake buckets are 18-bit signed levels and the retransmit buckets 32-bit
-ones, in flops, with one adder each, and each takes one change per cycle. A
-pop goes first because it is a pulse, the tick waits behind it, and a cut
-charge waits behind both in a queue. Pops of one port come no faster than its
-retransmit queue drains, so the tick waits a few cycles at most, and the
-checker asserts that no tick is lost.
+The intake and rate buckets are 18-bit signed levels, the parts 32-bit ones
+and the spare a 26-bit one in 1/256 byte, in flops, with one adder each, and
+each takes one change per cycle. A pop goes first because it is a pulse, the
+tick waits behind it, and a cut charge waits behind both in a queue. Pops of
+one port come no faster than its retransmit queue drains, so the tick waits a
+few cycles at most, and the checker asserts that no tick is lost.
 
 Pop gating
 ~~~~~~~~~~
@@ -782,26 +826,34 @@ The retransmit pump does not wait for a grant. Instead each scheduler drives
 ``m_dest_pop_allow``, the top level ORs the four vectors, and the window
 tracker holds the pops of every destination whose bit is low. The pump skips
 held destinations, so one destination's empty bucket never delays another's
-pops. A destination's bit depends on its own two buckets and nothing else,
-never on a grant, a cut or another destination.
+pops. A destination's bit depends on its own buckets and the port's spare,
+never on a grant, a cut or another destination's buckets.
 
-- The pop of an expired frame goes while the intake bucket is above minus one
-  maximum frame (-9,038) and the retransmit bucket is above minus its depth.
-- A replay pop needs both buckets at zero or above, like a new frame.
+- The pop of an expired frame goes while the intake and rate buckets are above
+  minus one maximum frame (-9,038) and the part is above minus its depth or
+  the spare is full.
+- A replay pop needs the intake and rate buckets at zero or above. It is not
+  gated by the part, and it is not charged to it.
 
 A destination whose intake credit its own grants have spent therefore still
 resends at once, and its new frames, which need the intake bucket at zero or
 above, repay the overdraft. New frames cannot starve behind pops, because due
-frames are bounded by the window and pops by the retransmit bucket. A replay
-is paced to the standby's intake and to the destination's part of the share.
+frames are bounded by the window and pops by the buckets. A replay is paced to
+the standby's intake and ``RETX_RATE``, as it was before the parts, since a
+full window replayed at a part of the share (79 bytes per µs for one of four
+destinations) would take tens of milliseconds. While it runs, the replayed
+frames use the builder's share bucket like any other retransmission.
 
-The retransmit bucket may go only its own depth below zero, not a maximum
-frame. With a full maximum frame a stalled destination's first expiries would
-pop its depth, a maximum frame and one frame more in one burst, about
-12,800 bytes at four equal weights, which takes the builder's share bucket
-(9,038 deep) below zero and holds the other destinations' resends behind new
-frames for about 12 µs at 25 Gb/s. With its own depth the burst is at most two
-depths and one frame.
+The part may go only its own depth below zero, not a maximum frame. With a
+full maximum frame a stalled destination's first expiries would pop its
+depth, a maximum frame and one frame more in one burst, about 12,800 bytes at
+four equal weights, which takes the builder's share bucket (9,038 deep) below
+zero and holds the other destinations' resends behind new frames for about
+12 µs at 25 Gb/s. With its own depth the burst is two depths and one frame,
+plus the pops the tracker has already taken when the gate closes (up to
+four). Those four can take the builder's bucket below zero at the onset of a
+stall, since the pump reads the gate before the scheduler sees its pops, and
+closing that gap needs the tracker to hold a destination from its own pick.
 
 The tracker's pump picks a destination before it reads the frame, so the
 scheduler cannot see whether the next pop is a replay. It keeps a replay flag
@@ -813,12 +865,11 @@ applies the rule of the flag's kind. The first pop after the kind changes is
 therefore gated as the kind before it, for example a replayed frame lost
 again waits for credit at zero when it is popped during the replay.
 
-A pop is registered with its wire length (length plus 98), its charge is
+A pop is registered with its wire length (length plus 98), its part charge is
 multiplied in the next cycle and taken in the one after, and the bit follows
 the charged levels from the fourth cycle after the pop. The bit is low in the
-three cycles between. Pops that slip through while the gate closes (the
-tracker's pipeline holds up to four) overdraw the buckets further, and the
-refill pays them back like any other overdraft.
+three cycles between. Pops that slip through while the gate closes overdraw
+the buckets further, and the fills pay them back like any other overdraft.
 
 Packet builder
 --------------
@@ -1161,13 +1212,15 @@ Budgets
   cycle at full load. A level-2 cascade moves up to about 2,200 nodes, spread
   over the 256 µs before they fall due.
 - Fairness. The sliding-window deficit rule is built for the 64-frame bound
-  on continuously backlogged destinations. ``make test-sched_fairness`` and
-  the top-level fairness test measure it.
+  on continuously backlogged destinations. ``make test-sched`` measures a
+  worst window of 1,115 wire bytes at 3:1:1:1:1:1:1:1 and 1,077 at
+  8:4:2:1:1:1:1:1 against 1,498, and ``make test-sched_fairness`` and the
+  top-level fairness test measure it as well.
 - Timing. At the slow corner a 32-bit add takes 1.1 ns of the 1.875 ns
   period, so a stage holds at most one such add or compare. The 256-bit
   one's-complement sums, the byte rotator and wide priority encoders take two
-  stages. There is no divide. The scheduler multiplies (20 x 13, 20 x 8,
-  16 x 13 and 14 x 13 bits), and a 16 x 16 multiply takes 1.5 ns, so each
+  stages. There is no divide. The scheduler multiplies (20 x 13, 28 x 8,
+  20 x 8 and 14 x 13 bits), and a 16 x 16 multiply takes 1.5 ns, so each
   product has a stage of its own.
 
 Verification

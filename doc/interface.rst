@@ -1151,25 +1151,35 @@ make no entry. When the 64th frame after an entry enters, that entry leaves.
 The history is empty after reset and is cleared by nothing else. For an
 eligible destination ``d`` let
 
-- ``B_d`` be its bytes in the history and ``H`` the bytes of the whole
-  history;
-- ``f_d`` be the wire bytes of its last new frame on the port, 9,038 before
-  its first after reset;
+- ``B_d`` be its bytes in the history;
+- ``H`` be the bytes of the history plus, for every cut of the port in flight
+  (from the cycle after its grant to its cut result), its destination's
+  ``f``;
+- ``S_d`` be the wire bytes of the port's new frames since ``d``'s last new
+  frame on the port (since reset if it has none), modulo 2^32, taken as
+  2^27 - 1 from 2^27 up;
+- ``f_d`` be the wire bytes of its last new frame on the port, or before its
+  first one the port's last new frame, or 9,038 if the port has none since
+  reset;
 - ``w_d`` be its ``WEIGHT.WEIGHT`` and ``W`` the sum of ``WEIGHT.WEIGHT`` over
   the backlogged destinations of the port.
 
 Its excess is ``E_d = P_d - Q_d``, where ``P_d = ((B_d + f_d) x W) >> 2`` and
-``Q_d = ((H + f_d) x w_d) >> 2``. The grant goes to the eligible destination
-with the smallest excess, and a tie goes to the lowest destination number.
-The history, the weights, the backlogged set and the eligible set that a
-grant uses are at most 24 cycles old. When none of them has changed in the 24
-cycles before a grant, the grant follows the rule exactly.
+``Q_d = min(((max(H, S_d) + f_d) x w_d) >> 2, 2^31 - 1)``. The grant goes to
+the eligible destination with the smallest excess, and a tie goes to the
+lowest destination number. The history, the weights, the backlogged set and
+the eligible set that a grant uses are at most 24 cycles old, and a grant
+never uses a history or ``H`` older than the last cut result or grant. When
+none of them has changed in the 24 cycles before a grant, the grant follows
+the rule exactly.
 
 The rule holds each destination within one maximum frame of its weighted
 share in this case, which is the fairness target: over any 64 consecutive new
 frames of a port, each destination's bytes stay within one maximum frame of
 ``w_d / W`` times the bytes of the 64 frames, when
 
+- the frames are those of 8,192-byte events cut at a payload of 1,400 bytes
+  (1,498 and 1,290 wire bytes), or others of at least that length;
 - the same destinations are backlogged, with unchanged weights, from the 63rd
   frame before the 64 (or from reset, if that is later) to the last of them;
 - each of them is eligible whenever it has no cut in flight, apart from the
@@ -1178,16 +1188,25 @@ frames of a port, each destination's bytes stay within one maximum frame of
 - no other destination takes a new frame on the port in that time.
 
 A maximum frame is the largest frame of the traffic in wire bytes. The
-``sched_fairness`` and ``fairness`` tests measure this bound. For any other
-traffic the specification gives no byte bound, and a test checks each grant
-against the rule above instead. What the rule does give there:
+``sched`` and ``sched_fairness`` unit tests and the ``fairness`` top-level
+test measure this bound. At smaller frames a destination whose cut takes
+longer than a frame time cannot take two frames in a row, and the bound does
+not hold (``make test-sched`` measures 227 wire bytes against a frame of 162
+at 64-byte payloads). For any other traffic the specification gives no byte
+bound, and a test checks each grant against the rule above instead. What the
+rule does give there:
 
 - a destination that is not ready, whose cut is refused or whose intake
-  bucket is negative takes nothing and saves nothing. Its shortfall is made
-  up only as far as the 63-frame history shows it, and a destination idle
-  for 63 frames of the port competes as if it had sent nothing;
-- a frame counts against its destination for exactly 63 further frames of
-  the port, whatever the destination does meanwhile;
+  bucket is negative takes nothing and saves nothing. Its shortfall counts
+  only as far as the history and ``S_d`` show it;
+- a frame counts in ``B_d`` for exactly 63 further frames of the port,
+  whatever its destination does meanwhile;
+- an eligible destination is granted at the latest when its excess, which
+  falls by ``w_d`` for every byte the port sends while it waits, is the least.
+  With the others near their shares that takes about ``W / w_d`` frames of the
+  port (``make test-sched`` measures 198 frames at weights 255:1 and 436 at
+  255 x7:1, and at most 56 for a destination that becomes ready after the
+  history has filled);
 - a weight commit or a change of the backlogged set applies to the bytes
   already in the history, so shares move at once, and the bound above holds
   again from the 63rd frame after the change.
@@ -1199,14 +1218,16 @@ The port bucket paces all frames to the port rate (3,125 bytes per µs at
 25 Gb/s, 1,250 at 10 Gb/s), counting wire bytes. A retransmission may take
 it one frame negative.
 
-Each destination has two buckets of its own, filled every microsecond and
+Each destination has three buckets of its own, filled every microsecond and
 full at session start. The intake bucket, in wire bytes, fills at the
 effective intake rate (see the loss monitor) up to ``INTAKE.BURST``. It is
 charged with every new frame of the destination and every retransmission pop.
+The rate bucket, in wire bytes, fills at ``RETX_RATE`` up to one maximum
+frame (9,038 wire bytes) and is charged with every pop.
 
-The retransmit bucket holds the destination's part of the port's retransmit
-share, divided among the port's enabled destinations by weight. Let ``R`` be
-the port rate in bytes per µs and ``V`` the sum of ``WEIGHT.WEIGHT`` over the
+The part bucket holds the destination's part of the port's retransmit share,
+divided among the port's enabled destinations by weight. Let ``R`` be the
+port rate in bytes per µs and ``V`` the sum of ``WEIGHT.WEIGHT`` over the
 destinations with ``CTRL.ENABLE`` set and ``CTRL.PORT`` equal to the port,
 whatever their state. The level is kept in units of ``1/V`` byte:
 
@@ -1217,8 +1238,8 @@ whatever their state. The level is kept in units of ``1/V`` byte:
      - in units of 1/V byte
      - in bytes
    * - fill per µs
-     - ``min(RETX_RATE x V, (RETX_SHARE x R x w_d) >> 8)``
-     - ``min(RETX_RATE, RETX_SHARE x R x w_d / (256 V))``
+     - ``(RETX_SHARE x R x w_d) >> 8``
+     - ``RETX_SHARE x R x w_d / (256 V)``
    * - depth ``D_d``, the level at session start
      - ``9,038 x w_d``
      - ``9,038 x w_d / V``
@@ -1226,26 +1247,28 @@ whatever their state. The level is kept in units of ``1/V`` byte:
      - ``(length + 98) x V``
      - ``length + 98``
 
-When ``V`` changes, every level of the port keeps its value in these units,
-so in bytes it scales by the old sum over the new. A commit of a weight, an
-enable or a port reaches the fills and depths within 40 cycles. ``RETX_RATE``
-only lowers a destination's part, and control refuses a zero ``RETX_RATE``
-(``ZERO_WEIGHT``). At the reset values (``RETX_RATE`` 3,125, ``RETX_SHARE``
-26, equal weights) the part of the share is the smaller term, for example
-79.3 bytes per µs for each of four destinations of a 25 Gb/s port. The
-retransmissions of a port therefore never exceed ``RETX_SHARE / 256`` of its
-rate plus the depths, and ``RETX_SHARE`` must be set above the port's loss
-rate.
+A pop is charged to the part unless the part was at or below ``-D_d`` and the
+spare was full when it was popped, and a replay pop is never charged to it.
+When ``V`` changes, every part of the port keeps its level in these units, so
+in bytes it scales by the old sum over the new. A commit reaches its own
+destination's fill and depth within 4 cycles, and ``V`` within 3. At the
+reset values (``RETX_RATE`` 3,125, ``RETX_SHARE`` 26, equal weights) a part is
+79.3 bytes per µs for each of four destinations of a 25 Gb/s port.
+
+The port's spare fills every microsecond by ``RETX_SHARE x R / 256`` bytes up
+to 9,038 and is charged with every pop of the port's destinations, down to
+-36,152. It is empty after reset and full while it is at 9,038.
 
 Pop gating
 ~~~~~~~~~~
 
-A destination's retransmissions are popped while its own two buckets allow
-it, whatever its grants, its cuts and the other destinations:
+A destination's retransmissions are popped while its own buckets and the
+port's spare allow it, whatever its grants, its cuts and the other
+destinations' buckets:
 
-- a pop of an expired frame while the intake bucket is above -9,038 and the
-  retransmit bucket is above ``-D_d``;
-- a replay pop while both buckets are at zero or above.
+- a pop of an expired frame while the intake and rate buckets are above
+  -9,038, and the part is above ``-D_d`` or the spare is full;
+- a replay pop while the intake and rate buckets are at zero or above.
 
 New frames need the intake bucket at zero or above, so they repay an
 overdraft that pops leave. A pop with a retry count of zero is a replay pop,
@@ -1260,16 +1283,22 @@ The gate closes in the three cycles after a pop and follows the charged
 levels from the fourth. A pop that the window tracker has already taken is
 still sent and charged (at most four). A test can therefore check the
 following, with ``t`` the length of an interval in µs, ``F`` the largest frame
-of the traffic in wire bytes, and ``r_d`` and ``D_d`` in bytes:
+of the traffic in wire bytes, ``r_d`` the part's fill in bytes per µs and
+``D_d`` in bytes:
 
 - a destination's pops over ``t`` come to at most
-  ``2 D_d + r_d x (t + 1) + 5F`` wire bytes, with ``r_d`` its fill per µs;
+  ``2 x 9,038 + RETX_RATE x (t + 1) + 5F`` wire bytes;
+- its pops of expired frames while the spare is not full come to at most
+  ``2 D_d + r_d x (t + 1) + 5F``, and a destination that keeps frames due pops
+  at least ``min(r_d, RETX_RATE) x t - F``;
+- the port's pops come to at most the share, ``RETX_SHARE x R x (t + 1) / 256``
+  plus the parts' depths and 9,038 and five frames per destination, apart
+  from replay pops;
 - its new frames and pops together come to at most
   ``INTAKE.BURST + 9,038 + rate x (t + 1) + 6F``, with the effective intake
   rate;
 - a pop never waits for a grant or a cut, and a destination's buckets never
-  delay the pops of another destination, so a stalled server's
-  retransmissions never hold back another server's;
+  delay the pops of another destination;
 - while its buckets allow, a destination's due frames are popped whether or
   not it has new frames waiting.
 
@@ -1779,7 +1808,7 @@ Destination rows
      - 31:16 ``RETX_RATE``
      - RW
      - 3125
-     - largest retransmit bucket fill in wire bytes per µs, not zero
+     - cap on the retransmission pops in wire bytes per µs, not zero
    * - 0x1C
      - ``REGION`` (checked)
      - 13:0 ``BASE``

@@ -802,10 +802,10 @@ builder's new-frame queue.
      - 1, 9
      - the builder freed a frame of the new-frame queue: payload words plus
        one
-   * - ``s_retx_sent_valid``, ``s_retx_sent_dest``, ``s_retx_sent_length``
+   * - ``s_retx_sent_valid``, ``s_retx_sent_length``
      - in
-     - 1, 5, 14
-     - a retransmission left the port
+     - 1, 14
+     - a retransmission left the port (charged to the port bucket)
    * - ``s_pop_valid``, ``s_pop_dest``, ``s_pop_length``,
        ``s_pop_retries``
      - in
@@ -837,8 +837,10 @@ builder's new-frame queue.
 ``m_dest_pop_allow`` follows a pop's charge from the fourth cycle after the
 handshake. A tick and a cut result reach it once the buckets have taken them,
 a tick within a few cycles and a cut result after the charge queue, and the
-unit test allows 64 cycles for both. A weight, enable or port commit reaches
-the retransmit fills and depths within 40 cycles, and a grant within 24.
+unit test allows 64 cycles for both. A commit reaches its destination's part
+fill and depth within 4 cycles, the enabled weight sum within 3 and a grant
+within 24. The part buckets take no tick in the three cycles after a row
+write, so a tick waits for the new values.
 
 A refill reaches the intake bucket two cycles after the pulse and sets the
 destination's replay flag. A pop of the destination in the cycle of the pulse
