@@ -43,7 +43,6 @@ bind bru_timer_wheel bru_timer_wheel_chk #(
     .tail_remove   (lists.tail_remove),
     .walk_ready    (lists.walk_ready),
     .walk_heads    (lists.walk_heads),
-    .walk_tails    (lists.walk_tails),
     .pending_valid (lists.pending_valid_reg),
     .occupied      (lists.occupied_reg),
     .queue_count   (queue_count_reg),

@@ -44,7 +44,6 @@ module bru_timer_wheel_chk #(
     input logic                    tail_remove,
     input logic [             3:0] walk_ready,
     input logic [            55:0] walk_heads,
-    input logic [            55:0] walk_tails,
     input logic                    pending_valid,
     input logic [     BUCKETS-1:0] occupied,
     input logic [             2:0] queue_count,
