@@ -3,8 +3,9 @@ Formal proofs
 
 We prove with SymbiYosys the properties that random simulation reaches least
 often: word order and loss in the FIFOs, the wait bound of the round-robin
-arbiter, exclusive slot ownership and quotas in the slot allocator, and
-forwarding in the frame-state pipeline of the window tracker. Each proof runs
+arbiter, exclusive slot ownership and quotas in the slot allocator,
+forwarding in the frame-state pipeline of the window tracker, and the
+lifetime of one timer in the timer wheel. Each proof runs
 on the unchanged RTL at a small size, through a harness in ``formal/`` that
 drives the unit from free inputs, states the environment as assumptions and
 checks immediate assertions. Yosys reads the RTL and the harness with
@@ -72,10 +73,26 @@ asserted again at any cycle after that.
      - bounded, 12 cycles
      - ``smtbmc bitwuzla``
      - 42 s
+   * - ``timer_wheel_order``
+     - ``bru_timer_wheel``
+     - 2 slots, 2 arm lanes, 2 destinations, at most 4 arms and cancels,
+       all 704 buckets
+     - bounded, 20 cycles
+     - ``abc bmc3``
+     - 411 s
+   * - ``timer_wheel_late``
+     - ``bru_timer_wheel``
+     - as ``timer_wheel_order``
+     - bounded, 24 cycles
+     - ``abc bmc3``
+     - 102 s
 
 The run times are those of one ``make formal`` run with ``JOBS=2``, which took
 2 minutes 7 seconds in all, on a host shared with other jobs (load near 28 on
-8 cores).
+8 cores). The two timer wheel rows come from a later ``make formal`` run with
+``JOBS=2`` in which all eight proofs passed in 8 minutes 22 seconds (load
+near 23). ``timer_wheel_order`` took 533 s in the run before it, with a
+synthesis run beside it.
 
 The slot number width is narrowed in the two allocator proofs: the proof
 copies ``bru_defs.vh`` into its work area and sets ``BRU_SLOT_W`` to 5 there,
@@ -151,6 +168,65 @@ queue and bank relations of the ring. Following one slot keeps the invariants
 free of relations between slots; a version that related every pair of places
 did not close within 20 minutes.
 
+Timer wheel
+~~~~~~~~~~~
+
+The harness instantiates ``bru_timer_wheel`` at two slots and follows one of
+them, picked freely. The first arm of that slot after reset is the tracked
+timer, known by its destination, position and epoch. The environment:
+
+- accepts at most one operation of the tracked slot per cycle, arms it on
+  destination 0 (RTO of one tick) with no retry, and gives every later arm of
+  the slot a different tag;
+- steps ``TIME_US`` by at most one per cycle from ``0x000000fe``, two ticks
+  before a 256-tick block boundary, so that the level-1 cascade source
+  changes within the run;
+- keeps every RTO below 2^10 ticks and every retry count at 0 or 1, so that
+  the other slot's timers are placed in level 0 or level 1;
+- accepts at most four arms and cancels in all, with few position and epoch
+  values;
+- leaves ``m_expire_ready`` free and the destination rows at their reset
+  values.
+
+The assertions are split over two proofs, because the last one needs a
+deeper run and the first three make each cycle of it slower. The harness
+selects them with a define. ``timer_wheel_order`` checks:
+
+- ``deadline_of_arm``: the deadline with which the arm leaves the deadline
+  pipeline is ``TIME_US`` at its acceptance plus the RTO;
+- ``not_early``: the tracked expiry is never delivered before that deadline;
+- ``at_most_once``: it is delivered at most once.
+
+``timer_wheel_late`` checks:
+
+- ``in_time``: the tracked expiry is delivered within 12 cycles of the cycle
+  in which ``TIME_US`` reaches the deadline, as long as no later arm or
+  cancel of the slot was accepted, ``m_expire_ready`` stayed high since the
+  arm, and the lists placed the arm while ``TIME_US`` was still before the
+  deadline. With a tick of at least 12 cycles (533 in the block) this means
+  at most one tick late and never lost.
+
+Both were checked for reach. A probe asserting that the tracked timer never
+fires fails at cycle 17, so the first proof sees deliveries in cycles 17 to
+19. ``in_time`` with a bound of 4 cycles fails at cycle 15, so the second
+proof reaches its check.
+
+The last condition reads the deadline pipeline's hand-over to the lists
+inside the wrapper. An arm that reaches the lists after its deadline is
+placed for the next tick, which the arm's wait in the lanes and the deadline
+pipeline can cause at ticks shorter than that wait. The unit test measures
+the wait (19 cycles at most), and at the block's tick it is far below one
+tick. Two cases made the bound what it is: with ticks of four cycles and a
+one-tick RTO the arm reached the lists after its deadline (a counterexample
+at 14 cycles). A form with a minimum tick length in place of the hand-over
+condition needs 40 to 50 cycles from reset to check lateness at all, and
+runs of it at depths 34 and 48 had not passed cycle 20 after 5 to 8
+minutes, so they were stopped.
+
+The ``x`` values of the design (a 5-bit destination indexing two rows, RAM
+words past the depth) are replaced by free values after flattening, so that
+the ``abc`` engine can read the netlist.
+
 Window pipeline
 ~~~~~~~~~~~~~~~
 
@@ -197,9 +273,26 @@ Concurrent copies
    * - ``bru_window_chk``
      - ``entry_forwarded``, ``due_forwarded``, ``summary_current``
      - ``test-window``
+   * - ``bru_timer_wheel_chk``
+     - ``expiry_not_early`` (every expiry), ``tracked_timer_once``,
+       ``tracked_timer_in_time``, ``tracked_timer_removed`` (one slot at a
+       time, see below), ``arm_order_kept``
+     - ``test-timer_wheel`` and the top-level tests
 
 The checkers model every slot, word and group at full size, where the proofs
 follow one. ``bru_rr_arbiter_chk`` is bound only in the arbiter's own unit test.
+
+The timer wheel checker follows one slot at a time, from an arm accepted while
+no other operation of that slot is in flight. It takes the deadline from the
+arm's node word when the lists read it. The timer must be delivered at most
+once. It must be delivered no later than one tick after its deadline while
+the last completed tick was at least 256 cycles long and the output was never
+held since the arm, which holds in the top-level tests and the 533-cycle
+seeds of ``test-timer_wheel``. An arm or cancel of the slot accepted 24 or more
+cycles before the deadline tick must remove it. ``arm_order_kept`` checks that
+arms and cancels of every slot reach the lists in the order they were
+accepted, arms of one cycle in either order and a cancel of the same cycle
+after them.
 
 What is left out
 ----------------
@@ -212,4 +305,12 @@ What is left out
 - The capacity of the read half of the reference table is assumed, not proved.
 - Liveness beyond the stated bounds (every request is eventually answered) is
   not proved.
+- The timer wheel proofs are bounded at 20 and 24 cycles from reset, which
+  is just long enough for the tracked timer to be armed, placed, fall due and
+  be delivered or checked by ``in_time``. Deliveries in the first proof are
+  those of the first few cycles after the earliest one. It covers two slots and four operations, level 0 and
+  level 1, and one start time. Level-2 placement, the wrap of ``TIME_US``,
+  backoff shifts above one, row writes, reset in mid-run and the rule that an
+  operation accepted 24 cycles before the old deadline tick removes the old
+  timer are left to the checker and ``test-timer_wheel``.
 - The other units have no formal proof.
