@@ -214,13 +214,14 @@ proof reaches its check.
 The last condition reads the deadline pipeline's hand-over to the lists
 inside the wrapper. An arm that reaches the lists after its deadline is
 placed for the next tick, which the arm's wait in the lanes and the deadline
-pipeline can cause at ticks shorter than that wait. The unit test measures
-the wait (19 cycles at most), and at the block's tick it is far below one
-tick. Two cases made the bound what it is: with ticks of four cycles and a
-one-tick RTO the arm reached the lists after its deadline (a counterexample
-at 14 cycles). A form with a minimum tick length in place of the hand-over
-condition needs 40 to 50 cycles from reset to check lateness at all, and
-runs of it at depths 34 and 48 had not passed cycle 20 after 5 to 8
+pipeline can cause at ticks shorter than that wait. The wait is a few tens of
+cycles at most (more than 30 with every input busy and a cascade running, see
+the architecture notes), far below the block's tick of 533 cycles. Two
+earlier forms of the harness led to this one. With ticks of four cycles and
+a one-tick RTO, the arm reached the lists after its deadline (a
+counterexample at 14 cycles). A form with a minimum tick length in place of
+the hand-over condition needs 40 to 50 cycles from reset to check lateness at
+all, and runs of it at depths 34 and 48 had not passed cycle 20 after 5 to 8
 minutes, so they were stopped.
 
 The ``x`` values of the design (a 5-bit destination indexing two rows, RAM
