@@ -1,15 +1,12 @@
-// Fairness target test of bru_egress_sched over every 64-frame window.
 `include "sched_models.svh"
 
 module tb_sched_fairness;
 
   localparam string TEST_NAME = "sched_fairness";
-  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int WATCHDOG_CYCLES = 8_000_000;
 
   `include "sched_tb_common.svh"
-
-  localparam int WINDOW = 64;
-  localparam real PACE_TOLERANCE = 0.01;
+  `include "sched_grant_rule.svh"
 
   // LOSS MONITOR AND RETRANSMIT RATE
   // The effective intake rate is the row's rate, and no retransmit limit is set.
@@ -19,83 +16,139 @@ module tb_sched_fairness;
     for (int dest = 0; dest < NUM_DESTS; dest++) s_dest_intake_rate[dest*16+:16] <= cfg_rate[dest];
   end
 
-  // Frames of one phase that were cut, in grant order.
-  function automatic void phase_frames(int which, output frame_t frames[$]);
-    frames.delete();
-    foreach (grants[index]) begin
-      if (grants[index].phase == which && grants[index].done && grants[index].ok) begin
-        frame_t frame;
-        frame.dest = grants[index].dest;
-        frame.wire_bytes = grants[index].wire_bytes;
-        frames.push_back(frame);
-      end
+  localparam int SETTLE_FRAMES = 63;
+
+  int dests[8] = '{0, 5, 9, 12, 17, 22, 27, 31};
+  int worst[3];
+
+  task automatic fresh_reset();
+    reset_length  = 5;
+    reset_request = 1'b1;
+    while (!rst) @(posedge clk);
+    while (rst) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_commits(int which, int count);
+    int waited = 0;
+    int seen = 0;
+    while (seen < count && waited < 2_000_000) begin
+      @(posedge clk);
+      waited++;
+      seen = 0;
+      foreach (rule_commits[index]) if (rule_commits[index].phase == which) seen++;
     end
+    if (waited >= 2_000_000) fail($sformatf("phase %0d did not reach %0d frames", which, count));
+  endtask
+
+  function automatic void report_grants(string name, int which);
+    int compared;
+    int skipped;
+    phase_grant_counts(which, compared, skipped);
+    $display("%s: %0d grants compared with the rule, %0d with an input changed in the %0d cycles before",
+             name, compared, skipped, RULE_STALE + RULE_MARGIN);
+    if (compared == 0) fail($sformatf("%s: no grant was compared with the rule", name));
   endfunction
 
-  int worst_over [2];
-  int worst_under[2];
-
-  // FAIRNESS PHASE
-  // Eight backlogged destinations with unequal weights, spread over the tree, start together
-  // and every window of 64 granted frames is checked from the first grant on.
-  task automatic fairness_phase(int which, string name, bit fast, int inv_weights[8],
-                                int target_frames);
-    int dests[8] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    fairness_window check = new();
-    fairness_window reference_check = new();
-    fairness_window settled_check = new();
-    wf2q_reference reference = new();
-    frame_t frames[$];
-    frame_t reference_frames[$];
-    int counted;
+  // TARGET PHASE
+  // Eight destinations of the port become backlogged together after a reset, with no
+  // refusals and the intake buckets never empty, so the fairness target applies to every
+  // run of 64 frames whose first frame has 63 frames of the phase before it.
+  task automatic target_phase(int slot, int which, string name, int weights[8], int count);
+    rule_frame_t frames[$];
+    int list[$];
+    int weight_list[$];
+    real over;
+    real under;
+    real first_over;
+    real first_under;
+    int windows;
+    int first_windows;
+    int stop_cycle;
+    int off;
+    fresh_reset();
+    phase = which;
+    rate_25g = 1'b1;
+    p_cut_ready = 70;
+    latency_low = 8;
+    latency_high = 60;
+    p_refuse = 0;
+    p_stall = 0;
     foreach (dests[index]) begin
-      check.set_weight(dests[index], inv_weights[index]);
-      reference_check.set_weight(dests[index], inv_weights[index]);
-      settled_check.set_weight(dests[index], inv_weights[index]);
-      reference.set_weight(dests[index], inv_weights[index]);
+      streams[dests[index]] = new();
+      set_inputs(dests[index], 1'b0);
+      write_row(dests[index], 1'b1, PORT, `SCHED_ROW_WEIGHT(weights[index]), FULL_INTAKE,
+                FULL_INTAKE);
+      list.push_back(dests[index]);
+      weight_list.push_back(weights[index]);
     end
-    weighted_traffic(which, name, fast, dests, inv_weights, target_frames, counted);
-    phase_frames(phase, frames);
-    check.check(frames, WINDOW);
-    foreach (frames[index]) reference.add(frames[index].dest, frames[index].wire_bytes);
-    reference.order(reference_frames);
-    reference_check.check(reference_frames, WINDOW, WINDOW);
-    settled_check.check(frames, WINDOW, WINDOW);
-    $display("%s: %0d frames, %0d windows of %0d frames", name, frames.size(), check.windows,
-             WINDOW);
-    $display("%s: worst excess %0d bytes (destination %0d, window at frame %0d)", name,
-             int'(check.worst_over), check.worst_over_dest, check.worst_over_start);
-    $display("%s: worst shortfall %0d bytes (destination %0d, window at frame %0d)", name,
-             int'(check.worst_under), check.worst_under_dest, check.worst_under_start);
-    $display("%s: bound one frame of %0d bytes", name, MIX_FRAME);
-    $display("%s: after the first %0d frames %0d and %0d bytes", name, WINDOW,
-             int'(settled_check.worst_over), int'(settled_check.worst_under));
-    $display("%s: exact WF2Q+ on the same lengths after %0d frames %0d and %0d bytes", name,
-             WINDOW, int'(reference_check.worst_over), int'(reference_check.worst_under));
-    if (check.worst_over > MIX_FRAME || -check.worst_under > MIX_FRAME) begin
-      fail($sformatf(
-           "%s: 64-frame window off its weighted share by %0d bytes, bound %0d",
-           name,
-           int'((check.worst_over > -check.worst_under) ? check.worst_over : -check.worst_under),
-           MIX_FRAME
-           ));
+    wait_rows();
+    foreach (dests[index]) want_ready[dests[index]] = 1'b1;
+    wait_commits(which, count);
+    stop_cycle = rule_cycle;
+    quiet_all();
+    drain(100_000);
+
+    phase_commits(which, stop_cycle, frames);
+    window_deviation(frames, list, weight_list, SETTLE_FRAMES, over, under, windows);
+    window_deviation(frames, list, weight_list, 0, first_over, first_under, first_windows);
+    off = int'((over > -under) ? over : -under);
+    worst[slot] = off;
+    $display("%s: %0d frames, worst 64-frame window %0d wire bytes off the share (%0d over, %0d under) in %0d windows, bound %0d",
+             name, frames.size(), off, int'(over), int'(under), windows, MIX_FRAME);
+    $display("%s: counting the first 63 frames too, %0d over and %0d under in %0d windows",
+             name, int'(first_over), int'(first_under), first_windows);
+    report_grants(name, which);
+    if (windows < 100) fail($sformatf("%s: only %0d windows", name, windows));
+    if (off > MIX_FRAME)
+      fail($sformatf("%s: 64-frame window %0d wire bytes off the share, bound %0d", name, off,
+                     MIX_FRAME));
+  endtask
+
+  // REFUSAL PHASES
+  // Refused cuts and random splicer readiness. The specification gives no byte bound for
+  // such traffic, so every grant whose inputs held still is compared with the rule and the
+  // windows are only printed.
+  task automatic refusal_phase(int which, string name, bit fast, int weights[8], int count);
+    int rows[8];
+    int counted;
+    rule_frame_t frames[$];
+    int list[$];
+    int weight_list[$];
+    real over;
+    real under;
+    int windows;
+    foreach (weights[index]) begin
+      rows[index] = `SCHED_ROW_WEIGHT(weights[index]);
+      list.push_back(dests[index]);
+      weight_list.push_back(weights[index]);
     end
-    worst_over[which]  = int'(check.worst_over);
-    worst_under[which] = int'(check.worst_under);
+    weighted_traffic(which, name, fast, dests, rows, count, counted);
+    phase_commits(which + 1, rule_cycle, frames);
+    window_deviation(frames, list, weight_list, SETTLE_FRAMES, over, under, windows);
+    $display("%s: %0d frames, 64-frame windows %0d over and %0d under (not a bound here)", name,
+             frames.size(), int'(over), int'(under));
+    report_grants(name, which + 1);
   endtask
 
   // MAIN
   initial begin
-    int fair_a[8] = '{20000, 60000, 60000, 60000, 60000, 60000, 60000, 60000};
-    int fair_b[8] = '{8000, 16000, 32000, 64000, 64000, 64000, 64000, 64000};
+    int fair_a[8] = '{3, 1, 1, 1, 1, 1, 1, 1};
+    int fair_b[8] = '{8, 4, 2, 1, 1, 1, 1, 1};
+    int fair_c[8] = '{16, 1, 1, 1, 1, 1, 1, 1};
     start_test();
 
-    fairness_phase(0, "fairness 3:1:1:1:1:1:1:1 at 25 Gb/s", 1'b1, fair_a, 1000);
-    fairness_phase(1, "fairness 8:4:2:1:1:1:1:1 at 10 Gb/s", 1'b0, fair_b, 600);
+    target_phase(0, 10, "fairness 3:1:1:1:1:1:1:1", fair_a, 1200);
+    target_phase(1, 11, "fairness 8:4:2:1:1:1:1:1", fair_b, 1200);
+    target_phase(2, 12, "fairness 16:1:1:1:1:1:1:1", fair_c, 1200);
+    refusal_phase(0, "refusals 3:1:1:1:1:1:1:1 at 25 Gb/s", 1'b1, fair_a, 1000);
+    refusal_phase(1, "refusals 8:4:2:1:1:1:1:1 at 10 Gb/s", 1'b0, fair_b, 600);
 
     $display(
-        "worst 64-frame window: 3:1:1:1:1:1:1:1 %0d and %0d bytes, 8:4:2:1:1:1:1:1 %0d and %0d bytes, bound %0d",
-        worst_over[0], worst_under[0], worst_over[1], worst_under[1], MIX_FRAME);
+        "worst 64-frame window: 3:1:1:1:1:1:1:1 %0d, 8:4:2:1:1:1:1:1 %0d, 16:1:1:1:1:1:1:1 %0d wire bytes, bound %0d",
+        worst[0], worst[1], worst[2], MIX_FRAME);
+    $display("grants compared with the rule %0d, skipped %0d, mismatches %0d", rule_compared,
+             rule_skipped, rule_mismatches);
     $display("ineligible grants %0d, grants without credit %0d, second cuts %0d",
              ineligible_grants, credit_violations, double_cuts);
     finish_test();

@@ -1,3 +1,3 @@
 +incdir+dv/unit/sched
-dv/unit/sched/sched_rule_model.sv
+-f dv/unit/sched/sched_design.f
 dv/unit/sched_rule/tb_sched_rule.sv

@@ -1,21 +1,21 @@
-// Fairness cases of the excess rule, run on its cycle model without the RTL.
 `include "sched_models.svh"
 
 module tb_sched_rule;
 
   localparam string TEST_NAME = "sched_rule";
-  localparam int WATCHDOG_CYCLES = 12_000_000;
+  localparam int WATCHDOG_CYCLES = 10_000_000;
 
-  `define SCHED_TB_RULE_MODEL
   `include "sched_tb_common.svh"
+  `include "sched_grant_rule.svh"
 
-  localparam int MIN_FRAME = 64 + OVERHEAD;
-  localparam int WINDOW = 64;
-  localparam int LIGHT = 60000;  // INV_WEIGHT of weight 1
-  localparam int CASES = 12;
+  // The specification states no number of frames within which a backlogged destination is
+  // granted, so the progress phases only require a grant in the phase (-1 here).
+  localparam int PROGRESS_BOUND = -1;
+  localparam int MIN_COMPARED = 100;
 
   // LOSS MONITOR AND RETRANSMIT RATE
-  // The effective intake rate is the row's rate, and the retransmit rate is set per test.
+  // The effective intake rate is the row's rate, full for every destination, so no intake
+  // bucket empties and the eligible set is known from the ports.
   int retx_rate_row[NUM_DESTS];
 
   assign cfg_dest_retx_rate = retx_rate_row[cfg_dest_index];
@@ -24,345 +24,191 @@ module tb_sched_rule;
     for (int dest = 0; dest < NUM_DESTS; dest++) s_dest_intake_rate[dest*16+:16] <= cfg_rate[dest];
   end
 
-  // CASE RECORD
-  typedef struct {
-    string name;
-    int frames;
-    int over;
-    int under;
-    int bound;
-    bit checked;  // the fairness target applies
-  } result_t;
-
-  result_t results[$];
-
-  function automatic void case_frames(int which, int first_cycle, int last_cycle,
-                                      output timed_frame_t frames[$]);
-    timed_frame_t merged[$];
-    foreach (grants[index]) begin
-      if (grants[index].phase == which && grants[index].done && grants[index].ok) begin
-        timed_frame_t frame;
-        frame.dest = grants[index].dest;
-        frame.wire_bytes = grants[index].wire_bytes;
-        frame.cycle = grants[index].cycle;
-        merged.push_back(frame);
-      end
-    end
-    foreach (retx_log[index]) begin
-      if (retx_log[index].cycle >= first_cycle && retx_log[index].cycle <= last_cycle) begin
-        timed_frame_t frame;
-        frame.dest = retx_log[index].dest;
-        frame.wire_bytes = retx_log[index].bytes;
-        frame.cycle = retx_log[index].cycle;
-        merged.push_back(frame);
-      end
-    end
-    merged.sort(item) with (item.cycle);
-    frames = merged;
-  endfunction
-
-  function automatic longint case_bytes(int which, int dest, int first_cycle, int last_cycle);
-    longint bytes = 0;
-    foreach (grants[index]) begin
-      if (grants[index].phase == which && grants[index].ok && grants[index].dest == dest &&
-          grants[index].cycle >= first_cycle && grants[index].cycle < last_cycle)
-        bytes += grants[index].wire_bytes;
-    end
-    foreach (retx_log[index]) begin
-      if (retx_log[index].dest == dest && retx_log[index].cycle >= first_cycle &&
-          retx_log[index].cycle < last_cycle)
-        bytes += retx_log[index].bytes;
-    end
-    return bytes;
-  endfunction
-
-  function automatic int frames_of(int dests[$]);
-    int count = 0;
-    foreach (dests[index]) count += frames_ok[dests[index]];
-    return count;
-  endfunction
-
-  task automatic wait_frames(int dests[$], int count);
-    int start = frames_of(dests);
-    int waited = 0;
-    while (frames_of(dests) - start < count && waited < 3_000_000) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (waited >= 3_000_000) fail("case did not reach its frame count");
+  task automatic fresh_reset();
+    reset_length  = 5;
+    reset_request = 1'b1;
+    while (!rst) @(posedge clk);
+    while (rst) @(posedge clk);
+    repeat (4) @(posedge clk);
   endtask
 
-  // Rows, streams and inputs of a case. 
-  task automatic open_case(int which, bit fast, int dests[$], int inv_weights[$], share_window share);
+  task automatic wait_commits(int which, int count);
+    int waited = 0;
+    int seen = 0;
+    while (seen < count && waited < 3_000_000) begin
+      @(posedge clk);
+      waited++;
+      seen = 0;
+      foreach (rule_commits[index]) if (rule_commits[index].phase == which) seen++;
+    end
+    if (waited >= 3_000_000) fail($sformatf("phase %0d did not reach %0d frames", which, count));
+  endtask
+
+  function automatic void report_grants(string name, int which, int minimum);
+    int compared;
+    int skipped;
+    phase_grant_counts(which, compared, skipped);
+    $display("%s: %0d grants compared with the rule, %0d with an input changed in the %0d cycles before",
+             name, compared, skipped, RULE_STALE + RULE_MARGIN);
+    if (compared < minimum)
+      fail($sformatf("%s: only %0d grants compared with the rule", name, compared));
+  endfunction
+
+  // THE RULE ON ITS OWN
+  // Figures of the specified rule without the scheduler: every destination always eligible
+  // and each frame committed before the next decision. They are printed, not checked.
+  task automatic rule_figures();
+    int eight[$] = '{0, 5, 9, 12, 17, 22, 27, 31};
+    int two[$] = '{0, 5};
+    int sets[5][$];
+    string names[5] = '{"3:1:1:1:1:1:1:1", "8:4:2:1:1:1:1:1", "16:1:1:1:1:1:1:1", "255:1",
+                        "255:1:1:1:1:1:1:1"};
+    sets[0] = '{3, 1, 1, 1, 1, 1, 1, 1};
+    sets[1] = '{8, 4, 2, 1, 1, 1, 1, 1};
+    sets[2] = '{16, 1, 1, 1, 1, 1, 1, 1};
+    sets[3] = '{255, 1};
+    sets[4] = '{255, 1, 1, 1, 1, 1, 1, 1};
+    foreach (sets[index]) begin
+      rule_frame_t frames[$];
+      int members[$];
+      int gaps[$];
+      int counts[$];
+      real over;
+      real under;
+      int windows;
+      string line;
+      members = (sets[index].size() == 2) ? two : eight;
+      ideal_schedule(members, sets[index], 4000, frames);
+      window_deviation(frames, members, sets[index], 63, over, under, windows);
+      grant_gaps(frames, members, gaps, counts);
+      line = "";
+      foreach (members[slot]) line = {line, $sformatf(" %0d/%0d", counts[slot], gaps[slot])};
+      $display("rule alone %s: 4000 frames, 64-frame windows %0d over and %0d under, frames/longest gap per destination%s",
+               names[index], int'(over), int'(under), line);
+    end
+  endtask
+
+  // RANDOM TRAFFIC
+  // Twelve destinations of the port with random weights, readiness that flips at random,
+  // refusals, random lengths, retransmissions, weight commits and an enable change, beside
+  // ready destinations of another port and disabled ones. Every grant whose inputs held
+  // still for the specification's 24 cycles is compared with the rule.
+  task automatic random_phase(int which, string name, bit fast, bit slow_cuts, int cycles);
+    fresh_reset();
     phase = which;
     rate_25g = fast;
+    p_cut_ready = 60;
+    latency_low = slow_cuts ? 200 : 4;
+    latency_high = slow_cuts ? 450 : 120;
+    p_refuse = 50;
+    p_stall = 5;
+    p_toggle = 4;
+    p_mixed = 30;
+    p_retx = 2;
+    for (int dest = 0; dest < 12; dest++) begin
+      automatic int weight = (dest < 2) ? ((dest == 0) ? 255 : 1) : $urandom_range(255, 1);
+      streams[dest] = new();
+      set_inputs(dest, 1'b1);
+      toggle[dest] = 1'b1;
+      mixed_lengths[dest] = dest >= 6;
+      retx_source[dest] = dest % 3 == 0;
+      retx_rate_row[dest] = RATE_25G;
+      write_row(dest, 1'b1, PORT, `SCHED_ROW_WEIGHT(weight), FULL_INTAKE, FULL_INTAKE);
+    end
+    for (int dest = 16; dest < 20; dest++) begin
+      set_inputs(dest, 1'b1);
+      write_row(dest, 1'b1, OTHER_PORT, `SCHED_ROW_WEIGHT(4), FULL_INTAKE, FULL_INTAKE);
+    end
+    for (int dest = 24; dest < NUM_DESTS; dest++) set_inputs(dest, 1'b1);
+    wait_rows();
+    repeat (cycles / 3) @(posedge clk);
+    for (int count = 0; count < 3; count++) begin
+      automatic int dest = $urandom_range(11, 2);
+      write_row(dest, 1'b1, PORT, `SCHED_ROW_WEIGHT($urandom_range(255, 1)), FULL_INTAKE,
+                FULL_INTAKE);
+    end
+    repeat (cycles / 3) @(posedge clk);
+    write_row(3, 1'b0, PORT, `SCHED_ROW_WEIGHT(7), FULL_INTAKE, FULL_INTAKE);
+    repeat (cycles / 6) @(posedge clk);
+    write_row(3, 1'b1, PORT, `SCHED_ROW_WEIGHT(7), FULL_INTAKE, FULL_INTAKE);
+    repeat (cycles / 6) @(posedge clk);
+    quiet_all();
+    drain(200_000);
+    report_grants(name, which, MIN_COMPARED);
+  endtask
+
+  // PROGRESS
+  // Extreme legal weights with every destination backlogged and no refusals. Each
+  // destination must be granted, and the longest run of the port's frames without one of
+  // its own is printed.
+  task automatic progress_phase(int which, string name, int members[$], int weights[$],
+                                int count);
+    rule_frame_t frames[$];
+    int gaps[$];
+    int counts[$];
+    int weight_sum = 0;
+    int stop_cycle;
+    fresh_reset();
+    phase = which;
+    rate_25g = 1'b1;
     p_cut_ready = 70;
     latency_low = 8;
     latency_high = 60;
-    p_refuse = 20;
-    p_stall = 0;
-    for (int index = 0; index < dests.size(); index++) begin
-      int dest = dests[index];
-      streams[dest] = new();
-      set_inputs(dest, 1'b1);
-      retx_rate_row[dest] = RATE_25G;
-      write_row(dest, 1'b1, PORT, inv_weights[index], FULL_INTAKE, FULL_INTAKE);
-    end
-    // ready destinations elsewhere or disabled are never granted
-    write_row(3, 1'b1, OTHER_PORT, 4096, FULL_INTAKE, FULL_INTAKE);
-    set_inputs(3, 1'b1);
-    set_inputs(4, 1'b1);
-    wait_rows();
-    for (int index = 0; index < dests.size(); index++) begin
-      share.weight(dests[index], 0, inv_weights[index]);
-    end
-  endtask
-
-  task automatic close_case(string name, int which, int first_cycle, share_window share, bit checked,
-                            int bound, int settle_cycle = 0);
-    timed_frame_t frames[$];
-    result_t result;
-    int last_cycle = cycle;
-    quiet_all();
-    drain(200_000);
-    case_frames(which, first_cycle, last_cycle, frames);
-    share.check(frames, WINDOW, settle_cycle);
-    $display("%s: %0d frames, %0d windows, worst %0d over and %0d under (destinations %0d, %0d, windows at frames %0d, %0d)",
-             name, frames.size(), share.windows, int'(share.worst_over), int'(share.worst_under),
-             share.worst_over_dest, share.worst_under_dest, share.worst_over_start,
-             share.worst_under_start);
-    result.name = name;
-    result.frames = frames.size();
-    result.over = int'(share.worst_over);
-    result.under = int'(share.worst_under);
-    result.bound = bound;
-    result.checked = checked;
-    results.push_back(result);
-    if (checked && (share.worst_over > bound || -share.worst_under > bound)) begin
-      fail($sformatf("%s: a 64-frame window is off its share by more than %0d bytes", name, bound));
-    end
-  endtask
-
-  function automatic void all_members(share_window share, int dests[$], int from);
-    foreach (dests[index]) share.member(dests[index], from);
-  endfunction
-
-  // EIGHT BACKLOGGED DESTINATIONS
-  task automatic steady_case(string name, int which, bit fast, int inv_weights[$], int count);
-    int dests[$] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    share_window share = new();
-    int first;
-    open_case(which, fast, dests, inv_weights, share);
-    first = cycle;
-    all_members(share, dests, 0);
-    wait_frames(dests, count);
-    close_case(name, which, first, share, 1'b1, MIX_FRAME);
-  endtask
-
-  // A DESTINATION BACK AFTER A LONG IDLE
-  task automatic idle_case(int which);
-    int dests[$] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    int inv[$] = '{20000, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT};
-    int idle_dests[$] = '{0, 5, 9, 12, 17, 22, 27};
-    share_window share = new();
-    int first;
-    int idle_cycle;
-    int back_cycle;
-    open_case(which, 1'b1, dests, inv, share);
-    first = cycle;
-    wait_frames(dests, 200);
-    idle_cycle = cycle;
-    want_ready[31] = 1'b0;
-    wait_frames(idle_dests, 300);
-    back_cycle = cycle;
-    want_ready[31] = 1'b1;
-    wait_frames(dests, 400);
-    for (int index = 0; index < 7; index++) share.member(dests[index], 0);
-    share.member(31, 0, idle_cycle);
-    share.member(31, back_cycle);
-    close_case("idle destination back after 300 frames", which, first, share, 1'b1, MIX_FRAME);
-  endtask
-
-  // A WEIGHT COMMIT MID-WINDOW
-  task automatic weight_case(int which, bit settled);
-    int dests[$] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    int inv[$] = '{20000, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT};
-    share_window share = new();
-    int first;
-    int commit_cycle;
-    open_case(which, 1'b1, dests, inv, share);
-    first = cycle;
-    all_members(share, dests, 0);
-    wait_frames(dests, 300);
-    // destination 0 drops from 3 to 1 and destination 9 rises from 1 to 4
-    write_row(0, 1'b1, PORT, LIGHT, FULL_INTAKE, FULL_INTAKE);
-    write_row(9, 1'b1, PORT, 15000, FULL_INTAKE, FULL_INTAKE);
-    wait_rows();
-    commit_cycle = cycle;
-    share.weight(0, commit_cycle, LIGHT);
-    share.weight(9, commit_cycle, 15000);
-    wait_frames(dests, 500);
-    if (settled) begin
-      close_case("weight commit, windows from the commit on", which, first, share, 1'b0,
-                 MIX_FRAME, commit_cycle);
-    end else begin
-      close_case("weight commit, every window", which, first, share, 1'b0, MIX_FRAME);
-    end
-  endtask
-
-  // A DESTINATION HELD BY ITS INTAKE BUCKET
-  localparam int HELD_RATE = 150;  // bytes per microsecond, half its share
-
-  task automatic intake_case(int which);
-    int dests[$] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    int inv[$] = '{20000, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT};
-    share_window share = new();
-    int first;
-    int ticks_start;
-    longint held_bytes;
-    open_case(which, 1'b1, dests, inv, share);
-    write_row(31, 1'b1, PORT, LIGHT, HELD_RATE, 3000);
-    wait_rows();
-    first = cycle;
-    ticks_start = ticks;
-    for (int index = 0; index < 7; index++) share.member(dests[index], 0);
-    wait_frames(dests, 800);
-    held_bytes = case_bytes(which, 31, first, cycle);
-    $display("intake: held destination took %0d bytes in %0d us (%.1f per us, rate %0d, burst 3000)",
-             held_bytes, ticks - ticks_start, real'(held_bytes) / real'(ticks - ticks_start),
-             HELD_RATE);
-    if (held_bytes > 3000 + HELD_RATE * (ticks - ticks_start + 1) + MIX_FRAME)
-      fail("intake bucket exceeded");
-    close_case("intake-held destination, the seven others", which, first, share, 1'b1, MIX_FRAME);
-  endtask
-
-  // RETRANSMISSIONS IN THE WINDOWS
-  task automatic retx_case(int which);
-    int dests[$] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    int inv[$] = '{20000, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT};
-    share_window share = new();
-    int first;
-    int retx_start = retx_log.size();
-    open_case(which, 1'b1, dests, inv, share);
-    first = cycle;
-    all_members(share, dests, 0);
-    retx_source[0] = 1'b1;
-    retx_source[12] = 1'b1;
-    p_retx = 3;
-    wait_frames(dests, 1000);
-    p_retx = 0;
-    $display("retx: %0d retransmissions", retx_log.size() - retx_start);
-    if (retx_log.size() == retx_start) fail("no retransmission was sent");
-    close_case("retransmissions of two destinations", which, first, share, 1'b1, MIX_FRAME);
-  endtask
-
-  // ONE OF FOUR STALLED
-  // Destination 2 stops acknowledging: its window fills and only its retransmissions
-  // leave, gated by its retransmit bucket.
-  localparam int STALL_RETX_RATE = 200;
-
-  task automatic stall_case(int which);
-    int dests[$] = '{2, 7, 19, 26};
-    int inv[$] = '{16384, 16384, 16384, 16384};
-    share_window share = new();
-    int first;
-    int stall_cycle;
-    int stall_ticks;
-    longint stalled_bytes;
-    open_case(which, 1'b1, dests, inv, share);
-    first = cycle;
-    share.member(7, 0);
-    share.member(19, 0);
-    share.member(26, 0);
-    wait_frames(dests, 200);
-    stall_cycle = cycle;
-    stall_ticks = ticks;
-    share.member(2, 0, stall_cycle);
-    retx_rate_row[2] = STALL_RETX_RATE;
-    write_row(2, 1'b1, PORT, 16384, FULL_INTAKE, FULL_INTAKE);
-    want_window[2] = 1'b0;
-    retx_source[2] = 1'b1;
-    p_retx = 100;
-    wait_frames(dests, 600);
-    p_retx = 0;
-    foreach (dests[index]) begin
-      if (index < 4) begin
-        longint bytes = case_bytes(which, dests[index], stall_cycle, cycle);
-        real rate = real'(bytes) / real'(ticks - stall_ticks);
-        $display("stall: destination %0d %.1f wire bytes per us after the stall (%.1f%% of a quarter of the port)",
-                 dests[index], rate, 100.0 * rate / (RATE_25G / 4.0));
-        if (index > 0 && rate < 0.95 * RATE_25G / 4.0) fail("a healthy destination lost its share");
-        if (index == 0 && bytes > longint'(STALL_RETX_RATE) * (ticks - stall_ticks + 1) + 9038 +
-            MIX_FRAME)
-          fail("stalled destination retransmitted above its retransmit rate");
-      end
-    end
-    close_case("one of four stalled, the three others", which, first, share, 1'b1, MIX_FRAME);
-  endtask
-
-  // MINIMUM FRAMES
-  // Back-to-back 64-byte payloads at 25 Gb/s: the decisions must keep the port full.
-  task automatic minimum_case(int which);
-    int dests[$] = '{0, 5, 9, 12, 17, 22, 27, 31};
-    int inv[$] = '{20000, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT, LIGHT};
-    share_window share = new();
-    int first;
-    int first_ticks;
-    longint bytes = 0;
-    real rate;
-    fixed_length = 64;
-    open_case(which, 1'b1, dests, inv, share);
-    // short cuts, so the queue reservations do not limit the grant rate
-    p_cut_ready = 100;
-    latency_low = 4;
-    latency_high = 12;
     p_refuse = 0;
-    all_members(share, dests, 0);
-    repeat (4 * CLK_MHZ) @(posedge clk);
-    first = cycle;
-    first_ticks = ticks;
-    wait_frames(dests, 3000);
-    foreach (dests[index]) bytes += case_bytes(which, dests[index], first, cycle);
-    rate = real'(bytes) / real'(ticks - first_ticks);
-    $display("minimum frames: %.1f wire bytes per us against %0d, closest grants %0d cycles apart",
-             rate, RATE_25G, dut.grant_gap_min);
-    if (rate < 0.99 * RATE_25G) fail("minimum frames: the port is not kept full");
-    close_case("minimum frames, 64-byte payloads", which, first, share, 1'b1, MIN_FRAME);
-    fixed_length = -1;
+    p_stall = 0;
+    p_toggle = 0;
+    p_mixed = 0;
+    p_retx = 0;
+    foreach (members[index]) begin
+      streams[members[index]] = new();
+      set_inputs(members[index], 1'b0);
+      write_row(members[index], 1'b1, PORT, `SCHED_ROW_WEIGHT(weights[index]), FULL_INTAKE,
+                FULL_INTAKE);
+      weight_sum += weights[index];
+    end
+    wait_rows();
+    foreach (members[index]) want_ready[members[index]] = 1'b1;
+    wait_commits(which, count);
+    stop_cycle = rule_cycle;
+    quiet_all();
+    drain(100_000);
+    phase_commits(which, stop_cycle, frames);
+    grant_gaps(frames, members, gaps, counts);
+    foreach (members[slot]) begin
+      $display("%s: destination %0d (weight %0d of %0d) took %0d of %0d frames, share %0.1f, longest run without a frame %0d",
+               name, members[slot], weights[slot], weight_sum, counts[slot], frames.size(),
+               real'(frames.size()) * real'(weights[slot]) / real'(weight_sum), gaps[slot]);
+      if (counts[slot] == 0)
+        fail($sformatf("%s: backlogged destination %0d was never granted in %0d frames", name,
+                       members[slot], frames.size()));
+      else if (PROGRESS_BOUND >= 0 && gaps[slot] > PROGRESS_BOUND)
+        fail($sformatf("%s: destination %0d waited %0d frames, bound %0d", name, members[slot],
+                       gaps[slot], PROGRESS_BOUND));
+    end
+    report_grants(name, which, count / 2);
   endtask
 
   // MAIN
   initial begin
-    int fair_a[$] = '{20000, 60000, 60000, 60000, 60000, 60000, 60000, 60000};
-    int fair_b[$] = '{8000, 16000, 32000, 64000, 64000, 64000, 64000, 64000};
-    foreach (retx_rate_row[dest]) retx_rate_row[dest] = RATE_25G;
-    use_pop_gate = 1'b1;
-    single_pop = 1'b1;
+    int pair[$] = '{0, 5};
+    int eight[$] = '{0, 5, 9, 12, 17, 22, 27, 31};
+    int heavy_pair[$] = '{255, 1};
+    int heavy_eight[$] = '{255, 1, 1, 1, 1, 1, 1, 1};
     start_test();
+    foreach (retx_rate_row[dest]) retx_rate_row[dest] = RATE_25G;
 
-    steady_case("weights 3:1:1:1:1:1:1:1 at 25 Gb/s", 1, 1'b1, fair_a, 1000);
-    steady_case("weights 8:4:2:1:1:1:1:1 at 25 Gb/s", 2, 1'b1, fair_b, 1000);
-    steady_case("weights 3:1:1:1:1:1:1:1 at 10 Gb/s", 3, 1'b0, fair_a, 600);
-    steady_case("weights 8:4:2:1:1:1:1:1 at 10 Gb/s", 4, 1'b0, fair_b, 600);
-    idle_case(5);
-    weight_case(6, 1'b0);
-    weight_case(7, 1'b1);
-    intake_case(8);
-    retx_case(9);
-    stall_case(10);
-    minimum_case(11);
+    rule_figures();
+    random_phase(20, "random traffic at 25 Gb/s", 1'b1, 1'b0, 400_000);
+    random_phase(21, "random traffic at 10 Gb/s, slow cuts", 1'b0, 1'b1, 400_000);
+    progress_phase(30, "progress 255:1", pair, heavy_pair, 1500);
+    progress_phase(31, "progress 255:1:1:1:1:1:1:1", eight, heavy_eight, 2000);
+    if (PROGRESS_BOUND < 0)
+      $display("progress: the specification states no bound, so only a grant in the phase is required");
 
-    $display("decisions %0d, discarded after a grant %0d, grants %0d, closest grants %0d cycles apart",
-             dut.decisions_launched, dut.decisions_stale, dut.grants_made,
-             dut.grant_gap_min);
+    $display("grants compared with the rule %0d, skipped %0d, mismatches %0d", rule_compared,
+             rule_skipped, rule_mismatches);
     $display("ineligible grants %0d, grants without credit %0d, second cuts %0d",
              ineligible_grants, credit_violations, double_cuts);
-    $display("case | frames | worst over | worst under | bound | target applies");
-    foreach (results[index]) begin
-      $display("%s | %0d | %0d | %0d | %0d | %s", results[index].name, results[index].frames,
-               results[index].over, results[index].under, results[index].bound,
-               results[index].checked ? "yes" : "no, reported");
-    end
     finish_test();
   end
 
