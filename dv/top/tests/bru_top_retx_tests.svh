@@ -682,12 +682,15 @@
     // FAIRNESS
     // Eight backlogged destinations on port 0. Over every 64 consecutive
     // data frames each destination's wire bytes stay within one maximum frame
-    // (1,400 + 98 bytes) of its weighted share of the run.
+    // (1,400 + 98 bytes) of its weighted share of the run. Runs are taken from
+    // the frames on the wire once 63 frames of the weight set have been sent.
     task check_fairness(string tag, int weights[8], longint from_cycle, longint to_cycle,
                         output int windows, output real worst_dev);
       int q_d[$];
       int q_b[$];
       real wsum = 0;
+      real over = 0;
+      real under = 0;
       int max_frame = env.cfg.payload_size + 98;
       worst_dev = 0;
       windows = 0;
@@ -707,13 +710,14 @@
         end
         for (int k = 0; k < 8; k++) begin
           real dev = real'(bytes[k]) - real'(total) * real'(weights[k]) / wsum;
-          if (dev < 0) dev = -dev;
-          if (dev > worst_dev) worst_dev = dev;
+          if (dev > over) over = dev;
+          if (dev < under) under = dev;
         end
         windows++;
       end
-      $display("fairness: weights %s, %0d windows of 64 frames, worst deviation %0.0f wire bytes against a bound of %0d",
-               tag, windows, worst_dev, max_frame);
+      worst_dev = over > -under ? over : -under;
+      $display("fairness: weights %s, %0d frames, %0d windows of 64 frames, worst deviation %0.0f wire bytes (%0.0f over, %0.0f under) against a bound of %0d",
+               tag, q_d.size(), windows, worst_dev, over, under, max_frame);
       if (windows < 100)
         bru_log::error($sformatf("fairness %s: only %0d windows measured", tag, windows));
       if (worst_dev > real'(max_frame))
@@ -721,24 +725,47 @@
                                  tag, worst_dev, max_frame));
     endtask
 
+    // A fresh row's weight is the unit: 1 for a WEIGHT register, and 256 for
+    // an INV_WEIGHT register (2^16 / weight), where 16 per unit of weight keeps
+    // 3:1 within 0.02% and the powers of two exact.
+    function void fairness_weight(int d, int weight);
+      bru_dest_cfg unit = new();
+      env.cfg.dests[d].weight = unit.weight == 1 ? weight : 16 * weight;
+    endfunction
+
     task set_weights(int weights[8]);
       for (int d = 0; d < 8; d++) begin
-        env.cfg.dests[d].inv_weight = 1024 / weights[d];
+        fairness_weight(d, weights[d]);
         env.regs.config_dest(d);
       end
+    endtask
+
+    // The first 63 frames after a weight commit are left out, and at least
+    // 20,000 cycles (about 78 frames at 25 Gb/s) pass before a measurement.
+    task fairness_span(string tag, int weights[8], longint commit_cycle, output real worst);
+      int windows;
+      longint t0;
+      int sent = 0;
+      repeat (20000) @(posedge env.ctl.clk);
+      foreach (env.sb.grant_cycle[0][i]) if (env.sb.grant_cycle[0][i] >= commit_cycle) sent++;
+      if (sent < 63) bru_log::error($sformatf("fairness %s: %0d frames before the measurement", tag, sent));
+      t0 = bru_cycle();
+      repeat (100000) @(posedge env.ctl.clk);
+      check_fairness(tag, weights, t0, bru_cycle(), windows, worst);
     endtask
 
     task t_fairness();
       int w1[8] = '{3, 1, 1, 1, 1, 1, 1, 1};
       int w2[8] = '{8, 4, 2, 1, 1, 1, 1, 1};
-      int windows;
-      real worst;
-      longint t0;
+      int w3[8] = '{16, 1, 1, 1, 1, 1, 1, 1};
+      real worst[3];
+      longint retx0;
+      longint commit;
       used.delete();
       for (int d = 0; d < 8; d++) begin
         env.cfg.dests[d].enable = 1;
         env.cfg.dests[d].port = 0;
-        env.cfg.dests[d].inv_weight = 1024 / w1[d];
+        fairness_weight(d, w1[d]);
         for (int k = 0; k < 2; k++) begin
           int s = (d % 4) * 16 + (d / 4) * 2 + k;
           used.push_back(s);
@@ -751,15 +778,20 @@
       env.sb.log_grants = 1;
       start_block();
       full_load_start();
-      repeat (20000) @(posedge env.ctl.clk);
-      t0 = bru_cycle();
-      repeat (100000) @(posedge env.ctl.clk);
-      check_fairness("3:1:1:1:1:1:1:1", w1, t0, bru_cycle(), windows, worst);
+      retx0 = env.sb.tx_retx[0];
+      fairness_span("3:1:1:1:1:1:1:1", w1, 0, worst[0]);
+      commit = bru_cycle();
       set_weights(w2);
-      repeat (20000) @(posedge env.ctl.clk);
-      t0 = bru_cycle();
-      repeat (100000) @(posedge env.ctl.clk);
-      check_fairness("8:4:2:1:1:1:1:1", w2, t0, bru_cycle(), windows, worst);
+      fairness_span("8:4:2:1:1:1:1:1", w2, commit, worst[1]);
+      commit = bru_cycle();
+      set_weights(w3);
+      fairness_span("16:1:1:1:1:1:1:1", w3, commit, worst[2]);
+      $display("fairness: worst deviation 3:1:1:1:1:1:1:1 %0.0f, 8:4:2:1:1:1:1:1 %0.0f, 16:1:1:1:1:1:1:1 %0.0f wire bytes, bound %0d",
+               worst[0], worst[1], worst[2], env.cfg.payload_size + 98);
+      // the run has no loss, so every frame logged is a first copy
+      if (env.sb.tx_retx[0] != retx0)
+        bru_log::error($sformatf("fairness: %0d retransmissions among the measured frames",
+                                 env.sb.tx_retx[0] - retx0));
       drain(200000, "fairness");
     endtask
 
