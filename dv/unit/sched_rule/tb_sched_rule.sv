@@ -10,7 +10,9 @@ module tb_sched_rule;
 
   // The specification states no number of frames within which a backlogged destination is
   // granted, so the progress phases only require a grant in the phase (-1 here).
-  localparam int PROGRESS_BOUND = -1;
+  function automatic int progress_bound(int weight, int weight_sum);
+    return -1;
+  endfunction
   localparam int MIN_COMPARED = 100;
 
   // LOSS MONITOR AND RETRANSMIT RATE
@@ -181,9 +183,10 @@ module tb_sched_rule;
       if (counts[slot] == 0)
         fail($sformatf("%s: backlogged destination %0d was never granted in %0d frames", name,
                        members[slot], frames.size()));
-      else if (PROGRESS_BOUND >= 0 && gaps[slot] > PROGRESS_BOUND)
+      else if (progress_bound(weights[slot], weight_sum) >= 0 &&
+               gaps[slot] > progress_bound(weights[slot], weight_sum))
         fail($sformatf("%s: destination %0d waited %0d frames, bound %0d", name, members[slot],
-                       gaps[slot], PROGRESS_BOUND));
+                       gaps[slot], progress_bound(weights[slot], weight_sum)));
     end
     report_grants(name, which, count / 2);
   endtask
@@ -202,7 +205,7 @@ module tb_sched_rule;
     random_phase(21, "random traffic at 10 Gb/s, slow cuts", 1'b0, 1'b1, 900_000);
     progress_phase(30, "progress 255:1", pair, heavy_pair, 1500);
     progress_phase(31, "progress 255:1:1:1:1:1:1:1", eight, heavy_eight, 2000);
-    if (PROGRESS_BOUND < 0)
+    if (progress_bound(1, 256) < 0)
       $display("progress: the specification states no bound, so only a grant in the phase is required");
 
     $display("grants compared with the rule %0d, skipped %0d, mismatches %0d", rule_compared,
