@@ -202,6 +202,9 @@
   int                 rule_mismatches = 0;
   rule_frame_t        rule_commits    [$];
   rule_frame_t        rule_grants     [$];  // cycle -1 when the grant was not compared
+  int                 rule_phase_commits[int];  // committed frames per phase
+  int                 rule_miss_phase [$];  // phase and number in the phase of each mismatch
+  int                 rule_miss_number[$];
 
   function automatic void rule_clear();
     rule.clear();
@@ -216,6 +219,12 @@
     rule_valid_last = 1'b0;
     rule_taken_last = 1'b0;
     rule_changed = rule_cycle;
+  endfunction
+
+  function automatic int phase_grant_number(int which);
+    int count = 0;
+    foreach (rule_grants[index]) if (rule_grants[index].phase == which) count++;
+    return count;
   endfunction
 
   function automatic void rule_check_grant(int dest);
@@ -233,6 +242,8 @@
       if (expected != dest) begin
         automatic int sum = rule.weight_sum(rule_weight, rule_backlogged);
         rule_mismatches++;
+        rule_miss_phase.push_back(phase);
+        rule_miss_number.push_back(phase_grant_number(phase));
         if (rule_mismatches <= 10) begin
           fail($sformatf(
                "grant to destination %0d, the rule picks %0d (excess %0d against %0d, W %0d, H %0d)",
@@ -282,6 +293,8 @@
           frame.phase = phase;
           rule.commit(frame.dest, frame.wire_bytes);
           rule_commits.push_back(frame);
+          if (!rule_phase_commits.exists(phase)) rule_phase_commits[phase] = 0;
+          rule_phase_commits[phase]++;
           rule_changed = rule_cycle;
         end
       end
@@ -321,13 +334,22 @@
     end
   endfunction
 
-  // Grants of one phase compared with the rule and skipped.
-  function automatic void phase_grant_counts(int which, output int compared, output int skipped);
+  // Grants of one phase compared with the rule and skipped, and the numbers in the phase
+  // (from 0) of the first grants that differed from it.
+  function automatic void phase_grant_counts(int which, output int compared, output int skipped,
+                                             output int misses, output string first_misses);
     compared = 0;
-    skipped  = 0;
+    skipped = 0;
+    misses = 0;
+    first_misses = "";
     foreach (rule_grants[index]) begin
       if (rule_grants[index].phase != which) continue;
       if (rule_grants[index].cycle < 0) skipped++;
       else compared++;
+    end
+    foreach (rule_miss_phase[index]) begin
+      if (rule_miss_phase[index] != which) continue;
+      if (misses < 12) first_misses = {first_misses, $sformatf(" %0d", rule_miss_number[index])};
+      misses++;
     end
   endfunction

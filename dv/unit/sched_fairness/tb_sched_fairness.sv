@@ -35,8 +35,7 @@ module tb_sched_fairness;
     while (seen < count && waited < 2_000_000) begin
       @(posedge clk);
       waited++;
-      seen = 0;
-      foreach (rule_commits[index]) if (rule_commits[index].phase == which) seen++;
+      seen = rule_phase_commits.exists(which) ? rule_phase_commits[which] : 0;
     end
     if (waited >= 2_000_000) fail($sformatf("phase %0d did not reach %0d frames", which, count));
   endtask
@@ -44,9 +43,14 @@ module tb_sched_fairness;
   function automatic void report_grants(string name, int which);
     int compared;
     int skipped;
-    phase_grant_counts(which, compared, skipped);
+    int misses;
+    string first_misses;
+    phase_grant_counts(which, compared, skipped, misses, first_misses);
     $display("%s: %0d grants compared with the rule, %0d with an input changed in the %0d cycles before",
              name, compared, skipped, RULE_STALE + RULE_MARGIN);
+    if (misses > 0)
+      $display("%s: %0d grants differ from the rule, the first at grants%s of the phase", name,
+               misses, first_misses);
     if (compared == 0) fail($sformatf("%s: no grant was compared with the rule", name));
   endfunction
 

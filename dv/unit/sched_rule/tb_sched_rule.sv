@@ -40,8 +40,7 @@ module tb_sched_rule;
     while (seen < count && waited < 3_000_000) begin
       @(posedge clk);
       waited++;
-      seen = 0;
-      foreach (rule_commits[index]) if (rule_commits[index].phase == which) seen++;
+      seen = rule_phase_commits.exists(which) ? rule_phase_commits[which] : 0;
     end
     if (waited >= 3_000_000) fail($sformatf("phase %0d did not reach %0d frames", which, count));
   endtask
@@ -49,9 +48,14 @@ module tb_sched_rule;
   function automatic void report_grants(string name, int which, int minimum);
     int compared;
     int skipped;
-    phase_grant_counts(which, compared, skipped);
+    int misses;
+    string first_misses;
+    phase_grant_counts(which, compared, skipped, misses, first_misses);
     $display("%s: %0d grants compared with the rule, %0d with an input changed in the %0d cycles before",
              name, compared, skipped, RULE_STALE + RULE_MARGIN);
+    if (misses > 0)
+      $display("%s: %0d grants differ from the rule, the first at grants%s of the phase", name,
+               misses, first_misses);
     if (compared < minimum)
       fail($sformatf("%s: only %0d grants compared with the rule", name, compared));
   endfunction
