@@ -14,7 +14,9 @@
 
   // RULE PARAMETERS
   localparam int RULE_HISTORY = 63;
-  localparam int RULE_FIRST_FRAME = 9038;  // next frame of a destination before its first
+  localparam int RULE_FIRST_FRAME = 9038;  // next frame while the port has sent none
+  localparam longint RULE_WAIT_LIMIT = (64'd1 << 27) - 1;  // S_d from 2^27 up
+  localparam longint RULE_SHARE_LIMIT = (64'd1 << 31) - 1;  // Q_d
   localparam int RULE_STALE = 24;  // the specification's age of the inputs of a grant
   localparam int RULE_MARGIN = 3;  // port registers between the testbench and the rule
 
@@ -26,15 +28,19 @@
   } rule_frame_t;
 
   // GRANT RULE
-  // The history of the port's last 63 committed frames, the bytes of each destination in
-  // it, each destination's last frame, and the choice among eligible destinations with the
-  // excess ((B + f) x W) >> 2 - ((H + f) x w) >> 2.
+  // The history of the port's last 63 committed frames and the bytes of each destination in
+  // it, the bytes of the port since each destination's last frame, the last frames, and the
+  // choice among eligible destinations by the excess
+  // ((B + f) x W) >> 2 - min(((max(H, S) + f) x w) >> 2, 2^31 - 1).
   class grant_rule;
     int     history_dest [$];
     int     history_bytes[$];
     longint held         [NUM_DESTS];
     longint total;
+    longint since        [NUM_DESTS];  // modulo 2^32
     int     last_frame   [NUM_DESTS];
+    bit     has_frame    [NUM_DESTS];
+    int     port_last;  // -1 before the port's first frame
 
     function new();
       clear();
@@ -44,9 +50,12 @@
       history_dest.delete();
       history_bytes.delete();
       total = 0;
+      port_last = -1;
       foreach (held[dest]) begin
         held[dest] = 0;
-        last_frame[dest] = RULE_FIRST_FRAME;
+        since[dest] = 0;
+        last_frame[dest] = 0;
+        has_frame[dest] = 1'b0;
       end
     endfunction
 
@@ -61,13 +70,37 @@
         void'(history_dest.pop_front());
         void'(history_bytes.pop_front());
       end
+      foreach (since[other]) since[other] = (since[other] + wire_bytes) & 64'hffff_ffff;
+      since[dest] = 0;
       last_frame[dest] = wire_bytes;
+      has_frame[dest] = 1'b1;
+      port_last = wire_bytes;
     endfunction
 
-    function longint excess(int dest, int weight, int weight_sum);
-      longint next = last_frame[dest];
+    function longint next_frame(int dest);
+      if (has_frame[dest]) return last_frame[dest];
+      if (port_last >= 0) return port_last;
+      return RULE_FIRST_FRAME;
+    endfunction
+
+    function longint wait_bytes(int dest);
+      return (since[dest] > RULE_WAIT_LIMIT) ? RULE_WAIT_LIMIT : since[dest];
+    endfunction
+
+    // H: the history and the next frame of every destination with a cut in flight.
+    function longint history_bytes_in_flight(input bit [NUM_DESTS-1:0] in_flight);
+      longint bytes = total;
+      for (int dest = 0; dest < NUM_DESTS; dest++) if (in_flight[dest]) bytes += next_frame(dest);
+      return bytes;
+    endfunction
+
+    function longint excess(int dest, int weight, int weight_sum, longint port_bytes);
+      longint next = next_frame(dest);
+      longint waited = wait_bytes(dest);
+      longint base = (waited > port_bytes) ? waited : port_bytes;
       longint above = ((held[dest] + next) * weight_sum) >>> 2;
-      longint share = ((total + next) * weight) >>> 2;
+      longint share = ((base + next) * weight) >>> 2;
+      if (share > RULE_SHARE_LIMIT) share = RULE_SHARE_LIMIT;
       return above - share;
     endfunction
 
@@ -79,14 +112,15 @@
 
     // The eligible destination with the smallest excess, the lowest number on a tie, or -1.
     function int pick(const ref int weights[NUM_DESTS], input bit [NUM_DESTS-1:0] backlogged,
-                      input bit [NUM_DESTS-1:0] eligible);
+                      input bit [NUM_DESTS-1:0] eligible, input bit [NUM_DESTS-1:0] in_flight);
       int sum = weight_sum(weights, backlogged);
+      longint port_bytes = history_bytes_in_flight(in_flight);
       int best = -1;
       longint best_excess = 0;
       for (int dest = 0; dest < NUM_DESTS; dest++) begin
         longint value;
         if (!eligible[dest]) continue;
-        value = excess(dest, weights[dest], sum);
+        value = excess(dest, weights[dest], sum, port_bytes);
         if (best < 0 || value < best_excess) begin
           best = dest;
           best_excess = value;
@@ -114,7 +148,7 @@
     end
     for (int index = 0; index < count; index++) begin
       rule_frame_t frame;
-      frame.dest = rule.pick(row, set, set);
+      frame.dest = rule.pick(row, set, set, '0);
       frame.wire_bytes = feed[frame.dest].next_length() + OVERHEAD;
       frame.cycle = index;
       frame.phase = 0;
@@ -236,11 +270,15 @@
       rule_skipped++;
       record.cycle = -1;
     end else begin
-      automatic int expected = rule.pick(rule_weight, rule_backlogged, rule_eligible);
+      automatic bit [NUM_DESTS-1:0] in_flight;
+      automatic int expected;
+      foreach (rule_in_flight[other]) in_flight[other] = rule_in_flight[other];
+      expected = rule.pick(rule_weight, rule_backlogged, rule_eligible, in_flight);
       rule_compared++;
       record.cycle = rule_cycle;
       if (expected != dest) begin
         automatic int sum = rule.weight_sum(rule_weight, rule_backlogged);
+        automatic longint port_bytes = rule.history_bytes_in_flight(in_flight);
         rule_mismatches++;
         rule_miss_phase.push_back(phase);
         rule_miss_number.push_back(phase_grant_number(phase));
@@ -249,10 +287,10 @@
                "grant to destination %0d, the rule picks %0d (excess %0d against %0d, W %0d, H %0d)",
                dest,
                expected,
-               rule.excess(dest, rule_weight[dest], sum),
-               (expected < 0) ? 0 : rule.excess(expected, rule_weight[expected], sum),
+               rule.excess(dest, rule_weight[dest], sum, port_bytes),
+               (expected < 0) ? 0 : rule.excess(expected, rule_weight[expected], sum, port_bytes),
                sum,
-               rule.total
+               port_bytes
                ));
         end
       end

@@ -8,10 +8,10 @@ module tb_sched_rule;
   `include "sched_tb_common.svh"
   `include "sched_grant_rule.svh"
 
-  // The specification states no number of frames within which a backlogged destination is
-  // granted, so the progress phases only require a grant in the phase (-1 here).
+  // The specification gives about W / w frames for a waiting destination's grant when the
+  // others are near their shares. The progress phases allow that plus one history.
   function automatic int progress_bound(int weight, int weight_sum);
-    return -1;
+    return (weight_sum + weight - 1) / weight + 64;
   endfunction
   localparam int MIN_COMPARED = 100;
 
@@ -144,9 +144,9 @@ module tb_sched_rule;
   endtask
 
   // PROGRESS
-  // Extreme legal weights with every destination backlogged and no refusals. Each
-  // destination must be granted, and the longest run of the port's frames without one of
-  // its own is printed.
+  // Extreme legal weights with every destination backlogged and no refusals. No run of the
+  // port's frames without one of a destination's own may be longer than its bound, counting
+  // the run before its first frame and after its last.
   task automatic progress_phase(int which, string name, int members[$], int weights[$],
                                 int count);
     rule_frame_t frames[$];
@@ -181,9 +181,10 @@ module tb_sched_rule;
     phase_commits(which, stop_cycle, frames);
     grant_gaps(frames, members, gaps, counts);
     foreach (members[slot]) begin
-      $display("%s: destination %0d (weight %0d of %0d) took %0d of %0d frames, share %0.1f, longest run without a frame %0d",
+      $display("%s: destination %0d (weight %0d of %0d) took %0d of %0d frames, share %0.1f, longest run without a frame %0d, bound %0d",
                name, members[slot], weights[slot], weight_sum, counts[slot], frames.size(),
-               real'(frames.size()) * real'(weights[slot]) / real'(weight_sum), gaps[slot]);
+               real'(frames.size()) * real'(weights[slot]) / real'(weight_sum), gaps[slot],
+               progress_bound(weights[slot], weight_sum));
       if (counts[slot] == 0)
         fail($sformatf("%s: backlogged destination %0d was never granted in %0d frames", name,
                        members[slot], frames.size()));
@@ -206,11 +207,9 @@ module tb_sched_rule;
 
     rule_figures();
     random_phase(20, "random traffic at 25 Gb/s", 1'b1, 1'b0, 400_000);
-    random_phase(21, "random traffic at 10 Gb/s, slow cuts", 1'b0, 1'b1, 900_000);
+    random_phase(21, "random traffic at 10 Gb/s, slow cuts", 1'b0, 1'b1, 1_200_000);
     progress_phase(30, "progress 255:1", pair, heavy_pair, 1500);
     progress_phase(31, "progress 255:1:1:1:1:1:1:1", eight, heavy_eight, 2000);
-    if (progress_bound(1, 256) < 0)
-      $display("progress: the specification states no bound, so only a grant in the phase is required");
 
     $display("grants compared with the rule %0d, skipped %0d, mismatches %0d", rule_compared,
              rule_skipped, rule_mismatches);
