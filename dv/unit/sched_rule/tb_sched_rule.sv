@@ -207,7 +207,7 @@ module tb_sched_rule;
 
     rule_figures();
     random_phase(20, "random traffic at 25 Gb/s", 1'b1, 1'b0, 400_000);
-    random_phase(21, "random traffic at 10 Gb/s, slow cuts", 1'b0, 1'b1, 1_200_000);
+    random_phase(21, "random traffic at 10 Gb/s, slow cuts", 1'b0, 1'b1, 2_000_000);
     progress_phase(30, "progress 255:1", pair, heavy_pair, 1500);
     progress_phase(31, "progress 255:1:1:1:1:1:1:1", eight, heavy_eight, 2000);
 
