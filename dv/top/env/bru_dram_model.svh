@@ -66,6 +66,12 @@ class bru_dram_model;
   int max_writes = 32;
   int max_reads = 32;
   bit check_area = 1;
+  // Frames whose payload write fails: once the metadata burst of {dest, seq}
+  // is written OKAY, every later burst into its slot that does not start
+  // the slot gets an error response and leaves the old bytes in place,
+  // until the metadata of another frame is written there
+  bit fail_payload_of[bit [39:0]];
+  int fail_b_lat[bit [39:0]];  // cycles to each error response, default b_lat
 
   // STATE
   real bw_credit = 0;
@@ -80,6 +86,8 @@ class bru_dram_model;
   bit r_hold;
   int stray_b = 0;  // responses for nothing the block issued
   int stray_r = 0;
+  bit [39:0] failing_slot[int];  // slot to the frame whose payload fails
+  int fail_seen[int];  // failed bursts per failing slot
 
   // COUNTERS
   longint writes = 0;
@@ -88,6 +96,8 @@ class bru_dram_model;
   longint rd_errors = 0;
   longint w_beats = 0;
   longint r_beats = 0;
+  longint payload_fails = 0;  // error responses given to failing payloads
+  longint payload_rewrites = 0;  // bursts into a failing slot after its first error
 
   function new(virtual bru_axi_if vif, bru_cfg cfg);
     this.vif = vif;
@@ -105,6 +115,8 @@ class bru_dram_model;
     b_cur  = null;
     r_cur  = null;
     r_hold = 0;
+    failing_slot.delete();
+    fail_seen.delete();
   endfunction
 
   // Burst checks shared by AW and AR
@@ -167,17 +179,54 @@ class bru_dram_model;
                        wr.addr
                        ));
       if (wr.data.size() == wr.len + 1) begin
+        int lat = bru_urange(b_lat_min, b_lat_max);
+        bit keep_old = 0;
         void'(aw_q.pop_front());
         wr.err     = bru_chance(wr_err_ppm);
+        if (fail_payload_of.size() != 0) targeted_failure(wr, lat, keep_old);
         wr.resp    = wr.err ? bru_error_resp() : 2'b00;
-        wr.t_ready = bru_cycle() + bru_urange(b_lat_min, b_lat_max);
+        wr.t_ready = bru_cycle() + lat;
         if (wr.err) wr_errors++;
-        apply_write(wr);
+        if (!keep_old) apply_write(wr);
         writes++;
         obs.write_done(wr.addr, wr.len, wr.id, wr.data, wr.strb, wr.resp, wr.t_aw);
         b_q.push_back(wr);
       end
     end
+  endfunction
+
+  function void targeted_failure(bru_dram_wr wr, ref int lat, ref bit keep_old);
+    longint offset;
+    int n;
+    if (wr.addr < cfg.dram_base || wr.addr >= cfg.slots_end()) return;
+    n = int'((wr.addr - cfg.dram_base) >> cfg.slot_log2);
+    offset = wr.addr - cfg.slot_addr(n);
+    if (offset == 0) begin
+      bit [255:0] m = wr.data[0];
+      bit [39:0] key = {8'(m[BRU_META_DEST_LSB+:BRU_DEST_W]), m[BRU_META_SEQ_LSB+:32]};
+      if (failing_slot.exists(n) && failing_slot[n] == key) begin
+        payload_rewrites++;
+        wr.err = 0;
+        return;
+      end
+      if (failing_slot.exists(n)) begin
+        failing_slot.delete(n);
+        fail_seen.delete(n);
+      end
+      if (fail_payload_of.exists(key)) begin
+        failing_slot[n] = key;
+        fail_seen[n] = 0;
+        wr.err = 0;
+      end
+      return;
+    end
+    if (!failing_slot.exists(n)) return;
+    if (fail_seen[n] != 0) payload_rewrites++;
+    fail_seen[n]++;
+    payload_fails++;
+    wr.err = 1;
+    keep_old = 1;
+    if (fail_b_lat.exists(failing_slot[n])) lat = fail_b_lat[failing_slot[n]];
   endfunction
 
   function void sample_handshakes();

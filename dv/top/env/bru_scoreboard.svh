@@ -115,6 +115,10 @@ class bru_scoreboard extends bru_delivery_sink;
   longint grant_cycle[4][$];
   real retx_lat_ns[4][$];
   int retx_lat_dest[4][$];
+  bit [31:0] retx_lat_seq[4][$];
+  longint retx_lat_deadline[4][$];  // cycle of the deadline tick
+  longint retx_lat_start[4][$];  // first and last beat on m_mac_tx
+  longint retx_lat_stop[4][$];
   bru_tx_probe tx_probe[4][$];
 
   // DESTINATION STATE
@@ -183,6 +187,10 @@ class bru_scoreboard extends bru_delivery_sink;
       grant_cycle[p].delete();
       retx_lat_ns[p].delete();
       retx_lat_dest[p].delete();
+      retx_lat_seq[p].delete();
+      retx_lat_deadline[p].delete();
+      retx_lat_start[p].delete();
+      retx_lat_stop[p].delete();
       tx_probe[p].delete();
     end
     foreach (cum_valid[d]) begin
@@ -502,6 +510,10 @@ class bru_scoreboard extends bru_delivery_sink;
       longint start = macs[port] != null ? macs[port].frame_start : bru_cycle();
       retx_lat_ns[port].push_back(real'(start - deadline) * real'(BRU_CLK_PS) / 1000.0);
       retx_lat_dest[port].push_back(d);
+      retx_lat_seq[port].push_back(h.seq);
+      retx_lat_deadline[port].push_back(deadline);
+      retx_lat_start[port].push_back(start);
+      retx_lat_stop[port].push_back(bru_cycle());
     end
     r.time_us = h.time_us;
     r.retries = h.retries;
