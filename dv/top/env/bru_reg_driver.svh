@@ -211,19 +211,25 @@ class bru_reg_driver;
   task config_port(int p, bit enable = 1);
     int unsigned a = bru_regs_pkg::BRU_PORT_BASE + p * bru_regs_pkg::BRU_PORT_STRIDE;
     bru_port_cfg pc = cfg.ports[p];
+    bit [31:0] share;
     wr(a + bru_regs_pkg::BRU_PORT_MAC_LO_OFFSET, pc.mac[31:0]);
     wr(a + bru_regs_pkg::BRU_PORT_MAC_HI_OFFSET, 32'(pc.mac[47:32]));
     wr(a + bru_regs_pkg::BRU_PORT_IP_OFFSET, pc.ip);
+    if (pc.retx_share < 0) begin
+      bit [31:0] v;
+      rd(a + bru_regs_pkg::BRU_PORT_CTRL_OFFSET, v);
+      share = v & bru_regs_pkg::BRU_PORT_CTRL_RETX_SHARE_MASK;
+    end else share = 32'(pc.retx_share) << bru_regs_pkg::BRU_PORT_CTRL_RETX_SHARE_LSB;
     wr(a + bru_regs_pkg::BRU_PORT_CTRL_OFFSET,
        (32'(enable) << bru_regs_pkg::BRU_PORT_CTRL_ENABLE_LSB) |
-       (32'(pc.rate_gbps == 25) << bru_regs_pkg::BRU_PORT_CTRL_RATE_25G_LSB) |
-       (32'd26 << bru_regs_pkg::BRU_PORT_CTRL_RETX_SHARE_LSB));
+       (32'(pc.rate_gbps == 25) << bru_regs_pkg::BRU_PORT_CTRL_RATE_25G_LSB) | share);
     commit_ok(bru_regs_pkg::BRU_COMMIT_KIND_PORT, p);
   endtask
 
   task config_dest(int d);
     int unsigned a = bru_regs_pkg::BRU_DEST_BASE + d * bru_regs_pkg::BRU_DEST_STRIDE;
     bru_dest_cfg dc = cfg.dests[d];
+    bit [31:0] retx_field;
     int region_log2 = 9;
     while ((1 << region_log2) < dc.window) region_log2++;
     dc.region_log2 = region_log2;
@@ -234,8 +240,11 @@ class bru_reg_driver;
        32'(dc.server_mac[47:32]) | (32'(dc.server_udp) << bru_regs_pkg::BRU_DEST_SERVER_MAC_HI_UDP_PORT_LSB));
     wr(a + bru_regs_pkg::BRU_DEST_STANDBY_IP_OFFSET, dc.standby_ip);
     wr(a + bru_regs_pkg::BRU_DEST_STANDBY_MAC_LO_OFFSET, dc.standby_mac[31:0]);
-    wr(a + bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_OFFSET,
-       32'(dc.standby_mac[47:32]) | (32'(dc.retx_rate) << bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_RETX_RATE_LSB));
+    if (dc.retx_rate < 0) begin
+      rd(a + bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_OFFSET, retx_field);
+      retx_field &= bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_RETX_RATE_MASK;
+    end else retx_field = 32'(dc.retx_rate) << bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_RETX_RATE_LSB;
+    wr(a + bru_regs_pkg::BRU_DEST_STANDBY_MAC_HI_OFFSET, 32'(dc.standby_mac[47:32]) | retx_field);
     wr(a + bru_regs_pkg::BRU_DEST_REGION_OFFSET,
        32'(dc.region_base) | (32'(region_log2) << bru_regs_pkg::BRU_DEST_REGION_LOG2_LSB));
     wr(a + bru_regs_pkg::BRU_DEST_WINDOW_OFFSET,

@@ -3,6 +3,7 @@ class bru_port_cfg;
   bit [47:0] mac;
   bit [31:0] ip;
   int        rate_gbps = 25;
+  int        retx_share = 26;  // RETX_SHARE, or -1 to leave the register as it is
 endclass
 
 class bru_dest_cfg;
@@ -34,7 +35,7 @@ class bru_dest_cfg;
   int        loss_backoff = 32;
   int        loss_dead    = 128;
   int        intake_burst = 16384;
-  int        retx_rate    = 3125;  // retransmit bucket, wire bytes per us
+  int        retx_rate    = 3125;  // retransmit bucket, wire bytes per us, -1 leaves the field
   // a port change waits for the old port to empty, frames may use either
   bit        port_moving  = 0;
   int        prev_port    = 0;
