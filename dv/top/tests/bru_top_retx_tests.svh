@@ -75,30 +75,75 @@
       end
     endtask
 
+    // Time resend k of port p spent behind resends of the same port that
+    // fell due before it: the part of their wire time inside its own wait
+    function real behind_ns(int p, int k);
+      longint due = env.sb.retx_lat_deadline[p][k];
+      longint start = env.sb.retx_lat_start[p][k];
+      longint t = 0;
+      foreach (env.sb.retx_lat_deadline[p][j]) begin
+        longint a;
+        longint b;
+        if (j == k || env.sb.retx_lat_deadline[p][j] > due) continue;
+        if (env.sb.retx_lat_deadline[p][j] == due && env.sb.retx_lat_start[p][j] > start) continue;
+        a = env.sb.retx_lat_start[p][j] > due ? env.sb.retx_lat_start[p][j] : due;
+        b = env.sb.retx_lat_stop[p][j] + 1 < start ? env.sb.retx_lat_stop[p][j] + 1 : start;
+        if (b > a) t += b - a;
+      end
+      return ns_of(t);
+    endfunction
+
+    // Figures of the last latency_report
+    int rep_n;
+    real rep_median;
+    real rep_worst;
+    real rep_worst_behind;
+    real rep_worst_excess;
+
     // Latency distribution of the retransmissions measured on the given ports
-    // and destinations, checked against the bound
+    // and destinations, with the wait behind earlier-due resends of the same
+    // port, checked against the bound
     function void latency_report(string tag, int ports_mask, int dests_mask, real bound_ns,
-                                 int min_samples);
+                                 int min_samples, longint from_cycle = 0);
       real v[$];
+      real w[$];
+      real x[$];
       real worst = -1.0e9;
+      real worst_x = -1.0e9;
       int over = 0;
+      int over_x = 0;
+      int waited = 0;
       for (int p = 0; p < 4; p++)
         if (ports_mask[p])
           foreach (env.sb.retx_lat_ns[p][i])
-            if (dests_mask[env.sb.retx_lat_dest[p][i]]) v.push_back(env.sb.retx_lat_ns[p][i]);
-      v.sort();
-      foreach (v[i]) begin
-        if (v[i] > worst) worst = v[i];
-        if (v[i] > bound_ns) over++;
-      end
+            if (dests_mask[env.sb.retx_lat_dest[p][i]] && env.sb.retx_lat_start[p][i] >= from_cycle) begin
+              real b = behind_ns(p, i);
+              v.push_back(env.sb.retx_lat_ns[p][i]);
+              w.push_back(b);
+              x.push_back(env.sb.retx_lat_ns[p][i] - b);
+              if (b > 0.0) waited++;
+            end
+      rep_n = v.size();
       if (v.size() == 0) begin
         bru_log::error($sformatf("%s: no retransmission was measured", tag));
         return;
       end
+      foreach (v[i]) begin
+        if (v[i] > worst) worst = v[i];
+        if (v[i] > bound_ns) over++;
+        if (x[i] > worst_x) worst_x = x[i];
+        if (x[i] > bound_ns) over_x++;
+      end
+      v.sort();
+      w.sort();
+      rep_median = pct(v, 50);
+      rep_worst = worst;
+      rep_worst_behind = w[$];
+      rep_worst_excess = worst_x;
       $display(
-          "%s: %0d retransmissions, deadline to first beat p50 %0.0f ns, p90 %0.0f ns, p99 %0.0f ns, worst %0.0f ns, %0d over %0.0f ns (target 2 us)",
-          tag, v.size(), v[v.size()/2], v[(v.size()*9)/10], v[(v.size()*99)/100], worst, over,
-          bound_ns);
+          "%s: %0d resends, deadline to first beat median %0.0f ns, p90 %0.0f ns, p99 %0.0f ns, worst %0.0f ns, %0d over %0.0f ns (target 2 us); behind earlier-due resends of the port: %0d resends waited, median %0.0f ns, worst %0.0f ns; worst less that wait %0.0f ns, %0d over %0.0f ns",
+          tag, v.size(), pct(v, 50), pct(v, 90), pct(v, 99), worst, over, bound_ns, waited,
+          pct(w, 50), w[$], worst_x, over_x, bound_ns);
       if (v.size() < min_samples)
         bru_log::error($sformatf("%s: %0d retransmissions measured, the test needs %0d", tag,
                                  v.size(), min_samples));
@@ -423,20 +468,29 @@
     endfunction
 
     // GOODPUT UNDER LOSS
-    // 1% random loss of data frames and of acks, a 50 us round trip (above 64
-    // frame times of 0.48 us), full load on all four ports. Goodput is the
-    // payload the servers receive for the first time (each byte once) per
-    // port over the measuring window. In-order release is printed too, but a
-    // hole holds up to an RTO plus an RTT of payload at either end of the
-    // window, so it is not the figure.
-    task t_goodput_loss();
-      int rtt_us = 50;
+    // 1% random loss of data frames and of acks, full load on all four
+    // ports. Goodput is the payload the servers receive for the first time
+    // (each byte once) per port over the measuring window. In-order release
+    // is printed too, but a hole holds up to an RTO plus an RTT of payload at
+    // either end of the window, so it is not the figure.
+    //
+    // The short run has a 50 us round trip (above 64 frame times of 0.48 us)
+    // and a window of 1,024 frames. The long run has the round trip at the
+    // limit of the window rule: a window of 4,096 frames must cover the rate
+    // times 3 RTO + RTT + two resend latencies, with RTO equal to the round
+    // trip. It uses a 470 us round trip, RTO.MIN 480 us and RTO.MAX 960 us,
+    // so that a resend lost again waits RTO plus twice RTO, 1,914 us in all,
+    // 3,993 frames at 2.09 frames per us.
+    task t_goodput_loss(bit long_rtt);
+      string tag = long_rtt ? "goodput_loss_long" : "goodput_loss";
+      int rtt_us = long_rtt ? 470 : 50;
       int jitter_us = 4;
-      int rto_min = 100;
-      int rto_max = 200;
-      int window = 1024;
-      longint warm = 80000;  // 150 us
-      longint meas = 107000;  // 200 us
+      int rto_min = long_rtt ? 480 : 100;
+      int rto_max = long_rtt ? 960 : 200;
+      int window = long_rtt ? 4096 : 1024;
+      longint warm = long_rtt ? 320000 : 80000;  // 600 us or 150 us
+      longint meas = long_rtt ? 427000 : 107000;  // 800 us or 200 us
+      longint drain_cycles = long_rtt ? 1300000 : 200000;
       real frames_per_us = 3125.0 / (1400.0 + 98.0);
       real hold_us;
       int need_frames;
@@ -451,14 +505,17 @@
       void'($value$plusargs("gp_window=%d", window));
       void'($value$plusargs("gp_warm=%d", warm));
       void'($value$plusargs("gp_meas=%d", meas));
-      // A hole holds base for RTO.MAX, a lost first retransmission for
-      // RTO.MAX more, plus the round trip and two retransmit latencies
-      hold_us = 2.0 * rto_max + real'(rtt_us + jitter_us / 2) + 4.0;
+      // Short run: a hole holds base for RTO.MAX, a lost first retransmission
+      // for RTO.MAX more, plus the round trip and two retransmit latencies.
+      // Long run: RTO, then twice RTO after the backoff, plus the round trip
+      // and two retransmit latencies.
+      if (long_rtt) hold_us = 3.0 * rto_min + real'(rtt_us + jitter_us / 2) + 4.0;
+      else hold_us = 2.0 * rto_max + real'(rtt_us + jitter_us / 2) + 4.0;
       need_frames = int'(frames_per_us * hold_us) + 1;
-      $display("goodput_loss: window rule %0.2f frames/us x %0.0f us = %0d frames, window and quota %0d of the 4,096 per destination",
-               frames_per_us, hold_us, need_frames, window);
+      $display("%s: window rule %0.2f frames/us x %0.0f us = %0d frames, window and quota %0d of the 4,096 per destination, round trip %0d us",
+               tag, frames_per_us, hold_us, need_frames, window, rtt_us);
       if (need_frames > window)
-        bru_log::error($sformatf("goodput_loss: window %0d below the %0d frames the rule needs", window, need_frames));
+        bru_log::error($sformatf("%s: window %0d below the %0d frames the rule needs", tag, window, need_frames));
       full_load_map(window);
       for (int d = 0; d < 4; d++) set_rto(d, rto_min, rto_max);
       set_rtt(rtt_us, jitter_us);
@@ -486,10 +543,10 @@
         longint new_bytes, wire_bytes, idle, full;
         int retx, max_flight;
         port_profile(p, p, t0, t1, new_bytes, retx, wire_bytes, idle, full, max_flight);
-        $display("goodput_loss: port %0d payload goodput %0.2f Gb/s (target 22.5) over %0.0f us; in-order release %0.2f Gb/s",
-                 p, g, ns_of(t1 - t0) / 1000.0, gbps_of(env.sb.rel_bytes[p] - rel0[p], t1 - t0));
-        $display("goodput_loss: port %0d first transmissions %0.2f Gb/s of payload, %0d retransmissions (%0d spurious), wire %0.1f%% of the line, %0d cycles with no frame in progress (%0d with valid low), window full %0d cycles, at most %0d frames in flight",
-                 p, gbps_of(new_bytes, t1 - t0), retx, env.sb.tx_spurious[p] - sp0[p],
+        $display("%s: port %0d payload goodput %0.2f Gb/s (target 22.5) over %0.0f us; in-order release %0.2f Gb/s",
+                 tag, p, g, ns_of(t1 - t0) / 1000.0, gbps_of(env.sb.rel_bytes[p] - rel0[p], t1 - t0));
+        $display("%s: port %0d first transmissions %0.2f Gb/s of payload, %0d retransmissions (%0d spurious), wire %0.1f%% of the line, %0d cycles with no frame in progress (%0d with valid low), window full %0d cycles, at most %0d frames in flight",
+                 tag, p, gbps_of(new_bytes, t1 - t0), retx, env.sb.tx_spurious[p] - sp0[p],
                  100.0 * real'(wire_bytes) / (real'(t1 - t0) * env.cfg.port_bytes_per_clk(p)), idle,
                  env.mac[p].tx_idle_cycles - idle0[p], full, max_flight);
       end
@@ -503,21 +560,21 @@
             xc += xoff_count[s];
             ns++;
           end
-        $display("goodput_loss: destination %0d EXPIRIES %0d, RETX_FRAMES %0d, BACKOFFS %0d, ACKS_IGNORED %0d, ACKS %0d in the window; XOFF high %0.1f%% of the time on its %0d streams",
-                 d, c1[d][0] - c0[d][0], c1[d][1] - c0[d][1], c1[d][2] - c0[d][2],
+        $display("%s: destination %0d EXPIRIES %0d, RETX_FRAMES %0d, BACKOFFS %0d, ACKS_IGNORED %0d, ACKS %0d in the window; XOFF high %0.1f%% of the time on its %0d streams",
+                 tag, d, c1[d][0] - c0[d][0], c1[d][1] - c0[d][1], c1[d][2] - c0[d][2],
                  c1[d][3] - c0[d][3], c1[d][4] - c0[d][4],
                  100.0 * real'(xc) / (real'(t1 - t0) * real'(ns)), ns);
       end
-      $display("goodput_loss: LATE_EXPIRIES %0d in the window; network lost %0d %0d %0d %0d frames and %0d %0d %0d %0d acks in all",
-               late1 - late0, env.net[0].lost, env.net[1].lost, env.net[2].lost, env.net[3].lost,
+      $display("%s: LATE_EXPIRIES %0d in the window; network lost %0d %0d %0d %0d frames and %0d %0d %0d %0d acks in all",
+               tag, late1 - late0, env.net[0].lost, env.net[1].lost, env.net[2].lost, env.net[3].lost,
                env.net[0].acks_lost, env.net[1].acks_lost, env.net[2].acks_lost, env.net[3].acks_lost);
       for (int p = 0; p < 4; p++) begin
         real g = gbps_of(env.sb.rx_new_bytes[p] - rx0[p], t1 - t0);
         if (g < 22.5)
-          bru_log::error($sformatf("port %0d goodput %0.2f Gb/s below the 22.5 Gb/s target", p, g));
+          bru_log::error($sformatf("%s: port %0d goodput %0.2f Gb/s below the 22.5 Gb/s target", tag, p, g));
       end
-      need(env.net[0].lost != 0, "goodput_loss: the network lost no frame");
-      drain(200000, "goodput_loss");
+      need(env.net[0].lost != 0, $sformatf("%s: the network lost no frame", tag));
+      drain(drain_cycles, tag);
     endtask
 
     // RETRANSMISSION LATENCY
@@ -1598,10 +1655,16 @@
     // stops acknowledging with 512 frames in flight, which all expire every
     // timeout. The retransmissions of destinations 0 to 2, which lose 4% of
     // their frames, must still leave within 2 us of their deadlines.
-    // With limited set, every destination's RETX_RATE is a quarter of the
-    // port's retransmit share, so no destination can take the whole share.
+    // Without limited, RETX_SHARE and every RETX_RATE keep their reset
+    // values: the test reads those registers and writes their fields back
+    // unchanged. INV_WEIGHT, INTAKE, WINDOW and LOSS_BACKOFF are at their
+    // reset values too. RTO is fixed at 50 us so that each deadline is known,
+    // and RETRY_LIMIT 15 and LOSS_DEAD 0 keep the stalled server from being
+    // declared dead during the run. With limited set, every destination's
+    // RETX_RATE is a quarter of the port's retransmit share, so no
+    // destination can take the whole share.
     task t_stalled_retx_isolation(bit limited);
-      longint run = 200000;
+      longint run = 280000;
       longint t_stall;
       longint c[4][5];
       void'($value$plusargs("si_run=%d", run));
@@ -1614,7 +1677,7 @@
         env.cfg.dests[d].retry_limit = 15;
         env.cfg.dests[d].loss_dead = 0;
         set_rto(d, 50, 50);
-        if (limited) env.cfg.dests[d].retx_rate = 26 * 3125 / 256 / 4;
+        env.cfg.dests[d].retx_rate = limited ? 26 * 3125 / 256 / 4 : -1;
         for (int k = 0; k < 2; k++) begin
           int s = k * 16 + d;
           used.push_back(s);
@@ -1624,11 +1687,20 @@
       end
       void'($value$plusargs("si_threshold=%d", env.cfg.dests[3].loss_backoff));
       void'($value$plusargs("si_retx_rate=%d", env.cfg.dests[3].retx_rate));
+      if (!limited) env.cfg.ports[0].retx_share = -1;
       env.attach_servers();
       env.net[0].loss_ppm = 40000;
       env.sb.measure_latency = 1;
       env.sb.probe = 1;
       start_block();
+      if (!limited) begin
+        bit [31:0] v;
+        env.regs.rd(BRU_PORT_BASE + BRU_PORT_CTRL_OFFSET, v);
+        port_share[0] = int'((v & BRU_PORT_CTRL_RETX_SHARE_MASK) >> BRU_PORT_CTRL_RETX_SHARE_LSB);
+        env.regs.rd(BRU_DEST_STANDBY_MAC_HI, v);
+        $display("stalled_retx_isolation: RETX_SHARE %0d and RETX_RATE %0d as left by reset",
+                 port_share[0], v >> BRU_DEST_STANDBY_MAC_HI_RETX_RATE_LSB);
+      end
       full_load_start();
       repeat (20000) @(posedge env.ctl.clk);
       t_stall = bru_cycle();
