@@ -18,6 +18,11 @@ package bru_top_tests_pkg;
         "random_traffic": return 900000;
         "payload_change": return 600000;
         "goodput_loss", "retx_latency", "retx_latency_10g": return 900000;
+        "goodput_loss_long": return 3000000;
+        "retx_target": return 1200000;
+        "retx_target_10g": return 1900000;
+        "retx_due_run", "retx_intake_limit", "retx_last_frame", "retx_10g_pair": return 900000;
+        "ack_during_readahead", "replay_lost_standby", "dram_payload_fail": return 900000;
         "stalled_dest", "stalled_retx_isolation", "stalled_retx_isolation_limited": return 900000;
         "fairness", "loss_backoff": return 900000;
         "arp_resolve", "arp_mac_change": return 1300000;
@@ -47,9 +52,19 @@ package bru_top_tests_pkg;
         "throughput": t_throughput();
         "rx_junk": t_rx_junk();
         "random_traffic": t_random_traffic();
-        "goodput_loss": t_goodput_loss();
+        "goodput_loss": t_goodput_loss(0);
         "retx_latency": t_retx_latency(0);
         "retx_latency_10g": t_retx_latency(1);
+        "retx_target": t_retx_target(0);
+        "retx_target_10g": t_retx_target(1);
+        "retx_due_run": t_retx_due_run();
+        "retx_intake_limit": t_retx_intake_limit();
+        "retx_last_frame": t_retx_last_frame();
+        "retx_10g_pair": t_retx_10g_pair();
+        "ack_during_readahead": t_ack_during_readahead();
+        "replay_lost_standby": t_replay_lost_standby();
+        "dram_payload_fail": t_dram_payload_fail();
+        "goodput_loss_long": t_goodput_loss(1);
         "stalled_dest": t_stalled_dest();
         "fairness": t_fairness();
         "ack_during_read": t_ack_during_read();
@@ -789,6 +804,7 @@ package bru_top_tests_pkg;
     endtask
 
 `include "bru_top_retx_tests.svh"
+`include "bru_top_retx_target_tests.svh"
 `include "bru_top_arp_tests.svh"
 `include "bru_top_failover_tests.svh"
   endclass
