@@ -3,13 +3,15 @@
     // frames and of acks, RTO.MIN equal to RTO.MAX, and every resend must
     // leave within 2 us of its deadline. With slow_port set port 3 runs at
     // 10 Gb/s. The loss monitor keeps its register values, which do not back
-    // off at 1% loss. A run has to collect its share of the 200 resends per
-    // rate that the seeds of tests.txt add up to.
+    // off at 1% loss. A 10 Gb/s port resends about 0.0083 frames per us at
+    // 1% loss, so 200 resends there take about 24 ms over the seeds; each
+    // run checks a floor well below its expected count, and the seeds of
+    // tests.txt are chosen for the total.
     task t_retx_target(bit slow_port);
       string tag = slow_port ? "retx_target_10g" : "retx_target";
       longint run = slow_port ? 1400000 : 700000;
-      int min_fast = slow_port ? 60 : 50;
-      int min_slow = 35;
+      int min_fast = slow_port ? 60 : 70;
+      int min_slow = 12;
       void'($value$plusargs("rt_run=%d", run));
       void'($value$plusargs("rt_min_fast=%d", min_fast));
       void'($value$plusargs("rt_min_slow=%d", min_slow));

@@ -488,8 +488,8 @@
       int rto_min = long_rtt ? 480 : 100;
       int rto_max = long_rtt ? 960 : 200;
       int window = long_rtt ? 4096 : 1024;
-      longint warm = long_rtt ? 320000 : 80000;  // 600 us or 150 us
-      longint meas = long_rtt ? 427000 : 107000;  // 800 us or 200 us
+      longint warm = long_rtt ? 266500 : 80000;  // 500 us or 150 us
+      longint meas = long_rtt ? 320000 : 107000;  // 600 us or 200 us
       longint drain_cycles = long_rtt ? 1300000 : 200000;
       real frames_per_us = 3125.0 / (1400.0 + 98.0);
       real hold_us;
