@@ -216,9 +216,11 @@
         @(posedge env.ctl.clk);
         ok = env.servers[1].cum == last_seq + 1 && env.sb.unacked[1].size() == 0;
       end
-      $display("retx_last_frame: destination 1 sent its last frame (seq %0h) with %0d resends before it; %s %0.1f us after it left",
-               last_seq, env.sb.dest_retx[1], ok ? "acknowledged" : "still unacknowledged",
-               ns_of(bru_cycle() - t0) / 1000.0);
+      begin
+        string outcome = ok ? "acknowledged" : "not acknowledged";
+        $display("retx_last_frame: destination 1 sent its last frame (seq %0h), %0d resends of it in all; %s %0.1f us after it left",
+                 last_seq, env.sb.dest_retx[1], outcome, ns_of(bru_cycle() - t0) / 1000.0);
+      end
       need(ok, "retx_last_frame: the lost last frame of destination 1 was not resent and acknowledged");
       if (resend_index(0, 1, last_seq) < 0)
         bru_log::error("retx_last_frame: no measured resend of the last frame");
@@ -416,11 +418,11 @@
 
     // REPLAYED FRAME LOST AGAIN
     // Destination 0 has INTAKE.RATE 1,250 bytes per us and RTO fixed at
-    // 20 us. Its server goes silent, every frame reaches the retry limit of
-    // 1 and the window is replayed to the standby, paced by the intake
-    // bucket, whose credit the replay pops keep near zero. The network loses
-    // every eighth replayed frame. Each of them must be resent within 2 us
-    // of its deadline and reach the standby once.
+    // 20 us. Its server goes silent, its frames reach the retry limit of 3
+    // and the window (about 60 frames) is replayed to the standby, paced by
+    // the intake bucket, whose credit the replay pops keep near zero. The
+    // network loses every fourth replayed frame. Each of them must be resent
+    // within 2 us of its deadline and reach the standby once.
     task t_replay_lost_standby();
       bit ok;
       bit [31:0] from;
@@ -428,7 +430,7 @@
       bit [31:0] lost[$];
       int got = 0;
       int resent = 0;
-      failover_setup(1, 256);
+      failover_setup(3, 256);
       env.cfg.dests[0].intake_mbps = 10000;
       env.cfg.dests[0].loss_backoff = 0;
       env.cfg.dests[0].replay_first = 1;
@@ -443,7 +445,7 @@
       if (!ok) return;
       from = env.sb.cum[0];
       upto = last_new_seq(0);
-      for (bit [31:0] s = from + 4; bru_seq_lt(s, upto); s += 8) begin
+      for (bit [31:0] s = from + 2; bru_seq_lt(s, upto); s += 4) begin
         env.net[0].drop_first[{8'd0, s}] = 1;
         lost.push_back(s);
       end
