@@ -659,7 +659,7 @@
       for (int d = 0; d < 4; d++) begin
         env.cfg.dests[d].enable = 1;
         env.cfg.dests[d].port = 0;
-        env.cfg.dests[d].inv_weight = 512 / w[d];
+        env.cfg.dests[d].weight = w[d];
         env.cfg.dests[d].window = 128;
         env.cfg.dests[d].quota = 64;
         set_rto(d, 50, 200);
