@@ -16,7 +16,6 @@ rtl/builder/bru_pkt_builder.v
 rtl/builder/bru_pkt_builder_engine.v
 rtl/builder/bru_pkt_builder_header.v
 rtl/builder/bru_pkt_builder_inlet.v
-rtl/builder/bru_pkt_builder_queued.v
 rtl/builder/bru_pkt_builder_share.v
 rtl/ctrl/bru_ctrl.v
 rtl/ctrl/bru_ctrl_commit.v

@@ -90,6 +90,7 @@ module bru_pkt_builder (
   localparam BEATS_W = 11;
   localparam CREDIT_W = 9;
   localparam KEEP_W = BRU_MAC_BYTES;
+  localparam QUEUED_COUNT_W = $clog2(QUEUE_FRAMES + 4) + 1;
 
   input wire clk;
   input wire rst;
@@ -336,20 +337,28 @@ module bru_pkt_builder (
 
   // QUEUED FRAMES PER DESTINATION
   // A frame counts from its descriptor entering this builder until it has left the port or
-  // was drained.
-  bru_pkt_builder_queued #(
-      .NUM_DESTS   (NUM_DESTS),
-      .QUEUE_FRAMES(QUEUE_FRAMES)
+  // was drained. The new-frame queue, its input register, the retransmission taken into the
+  // header and the frame in progress bound the count.
+  wire [1:0] queued_increment_valid = {
+    s_retx_desc_valid && s_retx_desc_ready, s_new_desc_valid && s_new_desc_ready
+  };
+  wire [2*BRU_DEST_W-1:0] queued_increment_dest = {
+    s_retx_desc[BRU_META_DEST_LSB+:BRU_DEST_W], s_new_desc[BRU_META_DEST_LSB+:BRU_DEST_W]
+  };
+
+  bru_dest_count #(
+      .NUM_DESTS (NUM_DESTS),
+      .DEST_W    (BRU_DEST_W),
+      .COUNT_W   (QUEUED_COUNT_W),
+      .INCREMENTS(2)
   ) queued (
-      .clk          (clk),
-      .rst          (rst),
-      .s_new_valid  (s_new_desc_valid && s_new_desc_ready),
-      .s_new_dest   (s_new_desc[BRU_META_DEST_LSB+:BRU_DEST_W]),
-      .s_retx_valid (s_retx_desc_valid && s_retx_desc_ready),
-      .s_retx_dest  (s_retx_desc[BRU_META_DEST_LSB+:BRU_DEST_W]),
-      .s_done_valid (frame_done_valid),
-      .s_done_dest  (frame_done_dest),
-      .m_dest_queued(m_dest_queued)
+      .clk              (clk),
+      .rst              (rst),
+      .s_increment_valid(queued_increment_valid),
+      .s_increment_dest (queued_increment_dest),
+      .s_decrement_valid(frame_done_valid),
+      .s_decrement_dest (frame_done_dest),
+      .m_nonzero        (m_dest_queued)
   );
 
 endmodule

@@ -5,7 +5,6 @@ rtl/lib/bru_csum_add.v
 rtl/lib/bru_dest_count.v
 rtl/builder/bru_pkt_builder_inlet.v
 rtl/builder/bru_pkt_builder_share.v
-rtl/builder/bru_pkt_builder_queued.v
 rtl/builder/bru_pkt_builder_header.v
 rtl/builder/bru_pkt_builder_engine.v
 rtl/builder/bru_pkt_builder.v
