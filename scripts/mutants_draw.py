@@ -103,7 +103,8 @@ def main():
             existing = [line for line in handle if line.strip() and not line.startswith("#")]
     except FileNotFoundError:
         existing = []
-    next_id = len(existing) + 1
+    # Ids are never reused, so a new row follows the highest id ever drawn.
+    next_id = max([int(line.split()[0][1:]) for line in existing] + [0]) + 1
     picked = [(row, "control") for row in draw(candidates(files, True), control_count, seed)]
     picked += [(row, "data") for row in draw(candidates(files, False), count - control_count, seed)]
     with open(TABLE, "a") as handle:
