@@ -387,3 +387,210 @@ first version and what the built design does about it.
      - low
      - Nothing is discarded.
      - None needed.
+
+A reading of the built retransmission path and scheduler against their
+measured figures found the faults in rows 31 to 40. The plan was changed for
+the scheduler, the pop gating and the retransmit share (rows 31 to 33, 37 to
+39) and for the read-ahead of resends (rows 36 and 40). Rows 34 and 35 are
+fixes in the units.
+
+.. list-table:: Faults found in the review of the built retransmission path and scheduler
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 31
+     - Eight backlogged destinations at 3:1:1:1:1:1:1:1 or 8:4:2:1:1:1:1:1.
+       WF2Q+ lets each destination's lag swing by about a frame either way,
+       so a 64-frame window is up to 2,523 wire bytes off its share against
+       the 1,498-byte bound.
+     - high, target
+     - Grants follow the sliding-window deficit rule over the port's last 63
+       committed frames, with shares over the backlogged destinations and
+       the comparison cross-multiplied.
+     - ``make test-sched`` and ``make test-sched_fairness`` (continuously
+       backlogged destinations at three weight sets), top-level ``fairness``.
+   * - 32
+     - The fairness tests drove destinations that were not ready 30% of the
+       time with 20% of cuts refused, and the model of the grant history
+       counted refused grants, so the figure was measured outside the
+       backlogged case of the target.
+     - medium, measurement
+     - The bound is measured on continuously backlogged destinations, and
+       other traffic is checked grant by grant against the rule the
+       specification states for it.
+     - ``make test-sched_fairness``, ``make test-sched_rule``.
+   * - 33
+     - A destination on a 10 Gb/s port loses two frames close together.
+       After the first pop it owes a cut under the turn rule, so the second
+       resend waits 1.3 to 4.2 µs for a grant before its read.
+     - high, target
+     - No turn rule. A destination's pops are gated by its own buckets
+       only.
+     - Scheduler unit case with several due frames of one destination;
+       top-level ``retx_due_run``.
+   * - 34
+     - The metadata burst of a frame is written OKAY and its payload burst
+       fails three times. A read of the slot popped before the give-up is
+       reported passes the metadata check and sends stale payload.
+     - high, corruption
+     - A map of slots whose last write was given up is checked before every
+       AR. A read of such a slot ends as no copy without an AR.
+     - Memory interface unit case ``read_after_give_up``, checker assertion
+       ``no_read_of_lost_slot``, top-level ``dram_payload_fail``.
+   * - 35
+     - The loss monitor's restart check assumed its view of the epoch lagged
+       the tracker by two cycles, control ended a restart when it saw the
+       destination leave HALTED, and the ARP reply slots were safe only
+       while each parser handed over one frame per eight cycles.
+     - medium
+     - The monitor keeps its own epoch per destination and answers each
+       restart with a taken or refused pulse. The ARP unit takes a reply
+       only while its next reply slot is free. The monitor's session and
+       failover pulses are registered.
+     - Loss monitor cases ``restart_at_take`` and ``scan_meetings``, control
+       ``test_restart_end``, ARP ``reply_rate``, receive parser
+       ``arp_handoff``, and the assertions at each boundary.
+   * - 36
+     - A saturated 10 Gb/s port at 1% loss. The read takes 0.6 µs, a
+       1,498-byte frame starts meanwhile and the resend leaves 1.3 µs late,
+       and a second resend due 0.5 µs later leaves 2.5 µs after its own
+       deadline.
+     - high, target
+     - Read-ahead of resends: the wheel fires ahead of the deadline, the
+       frame waits in the retransmit queue, and the builder keeps the port
+       free for it. Designed and reviewed (rows 45 to 50); not built.
+     - Top-level ``retx_target_10g`` and ``retx_10g_pair``, in the
+       known-issues list.
+   * - 37
+     - A backlogged destination whose intake credit its own grants spend.
+       Its expired frame waits for up to one frame of refill, and a replayed
+       frame lost again waits likewise.
+     - high, target
+     - The pop of an expired frame goes while the buckets are above minus
+       one maximum frame, and new frames repay the overdraft.
+     - Scheduler unit case at the intake limit; top-level
+       ``retx_intake_limit`` and ``replay_lost_standby``.
+   * - 38
+     - At the reset value of ``RETX_RATE`` a stalled destination spends the
+       port's retransmit share, and a healthy destination's resend waits
+       behind new frames, 2,332 to 8,489 ns.
+     - high, target
+     - The port's share is divided into parts by weight over the enabled
+       destinations, with a port spare for a share that is unused.
+     - Top-level ``stalled_retx_isolation`` at reset values and
+       ``stalled_retx_isolation_limited``.
+   * - 39
+     - A share divided over the backlogged destinations gives nothing to a
+       destination whose streams have run dry, so its last lost frame is
+       never resent and ``base`` stays held.
+     - high, hang
+     - The share is divided over the enabled destinations, and control
+       refuses a weight of zero.
+     - Top-level ``retx_last_frame``.
+   * - 40
+     - One destination at 25 Gb/s with RTT and RTO of 0.95 ms. A resend
+       lost again holds ``base`` for three RTOs and an RTT, while 4,096
+       frames last 1.9 ms, so sending stops about 200 times a second.
+     - medium, target
+     - The specification states the round trip up to which the goodput
+       holds for a window, and the goodput test runs at that limit.
+     - Top-level ``goodput_loss_long``.
+
+The changed scheduler and the read-ahead were written into this document and
+the interface specification and read by a reviewer who had no part in them,
+with the requirements only. Its findings are below. The scheduler was built
+with the fixes of rows 41 to 44. The read-ahead was changed for rows 45 to
+50 but is not built.
+
+.. list-table:: Faults found in the review of the new scheduler and the read-ahead
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 41
+     - Weights 255 and 1. After 63 grants the heavy destination holds the
+       whole history and the light one's excess never falls below the
+       heavy one's, so it gets no grant at all while the 64-frame bound
+       still holds.
+     - high, hang
+     - A waiting term, the port's bytes since the destination's last frame,
+       replaces the history length once it is longer, so a waiting
+       destination's excess keeps falling.
+     - Progress phase of ``make test-sched`` and ``make test-sched_rule``
+       at 255:1 and 255:1:1:1:1:1:1:1.
+   * - 42
+     - Before its first frame a destination was charged a maximum frame as
+       its next frame. At 8:4:2:1:1:1:1:1 the two last destinations never
+       won a grant.
+     - high, hang
+     - Before its first frame the estimate is the port's last frame.
+     - Late-starter case of ``make test-sched``.
+   * - 43
+     - A grant made while another backlogged destination's cut is in flight
+       does not see that frame in the history. At 64-byte payloads every
+       grant does, and the bound fails.
+     - medium, target
+     - Cuts in flight count in the history length. The bound is stated for
+       the frame sizes of the target; one cut in flight per destination
+       still gives 227 bytes against 162 at 64-byte payloads.
+     - Small-frame phase of ``make test-sched``, checked against two
+       frames as the specification states.
+   * - 44
+     - Parts divided over the enabled destinations act as a hard cap. At
+       weights 255 and 1 the light destination earns 1.24 bytes a
+       microsecond, so its second resend waits about a millisecond, and with
+       many idle destinations the active one cannot resend its own losses.
+     - high, target
+     - A port spare lets an expired frame go when the share is unused, the
+       rate limit of ``RETX_RATE`` is a bucket of its own, and replay pops
+       are paced by the intake and ``RETX_RATE`` only.
+     - Scheduler unit cases; top-level ``stalled_retx_isolation``.
+   * - 45
+     - The read-ahead timer fires two ticks before the timeout ends. With
+       the RTT just below the RTO every frame is read and held, so DRAM
+       reads and the builder's hold take the port.
+     - high, target
+     - The timer fires at the end of the timeout and the deadline is
+       ``READ_AHEAD_US`` later, so only frames that expired before are
+       read.
+     - Design only; not built.
+   * - 46
+     - A read given up while its frame waits for its deadline leaves the
+       entry without data and without a check, so the frames behind it wait
+       for ever.
+     - high, hang
+     - A given-up read frees its entry with no check.
+     - Design only; not built.
+   * - 47
+     - No-copy halts came two ticks before the timeout ended, so a frame
+       acknowledged in those ticks halted its destination.
+     - medium
+     - Removed with row 45.
+     - Design only; not built.
+   * - 48
+     - A frame popped late waits in pop order behind a frame held for a
+       later deadline.
+     - medium, target
+     - The queue offers the oldest entry that is ready.
+     - Design only; not built.
+   * - 49
+     - A pop accepted in the cycle in which ``TIME_US`` reaches its deadline
+       could miss the tick and wait 16 µs.
+     - low
+     - The hold is evaluated every cycle and is sticky.
+     - Design only; not built.
+   * - 50
+     - The interface's statement of late pops held for more time was right
+       only for a lead of two ticks.
+     - low
+     - The statement is written for any lead from 2 to 7.
+     - Design only; not built.

@@ -782,17 +782,9 @@
                                  tag, worst_dev, max_frame));
     endtask
 
-    // A fresh row's weight is the unit: 1 for a WEIGHT register, and 256 for
-    // an INV_WEIGHT register (2^16 / weight), where 16 per unit of weight keeps
-    // 3:1 within 0.02% and the powers of two exact.
-    function void fairness_weight(int d, int weight);
-      bru_dest_cfg unit = new();
-      env.cfg.dests[d].weight = unit.weight == 1 ? weight : 16 * weight;
-    endfunction
-
     task set_weights(int weights[8]);
       for (int d = 0; d < 8; d++) begin
-        fairness_weight(d, weights[d]);
+        env.cfg.dests[d].weight = weights[d];
         env.regs.config_dest(d);
       end
     endtask
@@ -822,7 +814,7 @@
       for (int d = 0; d < 8; d++) begin
         env.cfg.dests[d].enable = 1;
         env.cfg.dests[d].port = 0;
-        fairness_weight(d, w1[d]);
+        env.cfg.dests[d].weight = w1[d];
         for (int k = 0; k < 2; k++) begin
           int s = (d % 4) * 16 + (d / 4) * 2 + k;
           used.push_back(s);
@@ -1689,7 +1681,7 @@
     // their frames, must still leave within 2 us of their deadlines.
     // Without limited, RETX_SHARE and every RETX_RATE keep their reset
     // values: the test reads those registers and writes their fields back
-    // unchanged. INV_WEIGHT, INTAKE, WINDOW and LOSS_BACKOFF are at their
+    // unchanged. WEIGHT, INTAKE, WINDOW and LOSS_BACKOFF are at their
     // reset values too. RTO is fixed at 50 us so that each deadline is known,
     // and RETRY_LIMIT 15 and LOSS_DEAD 0 keep the stalled server from being
     // declared dead during the run. With limited set, every destination's

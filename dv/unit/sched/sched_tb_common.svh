@@ -59,13 +59,7 @@
   `include "sched_cycle_model.svh"
 
   // UNIT UNDER TEST
-  // A testbench that defines SCHED_TB_RULE_MODEL runs sched_rule_model, the model of the
-  // excess rule, in place of the RTL.
-`ifdef SCHED_TB_RULE_MODEL
-  sched_rule_model #(
-`else
   bru_egress_sched #(
-`endif
       .PORT        (PORT),
       .NUM_DESTS   (NUM_DESTS),
       .CLK_MHZ     (CLK_MHZ),
