@@ -1339,10 +1339,14 @@ Budgets
   builder then waits for at most one frame in progress (0.48 µs at 25 Gb/s,
   1.2 µs at 10 Gb/s with 1,400-byte frames). That gives about 1.2 µs at
   25 Gb/s and 1.9 µs at 10 Gb/s against 2 µs.
-- Window. With 1% loss a hole holds ``base`` for an RTO plus an RTT plus the
-  retransmit latency, so a destination's window must cover its rate times
-  that time. 4,096 frames of 1,400 bytes last 1.9 ms at 25 Gb/s, which is the
-  largest RTT plus RTO we support for one destination at the full rate.
+- Window. With 1% loss a hole holds ``base`` for an RTO plus an RTT plus a
+  resend latency. A resend that is lost again (1% of resends) holds it for
+  three RTOs with backoff plus the RTT plus two resend latencies. A
+  destination's window must cover its rate times that time, or sending stops
+  each time. 4,096 frames of 1,400 bytes (1,498 wire bytes) last 1,963 µs at
+  25 Gb/s, so with RTO equal to RTT the goodput target holds up to an RTT of
+  489 µs for one destination at the full rate (``goodput_loss_long`` runs at
+  470 µs).
 - Timer wheel. Arms, cancels and expiries come to about 0.05 operations per
   cycle at full load. A level-2 cascade moves up to about 2,200 nodes, spread
   over the 256 µs before they fall due.

@@ -866,6 +866,15 @@ A frame-state entry is free, in flight, acknowledged or without a copy. A new
 frame's entry becomes in flight when the frame is recorded. Entries behind
 ``base`` are free.
 
+A destination keeps its goodput only while its window covers its rate times
+the longest time a hole can hold ``base``. A resend that is lost again holds
+it for three RTOs with backoff plus the RTT plus two resend latencies, so the
+window must cover ``rate x (3 RTO + RTT + 4 µs)``, with 2 µs per resend. A
+window of 4,096 frames of 1,400 bytes (1,498 wire bytes) lasts 1,963 µs at
+25 Gb/s, so with ``RTO`` equal to the RTT the goodput target holds for one
+destination at the full rate up to an RTT of 489 µs. Beyond that round trip
+sending stops whenever a resend is lost again.
+
 Sessions and epochs
 ~~~~~~~~~~~~~~~~~~~
 
