@@ -11,7 +11,7 @@ COVERAGE ?= 0
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal mutants model synth synth-units clean $(addprefix test-,$(UNIT_TESTS) top)
+.PHONY: all lint lint-verilator lint-slang test elab coverage formal mutants model synth synth-units pnr gate clean $(addprefix test-,$(UNIT_TESTS) top)
 
 all: lint test elab mutants
 
@@ -67,6 +67,18 @@ synth:
 
 synth-units:
 	status=0; for unit in $(SYN_UNITS); do BUILD=$(BUILD) syn/synth_unit.sh $$unit || status=1; done; exit $$status
+
+# LAYOUT AND GATE-LEVEL CHECK (ASAP7, outside CI; needs FLOW_HOME)
+# syn/pnr_plan.txt lists the units and their sizes. Each run is checked by
+# syn/pnr_check.py, and every run is tried even when an earlier one fails.
+pnr:
+	status=0; while read -r unit params; do \
+	  case "$$unit" in ''|'#'*) continue ;; esac; \
+	  BUILD=$(BUILD) syn/pnr_unit.sh $$unit $$params < /dev/null || status=1; \
+	done < syn/pnr_plan.txt; exit $$status
+
+gate:
+	BUILD=$(BUILD) JOBS=$(JOBS) syn/gate.sh
 
 clean:
 	rm -rf $(BUILD)

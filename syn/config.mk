@@ -35,3 +35,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
 export NUM_CORES ?= 4
+
+# PLACE AND ROUTE
+# Read by syn/pnr_unit.sh only. Hold is repaired with a margin of 20 ps because the
+# fast corner loses a few picoseconds between the repair and the extracted parasitics.
+export HOLD_SLACK_MARGIN ?= 20
+export TNS_END_PERCENT ?= 100
+export POST_FINAL_REPORT_TCL = $(BRU_ROOT)/syn/pnr_report.tcl

@@ -24,9 +24,11 @@ run_flow() {
 }
 
 # TOP-LEVEL GLUE
+# SYNTH_TOP_PARAMS sets parameters of bru_top ("NUM_DESTS 8"), which reach the units
+# through the glue netlist. make gate uses it for a reduced size.
 echo "$top: glue logic with the units as black boxes"
 run_flow DESIGN_NAME=$top DESIGN_NICKNAME=${top}_glue SYNTH_BLACKBOXES="$units" \
-  > "$logs/glue.log" 2>&1
+  VERILOG_TOP_PARAMS="${SYNTH_TOP_PARAMS:-}" > "$logs/glue.log" 2>&1
 
 # UNIT PLAN
 # One netlist per distinct parameter set, taken from the glue netlist. The builder
