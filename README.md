@@ -83,8 +83,10 @@ The test command is
 which `.ci/run` runs after installing tshark and ccache. Each testbench is
 built once with coverage counters, seeds and tests run in parallel (`JOBS`,
 the core count in CI), and the mutant copies share a compiler cache. `make
-model` runs the two Murphi protocol models with rumur, and `make synth` and
-`make synth-units` run synthesis on ASAP7; none of these three is part of CI.
+model` runs the two Murphi protocol models with rumur, `make synth` and
+`make synth-units` run synthesis on ASAP7, `make pnr` places and routes units
+and `make gate` simulates a synthesized reduced `bru_top`; none of these five
+is part of CI.
 
 | target | what it runs |
 | --- | --- |
@@ -97,6 +99,8 @@ model` runs the two Murphi protocol models with rumur, and `make synth` and
 | `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test; two (m12, m31) are waived on comment lines of the table with their reasons |
 | `make model` | rumur on `model/bru_messages.m` and `model/bru_pipeline.m` |
 | `make synth-units`, `make synth` | ASAP7 synthesis and timing before placement, per unit and for `bru_top` |
+| `make pnr` | ASAP7 place and route of the units of `syn/pnr_plan.txt`, one at a time, checked for routed nets, router DRC and setup and hold slack at the slow and fast corners |
+| `make gate` | the synthesized netlist of a reduced `bru_top` in one top-level test (Verilator) and in a reset from X (Icarus) |
 
 ## Measured results
 
@@ -120,6 +124,8 @@ counters), seed 1 unless seeds are named.
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
 | unit timing, slow corner, before placement | 1,876 ps period | every unit run meets except the timer wheel, not timed; see syn/README.rst | `make synth-units` |
 | whole block, slow corner, before placement | 1,876 ps period | -298.9 ps at 3,428 end points, timer wheel left out, on an earlier tree whose two failing paths have since been changed in the RTL (not run again) | `make synth` |
+| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | not finished: `bru_rtt` reached detailed routing; after global routing 63.8 ps setup and 35.4 ps hold slack, worst of both corners | `make pnr` |
+| gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | not run: synthesis stopped after 4 of 22 unit runs | `make gate` |
 | line and branch coverage of `rtl/`, all tests | 90% | 99.8% of 5,731 lines, 99.4% of 6,837 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 6 of 6 (4 full, 2 bounded at 11 and 12 cycles) | `make formal` |
 
@@ -222,7 +228,14 @@ failing tests that CI reports as known.
 - Area: `bru_loss_monitor` (about 51,000 cells alone) is larger than its
   function needs, and the builder grew by 39% with its two address entries
   and a second copy of the IP tables for MAC updates.
-- No unit has been placed and routed.
+- No unit has finished place and route. `bru_rtt` passed placement, clock
+  tree synthesis and global routing (63.8 ps setup and 35.4 ps hold slack,
+  worst of both corners, no overflow) and was in detailed routing when these
+  notes were written; `bru_loss_monitor`, `bru_arp` and `bru_rx_parser` were
+  not laid out (syn/README.rst).
+- `make gate` has not run to the end: its synthesis of the reduced `bru_top`
+  was stopped after 4 of 22 runs, so no netlist of the block has been
+  simulated.
 - `.ci/run` took 42 minutes on 8 cores (167 checks passed, 12 known
   failures, two waived mutants), against an aim of half an hour. The timer
   wheel's testbench took 12.5 minutes to build in that run (about 2 minutes
