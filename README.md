@@ -124,7 +124,7 @@ counters), seed 1 unless seeds are named.
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
 | unit timing, slow corner, before placement | 1,876 ps period | every unit run meets except the timer wheel, not timed; see syn/README.rst | `make synth-units` |
 | whole block, slow corner, before placement | 1,876 ps period | -298.9 ps at 3,428 end points, timer wheel left out, on an earlier tree whose two failing paths have since been changed in the RTL (not run again) | `make synth` |
-| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | not finished: `bru_rtt` reached detailed routing; after global routing 63.8 ps setup and 35.4 ps hold slack, worst of both corners | `make pnr` |
+| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | not finished: `bru_rtt` was stopped in detailed routing; after global routing 63.8 ps setup and 35.4 ps hold slack, worst of both corners | `make pnr` |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | not run: synthesis stopped after 4 of 22 unit runs | `make gate` |
 | line and branch coverage of `rtl/`, all tests | 90% | 99.8% of 5,731 lines, 99.4% of 6,837 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 6 of 6 (4 full, 2 bounded at 11 and 12 cycles) | `make formal` |
@@ -230,9 +230,9 @@ failing tests that CI reports as known.
   and a second copy of the IP tables for MAC updates.
 - No unit has finished place and route. `bru_rtt` passed placement, clock
   tree synthesis and global routing (63.8 ps setup and 35.4 ps hold slack,
-  worst of both corners, no overflow) and was in detailed routing when these
-  notes were written; `bru_loss_monitor`, `bru_arp` and `bru_rx_parser` were
-  not laid out (syn/README.rst).
+  worst of both corners, no overflow) and was stopped, unfinished, in its
+  second detailed routing pass (2,871 violations when 70% of the pass was done). `bru_loss_monitor`,
+  `bru_arp` and `bru_rx_parser` were not laid out (syn/README.rst).
 - `make gate` has not run to the end: its synthesis of the reduced `bru_top`
   was stopped after 4 of 22 runs, so no netlist of the block has been
   simulated.
