@@ -35,22 +35,28 @@ AXI4-Lite --> control (registers, shadow rows, counters, interrupt) --> every un
   queued first copy still references it, and after its timer is cancelled.
 - Memory interface: write path with retries of error responses, read path
   with 16 outstanding reads, out-of-order and interleaved R data, reorder
-  space reserved at issue, metadata check and read retries, and AW/AR
+  space reserved at issue, metadata check and read retries, a map of slots
+  whose write was given up (no read is issued for them), and AW/AR
   arbitration by `MEM_WEIGHT`.
 - Window tracker with 16,384 frame-state entries, cumulative and anchored
   selective acks four frames per cycle, expiry, per-port retransmit pumps
   and the failover replay mark.
 - Timer wheel with one timer per slot (three levels, about 1 s of range,
-  cascades ahead of the boundary) and a per-destination RTT estimator with
+  cascades ahead of the boundary, bucket heads and tails in RAM with walk
+  caches, one expiry per cycle) and a per-destination RTT estimator with
   exponential backoff and a retry limit.
-- Per-port scheduler ordering grants by virtual finish time, with port,
-  intake and per-destination retransmit token buckets; pops of each
-  destination are gated by its own buckets.
+- Per-port scheduler granting new frames by a sliding-window deficit rule
+  over the port's last 63 frames with integer weights, a wait term so that no
+  weight starves, port and intake token buckets, and the port's retransmit
+  share divided into parts by weight over the enabled destinations with a
+  port spare. Pops of each destination are gated by its own buckets only;
+  an expired frame may overdraw them by one maximum frame.
 - Per-port packet builder with Ethernet, IPv4 and UDP headers and both
   checksums at one 64-bit beat per cycle; per-port receive parser with ack
   decode, source filter and a junk rate limit.
-- Loss monitor with intake backoff, dead detection, failover to a standby
-  server with an in-order replay of the unacknowledged window, halt without
+- Loss monitor, one step scan shared by all destinations over a table, with
+  intake backoff, dead detection, failover to a standby server with an
+  in-order replay of the unacknowledged window, halt without
   a standby, and restart of a halted destination by a commit. Each builder
   keeps two address entries per destination chosen by the epoch, so every
   frame carries the epoch and the server address of one session.
@@ -135,45 +141,33 @@ Each line is a failing test, a missed target, a feature not finished or a
 weakness found by review, with its reason. `dv/known_failures.txt` lists the
 failing tests that CI reports as known.
 
-- Fairness target missed. The built WF2Q+ order misses the bound
-  (`sched_fairness`: 2,523 wire bytes against 1,498; top-level `fairness`:
-  1,533 at 8:4:2:1:1:1:1:1). After two attempts in earlier work, a third
-  rule (grant the destination whose excess over the last 63 grants would be
-  smallest) was modelled cycle by cycle and missed too (`sched_rule`: 2,230
-  to 2,554 bytes), because refused cuts leave empty history entries, bytes
-  from before a destination rejoins stay counted and a weight commit applies
-  to the whole history. It is not built.
-- Retransmit latency misses 2 µs after two attempts, on a 10 Gb/s port under
-  heavy loss (`retx_latency_10g`, 15% loss of data frames on that port: seed
-  1 meets it, seeds 2 and 3 reach 2,703 to 5,392 ns) and for healthy
-  destinations sharing a port with three others (`stalled_retx_isolation_limited`:
-  3,559 and 2,064 ns). The builder no longer lets new frames overtake a
-  resend (a chosen new frame yields until it is launched). What is left is
-  the pop gating of the specification: after a pop the destination owes a
-  cut, and its next pop waits for a grant to it, which waits for a queued
-  frame to leave the port and for the destination's turn. When several
-  frames of one destination are lost close together, each resend after the
-  first therefore waits 1.3 to 4.2 µs before its read. A pop allowance of
-  more than one owed cut would remove it, but the turn rule is part of the
-  specification and that change has not been designed or reviewed.
+- Read-ahead of resends is designed and reviewed (doc/design_review.rst,
+  rows 36 and 45 to 50) but not built: its first build stalled
+  `ack_during_read` and failed a window unit seed, and neither cause was
+  found in time. Without it a resend on a 10 Gb/s port waits for its DRAM
+  read and then for a frame started meanwhile, so the retransmit target is
+  missed there at 1% loss (`retx_target_10g`, `retx_10g_pair`, the 10 Gb/s
+  port of `retx_due_run`), and `ack_during_readahead` cannot reach its case.
+  The 25 Gb/s ports meet it (`retx_target`). `retx_target_10g` runs one seed
+  in CI (about 25 resends on the 10 Gb/s port), short of the 200 resends at
+  each rate that the figure asks for.
+- `retx_due_run` on its 25 Gb/s ports: four consecutive frames of one
+  destination lost every 40 µs leave one frame apart, so the last of them
+  misses 2 µs by the wire time of the resends due before it.
+- The fairness bound holds for the frame sizes of the target. At 64-byte
+  payloads a grant can be made while another destination's cut is in flight,
+  and the unit test measures 227 bytes against a frame of 162 (it checks two
+  frames there, as the specification states). Up to four pops already in the
+  tracker's pipeline pass a closing pop gate, so a burst of pops can exceed
+  the bucket bound by four frames.
+- The specification gives the wait term of the grant rule but no exact
+  bound on how long a light destination may wait; the tests take
+  `W / w` rounded up plus 64 frames (measured 198 at 255:1).
 - A resend whose read data comes back in the last ten beats of the frame on
   the wire still waits for the frame already launched into header insertion,
   so the worst wait in the builder is one frame and ten beats, slightly more
   than the one frame of the latency budget. A new frame that yields is
   issued again, and each issue reads its header RAMs again.
-- `stalled_retx_isolation` misses 2 µs (seed 1: 2,332 ns in CI over 16
-  resends, fewer than the 20 the test asks for, and 8,489 ns in a build
-  without coverage counters) with the default
-  `RETX_RATE`, which is the whole port: the stalled destination's resends
-  spend the port's retransmit share, and a healthy destination's resend then
-  waits for share credit while new frames go first. With each destination's
-  `RETX_RATE` at a quarter of the share (`stalled_retx_isolation_limited`)
-  no resend of a healthy destination waits for share credit, and the misses
-  left are those of the turn rule above. Its figures differ between builds
-  with and without coverage counters (1,043 and 1,795 ns without them), so
-  the order of the testbench's processes moves where the losses fall. The
-  loss monitor backs the stalled destination off, so it holds a few dozen
-  slots rather than a full window.
 - `loss_backoff`: at a low `INTAKE.RATE` the backed-off floor lets out one
   frame every 77 µs, and the loss rate falls by 1/64 per transmission, so
   recovery from a long burst of loss takes 1.5 to 4 ms, as the specification's
@@ -182,63 +176,18 @@ failing tests that CI reports as known.
   a restart is outstanding, though no swap is made, and a failover taken on a
   HALTED destination before any restart commit still swaps the standby into
   the server fields. The specification states both.
-- A read popped before a write's give-up is reported is still issued, and if
-  an earlier failed attempt wrote the metadata burst with OKAY, that read
-  passes the metadata check and sends stale payload.
 - Every read taken while a frame's payload is entering the write buffer waits
   for that frame's metadata word (up to 44 cycles at 1,400 bytes, 281 at the
   jumbo size), because the slot is not known earlier.
-- The ARP unit reuses a reply slot safely only because each parser hands over
-  at most one frame per 8 cycles. A disabled destination does not learn MACs
-  from replies. The unit test checks the lower bound of a refresh, not its
-  upper bound.
-- Timing of the whole block (`make synth`, bottom-up) misses on an earlier
-  tree: setup slack -298.9 ps at 3,428 end points, from the splicer's cut
-  stream output, which drove 38 loads in the four ingress units, and from
-  `rst` through the splicer's descriptor valid to the 32 write-buffer macro
-  address pins of the memory interface. The timer wheel of that tree was
-  refused by the flow and is not in the result. The run took 2 h 14 min on a
-  loaded machine. Both paths have since been changed in the RTL (the memory
-  interface writes its buffer from registered copies, and every ingress
-  takes the cut stream from its own register), but `make synth` has not been
-  run again. Unit runs (`syn/synth_unit.sh`) of the changed units meet:
-  `bru_ingress` 491.7 ps and `bru_splicer` 666.4 ps of setup slack.
 - The splicer offers a cut to an ingress only from the second cycle its
   stream is on the port, so cuts queued back to back leave at most every
   other cycle (266 M/s against the 149 M frames/s of four ports of 64-byte
   frames).
-- The timer wheel has not been timed. Its bucket heads and tails, which the
-  flow refused as two flip-flop arrays over 4,096 bits, are now one register
-  per bucket, and every unlink takes its bucket from a register. The run of
-  that RTL (`syn/synth_unit.sh bru_timer_wheel`) was stopped in ABC after
-  about two hours on a loaded machine. The node RAM's read data still feeds
-  the next walk address in one cycle, to keep one expiry per cycle. Two
-  compare paths are newer than that run: nine slot compares into the expiry
-  queue's write enable, and 16 compares from the arm slot into the lane wait
-  registers.
-- The arm order of one slot across lanes is shown by a directed test
-  (`make test-timer_wheel`, `arm_order`) and not by an assertion.
 - Area: `bru_loss_monitor` went from 51,089 to 25,553 cells
   (`syn/synth_unit.sh bru_loss_monitor`), half its size rather than well
   under it, because the loss averages stay per destination. The builder grew
   by 39% with its two address entries and a second copy of the IP tables for
   MAC updates.
-- No unit has finished place and route. `bru_rtt` passed placement, clock
-  tree synthesis and global routing (63.8 ps setup and 35.4 ps hold slack,
-  worst of both corners, no overflow) and was stopped, unfinished, in its
-  second detailed routing pass (2,871 violations when 70% of the pass was done). `bru_loss_monitor`,
-  `bru_arp` and `bru_rx_parser` were not laid out (syn/README.rst).
-- `make gate` has not run to the end: its synthesis of the reduced `bru_top`
-  was stopped after 4 of 22 runs, so no netlist of the block has been
-  simulated.
-- `.ci/run` took 42 minutes on 8 cores (167 checks passed, 12 known
-  failures, two waived mutants), against an aim of half an hour. The timer
-  wheel's testbench took 12.5 minutes to build in that run (about 2 minutes
-  before its race-window and arm-order phases were added; the cause was not
-  examined), and every test waits for it, because all testbenches are built
-  before any test runs. The window tracker's
-  testbench had the same problem and now builds in about a minute and a
-  half, with its model and cases as methods of one class.
 - Mutant m31 (a refresh later by 8 x `REFRESH_MS` - `REFRESH_MS` / 8 µs)
   survives and is waived: for every `REFRESH_MS` up to 125 it stays inside
   the specification's 1 ms tolerance, and a test of a larger value needs about
@@ -246,3 +195,21 @@ failing tests that CI reports as known.
 - Mutant m12 (a pop counted in an idle stage of the tracker's pipeline)
   survives and is waived: it lowers the usable depth of the read FIFO by one
   entry while that FIFO is full, which no port shows.
+- A disabled destination does not learn MACs from replies, and the ARP unit
+  test checks the lower bound of a refresh, not its upper bound. ARP frames
+  that a parser cannot hand over while the ARP unit waits for a free reply
+  slot are dropped without a counter.
+- `make synth` (latest run, syn/README.rst) meets 1,876 ps with 194.6 ps of
+  setup slack and no failing end point, but `bru_slot_alloc` was stopped by
+  the run's 50-minute limit per unit and is not in it, and the run used the
+  earlier RTL of the scheduler, the loss monitor and the memory interface.
+  A second full run on the present tree has not been made.
+- No unit has finished place and route. `bru_rtt` passed placement, clock
+  tree synthesis and global routing (63.8 ps setup and 35.4 ps hold slack,
+  worst of both corners, no overflow) and was stopped, unfinished, in its
+  second detailed routing pass (2,871 violations when 70% of the pass was
+  done). `bru_loss_monitor`, `bru_arp` and `bru_rx_parser` were not laid
+  out (syn/README.rst).
+- `make gate` has not run to the end: its synthesis of the reduced `bru_top`
+  was stopped after 4 of 22 runs, so no netlist of the block has been
+  simulated.
