@@ -641,6 +641,7 @@
     // of its weighted share among all four, which the port carries with room
     // to spare once the stalled one is blocked, so none of them may see XOFF.
     longint xoff_cycles[64];
+    bit xoff_last[64];
     bit measuring = 0;
     bit [31:0] hole;
 
@@ -690,6 +691,16 @@
           @(posedge env.ctl.clk);
           if (measuring)
             foreach (used[i]) if (env.link_vif[used[i]/16].xoff[used[i]%16] === 1'b1) xoff_cycles[used[i]]++;
+          if (measuring && bru_log::verbose > 0)
+            foreach (used[i]) begin
+              bit x = env.link_vif[used[i]/16].xoff[used[i]%16] === 1'b1;
+              if (x != xoff_last[used[i]])
+                $display("stalled_dest: cycle %0d stream %0d XOFF %0d, frames sent per destination %0d %0d %0d %0d, held %0d %0d %0d %0d",
+                         bru_cycle(), used[i], x, env.sb.dest_tx[0], env.sb.dest_tx[1], env.sb.dest_tx[2],
+                         env.sb.dest_tx[3], env.sb.unacked[0].size(), env.sb.unacked[1].size(),
+                         env.sb.unacked[2].size(), env.sb.unacked[3].size());
+              xoff_last[used[i]] = x;
+            end
         end
       join_none
       repeat (30000) @(posedge env.ctl.clk);
