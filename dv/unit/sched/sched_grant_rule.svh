@@ -1,16 +1,7 @@
   // ROW WEIGHT ENCODING
-  // Rows carry WEIGHT.WEIGHT (1 to 255) when SCHED_TB_WEIGHT_ROWS is defined, and otherwise
-  // the older INV_WEIGHT. 65,280 is a multiple of every weight the tests use, so the
-  // inverse keeps their ratios exact.
-  localparam int INV_WEIGHT_BASE = 65280;
-
-`ifdef SCHED_TB_WEIGHT_ROWS
-  `define SCHED_ROW_WEIGHT(weight) (weight)
-  `define SCHED_PORT_WEIGHT cfg_dest_weight
-`else
-  `define SCHED_ROW_WEIGHT(weight) (INV_WEIGHT_BASE / (weight))
-  `define SCHED_PORT_WEIGHT ((cfg_dest_inv_weight == 0) ? 0 : INV_WEIGHT_BASE / cfg_dest_inv_weight)
-`endif
+  // Rows carry WEIGHT.WEIGHT (1 to 255).
+`define SCHED_ROW_WEIGHT(weight) (weight)
+`define SCHED_PORT_WEIGHT cfg_dest_weight
 
   // RULE PARAMETERS
   localparam int RULE_HISTORY = 63;
