@@ -716,8 +716,11 @@ frame either way.
 A frame enters the history when the splicer reports its cut with the real
 length. A refused cut leaves no entry, and a retransmission makes none. An
 entry leaves when the 64th frame after it enters. Shares are taken over the
-backlogged destinations, which are those that want a cut (eligible apart from
-intake credit and the cut in flight) and those with a cut in flight. With
+backlogged destinations, which are those that are eligible apart from the cut
+in flight and those with a cut in flight. A destination held by its intake
+bucket is left out. Its weight would otherwise go to the others in equal
+parts rather than by weight, and a heavy destination would fall short of its
+share while a stalled server's resends keep that bucket negative. With
 ``B`` a destination's bytes in the history, ``H`` the bytes of the history and
 of the cuts in flight, ``f`` its next frame, ``w`` its weight and ``W`` the
 weight sum of the backlogged destinations, the excess is::

@@ -1156,9 +1156,9 @@ destination is eligible when every one of these holds:
 - no cut of it is in flight;
 - its intake bucket is not negative.
 
-A destination is backlogged while it meets the first four conditions, or
-while a cut of it is in flight. Bytes are wire bytes, a frame's payload plus
-98.
+A destination is backlogged while it meets the first four conditions and its
+intake bucket is not negative, or while a cut of it is in flight. Bytes are
+wire bytes, a frame's payload plus 98.
 
 Grant rule
 ~~~~~~~~~~

@@ -250,7 +250,9 @@ module bru_egress_sched (
   end
 
   // ELIGIBILITY
-  // A destination is backlogged while it wants a cut or has one in flight.
+  // A destination is backlogged while it wants a cut or has one in flight. One whose intake
+  // bucket is negative is left out, because its weight would otherwise be handed out to the
+  // others in equal parts and the heavier ones would fall short of their shares.
   wire [NUM_DESTS-1:0] intake_credit;
   wire [NUM_DESTS-1:0] pop_credit;
   wire port_credit;
@@ -278,7 +280,7 @@ module bru_egress_sched (
       backlogged_reg <= {NUM_DESTS{1'b0}};
     end else begin
       eligible_reg   <= eligible;
-      backlogged_reg <= want | busy_reg;
+      backlogged_reg <= (want & intake_credit) | busy_reg;
     end
   end
 
