@@ -544,6 +544,20 @@ module bru_ctrl #(
   assign s_axil_rresp   = BRU_RESP_OKAY;
 
   // GLOBAL REGISTERS
+  // The loss monitor reports only the halts it requests. The tracker halts a destination itself
+  // when a needed frame has no copy, so INT_STATUS.HALTED also follows each rise of its halted
+  // bits.
+  reg [NUM_DESTS-1:0] dest_halted_reg;
+  wire halt_entered = |(s_dest_nocopy & ~dest_halted_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dest_halted_reg <= {NUM_DESTS{1'b0}};
+    end else begin
+      dest_halted_reg <= s_dest_nocopy;
+    end
+  end
+
   wire commit_valid;
   wire [KIND_W-1:0] commit_kind;
   wire [INDEX_W-1:0] commit_index;
@@ -584,7 +598,7 @@ module bru_ctrl #(
       .s_read_fail         (s_err_read_fail),
       .s_unexpected        (s_err_unexpected),
       .s_failover          (s_event_failover),
-      .s_halted            (s_event_halted),
+      .s_halted            (s_event_halted || halt_entered),
       .s_backoff           (s_stat_dest_backoff),
       .s_arp_resolved      (s_stat_arp_reply),
       .s_arp_fail          (s_err_arp_fail),

@@ -501,6 +501,7 @@ package ctrl_env_pkg;
     bit traffic_on = 0;
     bit driving = 0;
     int traffic_percent = 20;
+    bit [31:0] nocopy_seen;  // halted bits of the tracker at the last edge
     bit bytes_only = 0;
     int port_busy[PORTS];
 
@@ -675,6 +676,9 @@ package ctrl_env_pkg;
       if (|vif.link_disabled_beat) model.int_status[BRU_GLOBAL_INT_STATUS_DISABLED_BEAT_LSB] = 1;
       if (vif.failover_event) model.int_status[BRU_GLOBAL_INT_STATUS_FAILOVER_LSB] = 1;
       if (vif.halted_event) model.int_status[BRU_GLOBAL_INT_STATUS_HALTED_LSB] = 1;
+      // the tracker's own halts, seen as a rise of a halted bit
+      if (|(vif.dest_nocopy & ~nocopy_seen)) model.int_status[BRU_GLOBAL_INT_STATUS_HALTED_LSB] = 1;
+      nocopy_seen = vif.dest_nocopy;
       if (vif.dest_backoff) model.int_status[BRU_GLOBAL_INT_STATUS_BACKOFF_LSB] = 1;
       if (vif.arp_reply) model.int_status[BRU_GLOBAL_INT_STATUS_ARP_RESOLVED_LSB] = 1;
     endfunction
@@ -756,6 +760,7 @@ package ctrl_env_pkg;
           model.count.delete();
           model.int_status = '0;
           model.err_status = '0;
+          nocopy_seen = '0;
           seen_streams.delete();
           seen_dests.delete();
           foreach (port_busy[port]) port_busy[port] = 0;

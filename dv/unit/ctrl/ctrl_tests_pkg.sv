@@ -848,6 +848,7 @@ package ctrl_tests_pkg;
     endtask
 
     task test_interrupts();
+      bit [31:0] nocopy;
       env.write_check(BRU_GLOBAL_INT_STATUS, '1);
       env.write_check(BRU_GLOBAL_ERR_STATUS, '1);
       env.write_check(BRU_GLOBAL_INT_MASK, 0);
@@ -867,6 +868,23 @@ package ctrl_tests_pkg;
         env.read_check(BRU_GLOBAL_ERR_STATUS);
         env.write_check(BRU_GLOBAL_INT_MASK, 0);
       end
+      // A destination that the tracker halts by itself raises HALTED once, and its bit
+      // staying high raises nothing more.
+      nocopy = env.vif.dest_nocopy;
+      env.vif.dest_nocopy <= '0;
+      wait_cycles(2);
+      env.write_check(BRU_GLOBAL_INT_STATUS, '1);
+      env.vif.dest_nocopy <= 32'(1) << (env.model.num_dests - 1);
+      wait_cycles(4);
+      env.read_check(BRU_GLOBAL_INT_STATUS);
+      if (!env.model.int_status[BRU_GLOBAL_INT_STATUS_HALTED_LSB])
+        env.error("tracker halt: HALTED not expected by the model");
+      env.write_check(BRU_GLOBAL_INT_STATUS, '1);
+      wait_cycles(4);
+      env.read_check(BRU_GLOBAL_INT_STATUS);
+      env.vif.dest_nocopy <= nocopy;
+      wait_cycles(2);
+      env.write_check(BRU_GLOBAL_INT_STATUS, '1);
       // A refused commit raises REFUSED.
       env.write_check(BRU_GLOBAL_INT_MASK, '1);
       commit_and_check(BRU_COMMIT_KIND_PORT, 9, "refusal interrupt");
