@@ -108,6 +108,7 @@ class bru_scoreboard extends bru_delivery_sink;
   longint rel_frames[4];
   longint rel_bytes[4];
   longint acks_in[4];
+  longint acks_stale[32];  // current-epoch acks with their trigger before base
   bit port_enabled[4];  // a disabled port drops what it receives
   longint tx_spurious[4];  // retransmissions of frames the server already held
   int grant_dest[4][$];
@@ -195,6 +196,7 @@ class bru_scoreboard extends bru_delivery_sink;
     end
     foreach (cum_valid[d]) begin
       cum_valid[d] = 0;
+      acks_stale[d] = 0;
       sacked[d].delete();
       unacked[d].delete();
       session[d]++;
@@ -520,10 +522,9 @@ class bru_scoreboard extends bru_delivery_sink;
     r.epoch = h.epoch;
   endfunction
 
-  // Acks the block took in
   // Acks the block took in whole. acks_in counts those that pass the receive
-  // checks and so reach the ack FIFO; only acks of the current session move
-  // the acknowledged point.
+  // checks and so reach the ack FIFO; only acks of the current session whose
+  // trigger is not behind the acknowledged point move it.
   function void frame_rx(int port, ref bytes_t f, input bit bad);
     bru_pkt p = new();
     bru_ack a = new();
@@ -544,6 +545,12 @@ class bru_scoreboard extends bru_delivery_sink;
       return;
     acks_in[port]++;
     if (!cum_valid[d] || a.epoch != cfg.dests[d].epoch) return;
+    // The block ignores an ack whose trigger lies before its base (the answer to a late
+    // duplicate), even when its cum is ahead, so base waits for a later ack.
+    if (bru_seq_lt(a.trigger, cum[d])) begin
+      acks_stale[d]++;
+      return;
+    end
     if (bru_seq_lt(cum[d], a.cum)) begin
       bit [31:0] s = cum[d];
       while (s != a.cum && s - cum[d] < 65536) begin

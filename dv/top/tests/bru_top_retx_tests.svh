@@ -575,6 +575,9 @@
       end
       need(env.net[0].lost != 0, $sformatf("%s: the network lost no frame", tag));
       drain(drain_cycles, tag);
+      $display("%s: acks with their trigger before base in all, by destination: %0d %0d %0d %0d",
+               tag, env.sb.acks_stale[0], env.sb.acks_stale[1], env.sb.acks_stale[2],
+               env.sb.acks_stale[3]);
     endtask
 
     // RETRANSMISSION LATENCY
