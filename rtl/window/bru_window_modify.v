@@ -182,11 +182,12 @@ module bru_window_modify (
     end
 
     // NO COPY
-    // A frame already waiting for retransmission has become needed, so the destination halts.
+    // A frame that has expired is needed, so the destination halts. A pop clears the due bit
+    // before the read is given up, so the retry count also marks an expired frame.
     if (op_nocopy && op_live && (state[op_entry] == BRU_FS_INFLIGHT) &&
         (slot[op_entry] == op_slot)) begin
       state_new[op_entry] = BRU_FS_NOCOPY;
-      if (due_old[op_entry]) begin
+      if (due_old[op_entry] || (retries[op_entry] != {BRU_RETRY_W{1'b0}})) begin
         due_new = due_old & ~entry_select;
         halt = 1'b1;
       end

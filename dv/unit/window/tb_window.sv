@@ -702,7 +702,8 @@ module tb_window;
       if (dst[d].enabled && dst[d].cleared && o >= 0 && o < ent[d].size() &&
           ent[d][o].state == FS_INFLIGHT && ent[d][o].slot == slot) begin
         ent[d][o].state = FS_NOCOPY;
-        if (ent[d][o].due) begin
+        // an expired frame is needed, also once its pop has cleared the due bit
+        if (ent[d][o].due || ent[d][o].retries != 0) begin
           ent[d][o].due = 0;
           dst[d].halted = 1;
           dst[d].halt_time = cycle;
