@@ -432,7 +432,8 @@ fixes in the units.
      - No turn rule. A destination's pops are gated by its own buckets
        only.
      - Scheduler unit case with several due frames of one destination;
-       top-level ``retx_due_run``.
+       top-level ``retx_due_run``, which still misses by the wire time of
+       the resends due before (README known issues).
    * - 34
      - The metadata burst of a frame is written OKAY and its payload burst
        fails three times. A read of the slot popped before the give-up is
@@ -474,7 +475,9 @@ fixes in the units.
      - The pop of an expired frame goes while the buckets are above minus
        one maximum frame, and new frames repay the overdraft.
      - Scheduler unit case at the intake limit; top-level
-       ``retx_intake_limit`` and ``replay_lost_standby``.
+       ``retx_intake_limit``. ``replay_lost_standby`` misses, because a
+       replayed frame lost again is gated by the replay rule (README known
+       issues).
    * - 38
      - At the reset value of ``RETX_RATE`` a stalled destination spends the
        port's retransmit share, and a healthy destination's resend waits
@@ -482,8 +485,8 @@ fixes in the units.
      - high, target
      - The port's share is divided into parts by weight over the enabled
        destinations, with a port spare for a share that is unused.
-     - Top-level ``stalled_retx_isolation`` at reset values and
-       ``stalled_retx_isolation_limited``.
+     - Top-level ``stalled_retx_isolation`` at reset values.
+       ``stalled_retx_isolation_limited`` misses (README known issues).
    * - 39
      - A share divided over the backlogged destinations gives nothing to a
        destination whose streams have run dry, so its last lost frame is

@@ -115,25 +115,28 @@ counters), seed 1 unless seeds are named.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| payload goodput, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s, 1% loss of frames and acks, 52 µs round trip | 22.5 Gb/s per port | 23.05, 22.99, 23.04, 23.11 Gb/s of payload first received by the servers over 201 µs, no spurious retransmission | `make test-top` (`goodput_loss`) |
-| same load without loss | 22.5 Gb/s per port | 23.31, 23.35, 23.31, 23.30 Gb/s | `make test-top` (`throughput`) |
-| deadline to retransmission, 25 Gb/s ports, 5% loss | 2 µs | worst 1,705, 1,632 and 1,747 ns over seeds 1 to 3 (median 767 to 780 ns, 177 to 207 resends each) | `make test-top` (`retx_latency`) |
-| deadline to retransmission, one port at 10 Gb/s with 15% loss | 2 µs | seed 1 worst 1,893 ns (median 1,330 ns, 57 resends); seeds 2 and 3 worst 2,703 and 5,392 ns (missed); 1,555 ns at most on its 25 Gb/s ports | `make test-top` (`retx_latency_10g`) |
-| one of four destinations stalled: share of the other three | at least 95% of their weighted share | 108.7%, 109.1%, 109.9%, no XOFF on their streams, stalled one at 40 of 64 slots | `make test-top` (`stalled_dest`) |
-| deadline to retransmission of healthy destinations beside a stalled one | 2 µs | worst 2,332 ns with the default `RETX_RATE` (missed); worst 3,559 and 2,064 ns with a quarter of the share per destination (missed) | `make test-top` (`stalled_retx_isolation`, `stalled_retx_isolation_limited`) |
-| intake rate under 25% loss and after it | backoff, then recovery | 23.38 Gb/s before, 4.99 Gb/s under the loss, 23.36 Gb/s after | `make test-top` (`loss_backoff`) |
-| fairness, 8 destinations, any 64 frames, weights 3:1:1:1:1:1:1:1 | within 1,498 wire bytes | 1,365 at the top level, 2,523 in the unit test | `make test-top` (`fairness`), `make test-sched_fairness` |
-| fairness, weights 8:4:2:1:1:1:1:1 | within 1,498 wire bytes | 1,533 at the top level | `make test-top` (`fairness`) |
+| payload goodput, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s, 1% loss of frames and acks, 52 µs round trip | 22.5 Gb/s per port | 23.32, 22.94, 23.16, 23.10 Gb/s of payload first received by the servers over 201 µs, no spurious retransmission | `make test-top` (`goodput_loss`) |
+| same at the round-trip limit of the specification for a 4,096-frame window (470 µs round trip, RTO 480 µs) | 22.5 Gb/s per port | 23.02, 23.10, 23.06, 23.12 Gb/s over 600 µs, window never full | `make test-top` (`goodput_loss_long`) |
+| same load without loss | 22.5 Gb/s per port | 23.39, 23.31, 23.35, 23.39 Gb/s | `make test-top` (`throughput`) |
+| deadline to retransmission, 25 Gb/s ports, 1% loss of frames and acks, full load | 2 µs | 100 resends, median 758 ns, worst 1,428 ns; with one port at 10 Gb/s, 153 resends on the 25 Gb/s ports, worst 1,366 ns | `make test-top` (`retx_target`, `retx_target_10g`) |
+| deadline to retransmission, 10 Gb/s port, 1% loss, full load | 2 µs | 21 resends (one seed, short of the 200 the figure asks for), median 1,002 ns, worst 1,758 ns | `make test-top` (`retx_target_10g`) |
+| deadline to retransmission, 10 Gb/s port, two resends due within 1 µs | 2 µs | 60 resends, worst 2,958 ns (missed, no read-ahead) | `make test-top` (`retx_10g_pair`) |
+| deadline to retransmission, stress: 25 Gb/s ports at 5% loss | 2 µs | worst 1,364, 1,581 and 1,523 ns over seeds 1 to 3 (median 719 to 773 ns, 174 to 196 resends each) | `make test-top` (`retx_latency`) |
+| deadline to retransmission, stress: one port at 10 Gb/s with 15% loss | 2 µs | 10 Gb/s port: worst 1,938, 2,049 (missed) and 1,762 ns over seeds 1 to 3 (52 to 61 resends each); 1,758 ns at most on its 25 Gb/s ports | `make test-top` (`retx_latency_10g`) |
+| one of four destinations stalled: share of the other three | at least 95% of their weighted share, no XOFF | 109.9%, 110.7%, 109.9%; XOFF on a stream of destination 0 for 1,864 cycles (missed); stalled one within its quota | `make test-top` (`stalled_dest`) |
+| deadline to retransmission of healthy destinations beside a stalled one, register reset values | 2 µs | 29 resends, worst 1,259 ns; with `RETX_RATE` at a quarter of the share, worst 2,026 ns on seed 1 (missed) and 1,071 ns on seed 2 | `make test-top` (`stalled_retx_isolation`, `stalled_retx_isolation_limited`) |
+| intake rate under 25% loss and after it | backoff, then recovery | 23.38 Gb/s before, 5.15 Gb/s under the loss, 23.31 Gb/s after | `make test-top` (`loss_backoff`) |
+| fairness, 8 backlogged destinations, every 64-frame window, weights 3:1:1:1:1:1:1:1, 8:4:2:1:1:1:1:1, 16:1:1:1:1:1:1:1 | within 1,498 wire bytes | 1,011, 1,266 and 1,299 at the top level; 1,053 to 1,115, 902 to 1,077 and 1,299 to 1,308 in the unit test (seeds 1 to 3) | `make test-top` (`fairness`), `make test-sched_fairness` |
 | splicer, cycles per 1,400-byte frame | 45 | 45.0 | `make test-splicer` |
 | builder, 64-bit beats per cycle, back to back | 1.0 | 1.0 | `make test-builder` |
 | timer wheel, expiries later than one tick at the real tick | none | none | `make test-timer_wheel` |
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
-| unit timing, slow corner, before placement | 1,876 ps period | every unit run meets except the timer wheel, not timed; see syn/README.rst | `make synth-units` |
-| whole block, slow corner, before placement | 1,876 ps period | -298.9 ps at 3,428 end points, timer wheel left out, on an earlier tree whose two failing paths have since been changed in the RTL (not run again) | `make synth` |
+| unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps and the loss monitor with 870.3 ps; the rewritten scheduler has not been run alone; see syn/README.rst | `make synth-units` |
+| whole block, slow corner, before placement | 1,876 ps period | 194.6 ps of setup slack, no failing end point, 5.9 ps hold, with `bru_slot_alloc` stopped by the 50-minute limit and left out, on a tree with the earlier scheduler, loss monitor and memory interface | `make synth` |
 | unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | not finished: `bru_rtt` was stopped in detailed routing; after global routing 63.8 ps setup and 35.4 ps hold slack, worst of both corners | `make pnr` |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | not run: synthesis stopped after 4 of 22 unit runs | `make gate` |
-| line and branch coverage of `rtl/`, all tests | 90% | 99.8% of 5,731 lines, 99.4% of 6,837 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
-| formal proofs | pass | 6 of 6 (4 full, 2 bounded at 11 and 12 cycles) | `make formal` |
+| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 5,993 lines, 99.6% of 7,187 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
+| formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
 
 ## Known issues
 
@@ -142,18 +145,42 @@ weakness found by review, with its reason. `dv/known_failures.txt` lists the
 failing tests that CI reports as known.
 
 - Read-ahead of resends is designed and reviewed (doc/design_review.rst,
-  rows 36 and 45 to 50) but not built: its first build stalled
-  `ack_during_read` and failed a window unit seed, and neither cause was
-  found in time. Without it a resend on a 10 Gb/s port waits for its DRAM
+  rows 36 and 45 to 50) but not in the RTL: its build had not passed the
+  full regression in time. Without it a resend on a 10 Gb/s port waits for its DRAM
   read and then for a frame started meanwhile, so the retransmit target is
   missed there at 1% loss (`retx_target_10g`, `retx_10g_pair`, the 10 Gb/s
   port of `retx_due_run`), and `ack_during_readahead` cannot reach its case.
   The 25 Gb/s ports meet it (`retx_target`). `retx_target_10g` runs one seed
   in CI (about 25 resends on the 10 Gb/s port), short of the 200 resends at
   each rate that the figure asks for.
-- `retx_due_run` on its 25 Gb/s ports: four consecutive frames of one
-  destination lost every 40 µs leave one frame apart, so the last of them
-  misses 2 µs by the wire time of the resends due before it.
+- `retx_due_run`: four consecutive frames of one destination lost every
+  40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
+  misses 2 µs by the wire time of the resends due before it (216 resends,
+  worst 3,174 ns, 2,232 ns less that wait), and on the 10 Gb/s port, without
+  read-ahead, by more (50 resends, worst 10,507 ns).
+- `stalled_dest` misses its XOFF check since the sliding-window rule came
+  in (it passed with the WF2Q+ order): a stream of healthy destination 0
+  (weight 2 of 2:1:1:1) sees XOFF for 1,864 cycles of the measurement, while
+  the three healthy destinations get 109.9%, 110.7% and 109.9% of their
+  weighted shares. Leaving a destination held by its intake bucket out of
+  the backlogged set cut the XOFF from 8,452 cycles; the rest is not
+  explained.
+- The per-destination parts of the retransmit share: with each `RETX_RATE`
+  at a quarter of the share (`stalled_retx_isolation_limited`) a healthy
+  resend reached 2,026 ns on seed 1 (seed 2 meets it). A replayed frame lost
+  again is popped under the replay rule of the pop gate (credit at zero or
+  above) and waited 2,337 ns (`replay_lost_standby`). The 10 Gb/s port of
+  the 15% stress run (`retx_latency_10g` seed 2) reached 2,049 ns.
+- A read given up after its pop halts the destination only when the frame
+  has expired before (retry count above zero). A replay pop carries a
+  cleared retry count, so a read given up during a replay still leaves the
+  destination without a halt and `base` held. `STATUS.NOCOPY` also reads 1
+  for a destination halted by a dead report.
+- The rewritten scheduler has not been synthesized. Its masked weight sums
+  add 16 weights in one stage for each half, written as a chain, which may
+  not meet 1,876 ps. The same two-stage sum is built twice, once over the
+  enabled destinations for the retransmit parts and once over the
+  backlogged ones for the grants.
 - The fairness bound holds for the frame sizes of the target. At 64-byte
   payloads a grant can be made while another destination's cut is in flight,
   and the unit test measures 227 bytes against a frame of 162 (it checks two
@@ -204,6 +231,10 @@ failing tests that CI reports as known.
   the run's 50-minute limit per unit and is not in it, and the run used the
   earlier RTL of the scheduler, the loss monitor and the memory interface.
   A second full run on the present tree has not been made.
+- `.ci/run` took about 38 minutes on 8 cores against an aim of half an
+  hour. The new retransmission tests add about 45 minutes of simulated load
+  to the top-level runs, and `retx_target_10g` alone runs 2.6 ms of
+  simulated time.
 - No unit has finished place and route. `bru_rtt` passed placement, clock
   tree synthesis and global routing (63.8 ps setup and 35.4 ps hold slack,
   worst of both corners, no overflow) and was stopped, unfinished, in its
