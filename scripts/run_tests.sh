@@ -20,10 +20,6 @@ if command -v ccache >/dev/null 2>&1; then
   export CCACHE_NOHASHDIR=1
 fi
 
-slots() { # wait until fewer than $1 background jobs run
-  while [ "$(jobs -rp | wc -l)" -ge "$1" ]; do wait -n; done
-}
-
 tb_top() { [ "$1" = top ] && echo tb_top || echo "tb_$1"; }
 tb_list() { [ "$1" = top ] && echo dv/top/sources.f || echo "dv/unit/$1/sources.f"; }
 
@@ -61,46 +57,113 @@ run_one() { # <test name> <binary> <seed> [plusargs]
   echo "$verdict" >"$results/$name.seed$seed"
 }
 
-# BUILD
-# The top-level testbench is the longest build, so it starts first with
-# half of the jobs, and the unit testbenches share the rest.
-for name in "$@"; do
-  if [ "$name" = top ]; then
-    build_tb top $(((jobs + 1) / 2)) &
-  fi
-done
-for name in "$@"; do
-  [ "$name" = top ] && continue
-  slots $(((jobs + 3) / 4 + 1))
-  build_tb "$name" 2 &
-done
-wait
+seeds_of() { # <unit name>
+  if [ -f "dv/unit/$1/seeds" ]; then cat "dv/unit/$1/seeds"; else echo 1; fi
+}
 
-# RUN
-for name in "$@"; do
-  [ -f "$results/$name.build" ] && continue
+top_runs=()
+unit_runs=()
+queue_runs() { # <name>
+  local name=$1 bin test seeds seed
   bin=$build/$name/V$(tb_top "$name")
   if [ "$name" = top ]; then
     while read -r test seeds; do
       case "$test" in "" | \#*) continue ;; esac
-      for seed in $seeds; do
-        slots "$jobs"
-        run_one "top_$test" "$bin" "$seed" +test="$test" &
-      done
+      for seed in $seeds; do top_runs+=("top_$test $bin $seed +test=$test"); done
     done <dv/top/tests.txt
   else
-    seeds=1
-    [ -f "dv/unit/$name/seeds" ] && seeds=$(cat "dv/unit/$name/seeds")
-    for seed in $seeds; do
-      slots "$jobs"
-      # A mutant run (FIRST_FAIL=1) needs one failing seed, so it stops there.
-      if [ "${FIRST_FAIL:-0}" = 1 ]; then
-        wait
-        cat "$results/$name".seed* 2>/dev/null | grep -q "^FAIL " && break
-      fi
-      run_one "$name" "$bin" "$seed" &
-    done
+    for seed in $(seeds_of "$name"); do unit_runs+=("$name $bin $seed"); done
   fi
+}
+
+# A mutant run (FIRST_FAIL=1) needs one failing seed, so its runs go one after
+# another and stop there.
+if [ "${FIRST_FAIL:-0}" = 1 ]; then
+  for name in "$@"; do
+    build_tb "$name" 2
+    [ -f "$results/$name.build" ] || queue_runs "$name"
+  done
+  for entry in "${top_runs[@]}" "${unit_runs[@]}"; do
+    read -r -a run <<<"$entry"
+    run_one "${run[@]}"
+    grep -q "^FAIL " "$results/${run[0]}.seed${run[2]}" && break
+  done
+  cat "$results"/* 2>/dev/null | sort
+  failed=$(cat "$results"/* 2>/dev/null | grep -c "^FAIL ")
+  echo "$failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+fi
+
+# SCHEDULE
+# A build holds as many of the JOBS slots as it has compile jobs, a run holds
+# one. The top-level testbench is the longest build, so it starts first with
+# half of the slots and a few unit builds share the rest, overcommitting them
+# as before. Runs of a testbench start in the free slots as soon as it is
+# built, top-level runs ahead of unit runs.
+declare -A weight=() builder=()
+pending=()
+
+used() {
+  local total=0 pid
+  for pid in $(jobs -rp); do total=$((total + ${weight[$pid]:-0})); done
+  echo "$total"
+}
+
+running() { # <pid>
+  local pid
+  for pid in $(jobs -rp); do [ "$pid" = "$1" ] && return 0; done
+  return 1
+}
+
+for name in "$@"; do
+  if [ "$name" = top ]; then
+    build_tb top $(((jobs + 1) / 2)) &
+    weight[$!]=$(((jobs + 1) / 2))
+    builder[top]=$!
+  else
+    pending+=("$name")
+  fi
+done
+unit_builds=$(((jobs + 3) / 4 + 1))
+
+while :; do
+  # builds that have ended queue their runs
+  for name in "${!builder[@]}"; do
+    running "${builder[$name]}" && continue
+    unset "builder[$name]"
+    [ -f "$results/$name.build" ] || queue_runs "$name"
+  done
+
+  # unit builds, a few at a time
+  building=0
+  for name in "${!builder[@]}"; do [ "$name" = top ] || building=$((building + 1)); done
+  while [ "${#pending[@]}" -gt 0 ] && [ "$building" -lt "$unit_builds" ]; do
+    build_tb "${pending[0]}" 2 &
+    weight[$!]=2
+    builder[${pending[0]}]=$!
+    pending=("${pending[@]:1}")
+    building=$((building + 1))
+  done
+
+  # runs in the free slots
+  while [ $(($(used) + 1)) -le "$jobs" ] && [ $((${#top_runs[@]} + ${#unit_runs[@]})) -gt 0 ]; do
+    if [ "${#top_runs[@]}" -gt 0 ]; then
+      read -r -a run <<<"${top_runs[0]}"
+      top_runs=("${top_runs[@]:1}")
+    else
+      read -r -a run <<<"${unit_runs[0]}"
+      unit_runs=("${unit_runs[@]:1}")
+    fi
+    run_one "${run[@]}" &
+    weight[$!]=1
+  done
+
+  if [ -z "$(jobs -rp)" ] && [ "${#pending[@]}" -eq 0 ] && [ "${#builder[@]}" -eq 0 ] &&
+    [ $((${#top_runs[@]} + ${#unit_runs[@]})) -eq 0 ]; then
+    break
+  fi
+  wait -n
 done
 wait
 
