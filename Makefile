@@ -6,23 +6,43 @@ YOSYS ?= yosys
 RUMUR ?= rumur
 BUILD ?= build
 JOBS ?= 2
+FORMAL_JOBS ?= $(JOBS)
 COVERAGE ?= 0
 
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all lint lint-verilator lint-slang test elab coverage formal mutants model synth synth-units pnr gate clean $(addprefix test-,$(UNIT_TESTS) top)
+.PHONY: all ci ci-checks ci-tests lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean $(addprefix test-,$(UNIT_TESTS) top)
 
 all: lint test elab mutants
 
+# CI
+# The checks of the README's test command for make -j. Lint, elaboration and
+# the proofs run beside the tests. Coverage reads the data of the tests and
+# the mutant builds reuse their objects, so both wait for the tests (.WAIT),
+# and under make -k they still run when a test fails.
+ci: ci-checks ci-tests
+
+ci-checks: lint elab formal
+
+ci-tests: test .WAIT coverage mutants
+
 # LINT
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-regs
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module bru_top
 
 lint-slang:
 	$(SLANG) -Irtl/include -f $(RTL_F) --top bru_top -Wextra
+
+# The register headers are generated from regs/bru_regs.txt and checked in.
+lint-regs:
+	python3 scripts/gen_regs.py --check
+
+# REGISTER HEADERS
+regs:
+	python3 scripts/gen_regs.py
 
 # UNIT AND TOP-LEVEL TESTS
 # Each dv/unit/<name> holds tb_<name>.sv, a sources.f file list and an
@@ -45,9 +65,9 @@ coverage:
 	scripts/coverage.sh
 
 # FORMAL
-# SymbiYosys proofs of formal/*.sby at small sizes, JOBS at a time.
+# SymbiYosys proofs of formal/*.sby at small sizes, FORMAL_JOBS at a time.
 formal:
-	BUILD=$(BUILD) JOBS=$(JOBS) scripts/formal.sh
+	BUILD=$(BUILD) JOBS=$(FORMAL_JOBS) scripts/formal.sh
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, each on a copy of the tree.
