@@ -12,20 +12,31 @@ COVERAGE ?= 0
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all ci ci-checks ci-tests lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean $(addprefix test-,$(UNIT_TESTS) top)
+.PHONY: all ci ci-checks ci-tests ci-mutants lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean $(addprefix test-,$(UNIT_TESTS) top)
 
 all: lint test elab mutants
 
 # CI
 # The checks of the README's test command for make -j. Lint, elaboration and
-# the proofs run beside the tests. Coverage reads the data of the tests and
-# the mutant builds reuse their objects, so both wait for the tests (.WAIT),
-# and under make -k they still run when a test fails.
-ci: ci-checks ci-tests
+# the proofs run beside the tests. Coverage reads the data of the tests, so
+# it waits for them (.WAIT), and under make -k it still runs when a test
+# fails. The mutants wait until every test run has started, when the unit
+# testbenches are built and their objects are in the compiler cache, and run
+# at a lower priority in the cores that the last tests leave free.
+CI_START := $(shell date +%s)
+
+ci: ci-checks ci-tests ci-mutants
 
 ci-checks: lint elab formal
 
-ci-tests: test .WAIT coverage mutants
+ci-tests: test .WAIT coverage
+
+ci-mutants:
+	@for wait in $$(seq 720); do \
+	  [ "$$(cat $(BUILD)/test_runs_started 2>/dev/null || echo 0)" -ge $(CI_START) ] && break; \
+	  sleep 5; \
+	done
+	nice -n 10 scripts/run_mutants.sh
 
 # LINT
 lint: lint-verilator lint-slang lint-regs

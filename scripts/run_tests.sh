@@ -11,6 +11,14 @@ results=$build/results
 mkdir -p "$results"
 rm -f "$results"/*
 
+# MUTANT START
+# make ci starts the mutants once this file holds the start time of a test
+# step whose runs have all started (or that has ended).
+started=$(date +%s)
+rm -f "$build/test_runs_started"
+all_started() { [ -f "$build/test_runs_started" ] || echo "$started" >"$build/test_runs_started"; }
+trap all_started EXIT
+
 # Mutant copies of the tree compile mostly the same C++, so a shared
 # compiler cache saves most of their build time.
 if command -v ccache >/dev/null 2>&1; then
@@ -159,9 +167,10 @@ while :; do
     weight[$!]=1
   done
 
-  if [ -z "$(jobs -rp)" ] && [ "${#pending[@]}" -eq 0 ] && [ "${#builder[@]}" -eq 0 ] &&
+  if [ "${#pending[@]}" -eq 0 ] && [ "${#builder[@]}" -eq 0 ] &&
     [ $((${#top_runs[@]} + ${#unit_runs[@]})) -eq 0 ]; then
-    break
+    all_started
+    [ -z "$(jobs -rp)" ] && break
   fi
   wait -n
 done
