@@ -12,22 +12,24 @@ COVERAGE ?= 0
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all ci ci-checks ci-tests ci-mutants lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean $(addprefix test-,$(UNIT_TESTS) top)
+.PHONY: all ci ci-lint ci-tests ci-mutants lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean $(addprefix test-,$(UNIT_TESTS) top)
 
 all: lint test elab mutants
 
 # CI
-# The checks of the README's test command for make -j. Lint, elaboration and
-# the proofs run beside the tests. Coverage reads the data of the tests, so
-# it waits for them (.WAIT), and under make -k it still runs when a test
-# fails. The mutants wait until every test run has started, when the unit
-# testbenches are built and their objects are in the compiler cache, and run
-# at a lower priority in the cores that the last tests leave free.
+# The checks of the README's test command for make -j. Lint and elaboration
+# run beside the tests at a lower priority, as nothing waits for them, and the
+# proofs at normal priority, as each has a time limit. Coverage reads the data
+# of the tests, so it waits for them (.WAIT), and under make -k it still runs
+# when a test fails. The mutants wait until every test run has started, when
+# the unit testbenches are built and their objects are in the compiler cache,
+# and run at a lower priority in the cores that the last tests leave free.
 CI_START := $(shell date +%s)
 
-ci: ci-checks ci-tests ci-mutants
+ci: ci-lint formal ci-tests ci-mutants
 
-ci-checks: lint elab formal
+ci-lint: lint elab
+ci-lint: NICE = nice -n 10
 
 ci-tests: test .WAIT coverage
 
@@ -42,10 +44,10 @@ ci-mutants:
 lint: lint-verilator lint-slang lint-regs
 
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module bru_top
+	$(NICE) $(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module bru_top
 
 lint-slang:
-	$(SLANG) -Irtl/include -f $(RTL_F) --top bru_top -Wextra
+	$(NICE) $(SLANG) -Irtl/include -f $(RTL_F) --top bru_top -Wextra
 
 # The register headers are generated from regs/bru_regs.txt and checked in.
 lint-regs:
@@ -67,7 +69,7 @@ $(addprefix test-,$(UNIT_TESTS) top): test-%:
 
 # ELABORATION
 elab:
-	scripts/elab.sh $(RTL_F) bru_top
+	$(NICE) scripts/elab.sh $(RTL_F) bru_top
 
 # COVERAGE
 # Lines and branches of rtl/ and the test plan's cover points, from the data of
