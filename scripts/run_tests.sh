@@ -53,7 +53,7 @@ run_one() { # <test name> <binary> <seed> [plusargs]
   local name=$1 bin=$2 seed=$3 log verdict
   shift 3
   log=$(dirname "$bin")/$name.seed$seed.log
-  timeout 1200 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  nice -n "${run_nice:-0}" timeout 1200 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$(dirname "$bin")/coverage_$name.seed$seed.dat" "$@" >"$log" 2>&1
   if grep -q "^TEST .* PASS" "$log" && ! grep -qE "^TEST .* FAIL|%Error|Assertion failed" "$log"; then
     verdict="PASS $name seed $seed"
@@ -108,7 +108,8 @@ fi
 # one. The top-level testbench is the longest build, so it starts first with
 # half of the slots and a few unit builds share the rest, overcommitting them
 # as before. Runs of a testbench start in the free slots as soon as it is
-# built, top-level runs ahead of unit runs.
+# built, top-level runs ahead of unit runs. Runs started while the top-level
+# testbench still builds are niced, so they take only what that build leaves.
 declare -A weight=() builder=()
 pending=()
 
@@ -163,7 +164,11 @@ while :; do
       read -r -a run <<<"${unit_runs[0]}"
       unit_runs=("${unit_runs[@]:1}")
     fi
-    run_one "${run[@]}" &
+    if [ -n "${builder[top]:-}" ]; then
+      run_nice=10 run_one "${run[@]}" &
+    else
+      run_one "${run[@]}" &
+    fi
     weight[$!]=1
   done
 
