@@ -100,6 +100,11 @@ localparam BRU_FS_ACKED = 2'd2;
 localparam BRU_FS_NOCOPY = 2'd3;
 localparam BRU_FS_STATE_W = 2;
 
+// RETRANSMISSION READ-AHEAD
+localparam BRU_READ_AHEAD_US = 2;  // timer firing to retransmission deadline
+localparam BRU_DEADLINE_W = 4;  // deadline bits carried, TIME_US bits 3:0
+localparam BRU_RETX_INDEX_W = 2;  // retransmit queue entry of a port
+
 // AXI RESPONSES
 localparam BRU_RESP_OKAY = 2'b00;
 localparam BRU_RESP_EXOKAY = 2'b01;
