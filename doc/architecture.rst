@@ -692,11 +692,22 @@ only when it frees the slot, and the builder drops its reference only after
 the wheel has taken the arm, a timer armed by a retransmission that crossed
 its ack is always cancelled.
 
-``bru_rtt`` keeps SRTT and RTTVAR per destination in flops. Both updates are
-single sums with the shifts folded in, so one stage reads and writes the
-state and samples of one destination may come back to back. The sum ``SRTT +
-4 RTTVAR`` is kept per destination, and every destination's RTO is clamped
-again each cycle, so a row write takes effect one cycle later. Time is a
+``bru_rtt`` keeps SRTT in 1/8 µs and RTTVAR in 1/4 µs per destination in
+flops. In whole microseconds the floors of the shifts would take RTTVAR to 0
+and SRTT to the smallest sample whenever the jitter is under a microsecond.
+The RTO would then equal the RTT, and every timer would fire just before its
+ack. The fractions keep the mean of samples that alternate between two
+floors. The timeout adds at least G (4 µs) to the SRTT rounded up, for the
+arm's phase in its tick, the floor of the sample and the read-ahead lead. The
+lead is added to 4 RTTVAR as well, so that it still counts once the jitter
+outgrows G.
+
+Both updates are single sums with the shifts folded in, so one stage reads
+and writes the state and samples of one destination may come back to back.
+The next stage forms the timeout sum, saturated to 17 bits, and keeps it per
+destination, and every destination's RTO is clamped again each cycle, so a
+row write takes effect one cycle later. The loss monitor gets SRTT in whole
+microseconds. Time is a
 32-bit microsecond counter driven by a programmable prescaler.
 
 Egress scheduling

@@ -1006,17 +1006,27 @@ therefore sent at most ``RETRY_LIMIT + 1`` times to one server.
 RTT estimator
 ~~~~~~~~~~~~~
 
-Each destination keeps SRTT and RTTVAR in microseconds, as integers. The RTT
-sample is ``TIME_US - echo`` modulo 2^32, saturated to 16 bits, so an echo
-from the future gives 65,535. The first sample of a session sets
-``SRTT = sample`` and ``RTTVAR = sample >> 1``. Every later sample updates
-both from the old SRTT, with arithmetic shifts of signed differences:
+The RTT sample is ``TIME_US - echo`` modulo 2^32, saturated to 16 bits, so
+an echo from the future gives 65,535. Each destination keeps SRTT in 1/8 µs
+(``SRTT8``) and RTTVAR in 1/4 µs (``RTTVAR4``), as unsigned integers. The
+first sample ``s`` of a session sets ``SRTT8 = 8 s`` and ``RTTVAR4 = 2 s``, so
+RTTVAR is half the sample. Every later sample updates both from the old
+``SRTT8``:
 
-- ``RTTVAR += (|sample - SRTT| - RTTVAR) >> 2``
-- ``SRTT += (sample - SRTT) >> 3``
+- ``RTTVAR4 += |s - (SRTT8 >> 3)| - (RTTVAR4 >> 2)``
+- ``SRTT8 += s - (SRTT8 >> 3)``
 
-``RTO = SRTT + 4 x RTTVAR``, clamped to ``[RTO.MIN, RTO.MAX]``. Until the
-first sample of a session, ``RTO`` is ``RTO.MAX``. A session start clears
+The timeout is
+
+``RTO = ceil(SRTT8 / 8) + max(G, RTTVAR4 + READ_AHEAD_US)``, clamped to
+``[RTO.MIN, RTO.MAX]``, with ``G = READ_AHEAD_US + 2 = 4 µs``.
+
+``RTTVAR4`` read in microseconds is 4 RTTVAR. With a steady RTT, G keeps the
+timer's firing after the ack: one tick covers the phase of the arm inside its
+tick, one the floor of the sample, and ``READ_AHEAD_US`` (2) the lead by which
+the read-ahead fires a timer before its deadline. The lead is added to the
+variance term too, because 4 RTTVAR covers only the spread of the samples. Until
+the first sample of a session, ``RTO`` is ``RTO.MAX``. A session start clears
 the estimate and drops any sample of that destination that arrived in the
 same cycle or the two before. The
 header's time field
@@ -1077,7 +1087,8 @@ transmission. The shift is arithmetic, so a sample of 0 takes
 ``ceil(L / 64)`` off.
 
 Backoff and recovery steps are taken at microsecond ticks. The period is SRTT
-in microseconds, or ``RTO.MIN`` before the first sample, and at least 1. A
+in whole microseconds (``SRTT8 >> 3``), or ``RTO.MIN`` before the first
+sample, and at least 1. A
 step is due at the tick on which at least one period has passed since the
 destination's last step, its session start or its failover. At a due tick the
 rate is halved if ``L >> 8`` is at or above ``LOSS_BACKOFF``, and otherwise it

@@ -1506,11 +1506,12 @@ bucket RAM is cleared.
 bru_rtt
 -------
 
-Parameter ``NUM_DESTS`` (32). SRTT, RTTVAR and the RTO of every destination
-are in flops. A sample takes five cycles from ``s_sample_*`` to
-``m_dest_rto``: the age, its saturation, the update, the sum ``SRTT + 4
-RTTVAR`` and the clamp. The update reads and writes the state in one cycle,
-so a sample can arrive every cycle for any destination.
+Parameter ``NUM_DESTS`` (32). ``SRTT8``, ``RTTVAR4``, the timeout sum and
+the RTO of every destination are in flops (19, 18, 17 and 16 bits). A sample
+takes five cycles from ``s_sample_*`` to ``m_dest_rto``: the age, its
+saturation, the update, the timeout sum and the clamp. The update reads and
+writes the state in one cycle, so a sample can arrive every cycle for any
+destination.
 
 .. list-table::
    :header-rows: 1
@@ -1545,7 +1546,8 @@ so a sample can arrive every cycle for any destination.
    * - ``m_dest_srtt``, ``m_dest_srtt_valid``
      - out
      - ``NUM_DESTS`` x (16, 1)
-     - SRTT and whether the session has had a sample, to the loss monitor
+     - SRTT in whole µs (``SRTT8 >> 3``) and whether the session has had a
+       sample, to the loss monitor
 
 bru_top
 -------
