@@ -28,9 +28,15 @@ module bru_rtt (
 
   // SIZES
   localparam RTO_W = BRU_DEST_RTO_MAX_WIDTH;
-  localparam SUM_W = RTO_W + 3;  // SRTT + 4 x RTTVAR
-  localparam SMOOTH_W = RTO_W + 3;  // sample + 7 x SRTT
-  localparam VAR_W = RTO_W + 2;  // |sample - SRTT| + 3 x RTTVAR
+  localparam SRTT_W = RTO_W + 3;  // 1/8 us
+  localparam RTTVAR_W = RTO_W + 2;  // 1/4 us
+  localparam SPREAD_W = RTTVAR_W + 1;  // 4 RTTVAR + lead
+  localparam TIMEOUT_W = SPREAD_W + 1;  // rounded-up SRTT + spread
+  localparam SUM_W = RTO_W + 1;  // timeout saturated above RTO_W bits
+
+  // TIMEOUT MARGIN
+  localparam [SPREAD_W-1:0] LEAD = BRU_READ_AHEAD_US;
+  localparam [SPREAD_W-1:0] MARGIN = BRU_READ_AHEAD_US + 2;
 
   input wire clk;
   input wire rst;
@@ -125,29 +131,29 @@ module bru_rtt (
 
   // R3: UPDATE
   // The state is read and written in this one stage, so back-to-back samples of one
-  // destination need no forwarding. Both updates are single sums with the shifts folded in:
-  // SRTT + ((s - SRTT) >>> 3) = (s + 7 SRTT) >> 3 and
-  // RTTVAR + ((|s - SRTT| - RTTVAR) >>> 2) = (|s - SRTT| + 3 RTTVAR) >> 2.
-  reg [RTO_W-1:0] srtt_reg[0:NUM_DESTS-1];
-  reg [RTO_W-1:0] rttvar_reg[0:NUM_DESTS-1];
+  // destination need no forwarding. Both sums stay inside their widths:
+  // SRTT8 + s - (SRTT8 >> 3) < 2^19 and RTTVAR4 + |d| - (RTTVAR4 >> 2) < 2^18 for any state
+  // and sample, so they are formed modulo those widths.
+  reg [SRTT_W-1:0] srtt_reg[0:NUM_DESTS-1];
+  reg [RTTVAR_W-1:0] rttvar_reg[0:NUM_DESTS-1];
   reg [NUM_DESTS-1:0] srtt_valid_reg;
 
   wire update = r2_valid_reg && !clear[r2_dest_reg];
-  wire [RTO_W-1:0] old_srtt = srtt_reg[r2_dest_reg];
-  wire [RTO_W-1:0] old_rttvar = rttvar_reg[r2_dest_reg];
+  wire [SRTT_W-1:0] old_srtt = srtt_reg[r2_dest_reg];
+  wire [RTTVAR_W-1:0] old_rttvar = rttvar_reg[r2_dest_reg];
   wire first_sample = !srtt_valid_reg[r2_dest_reg];
-  // The low bits of both sums are shifted out.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SMOOTH_W-1:0] smooth_sum = {3'd0, r2_sample_reg} + {old_srtt, 3'd0} - {3'd0, old_srtt};
-  wire [VAR_W-1:0] triple_rttvar = {1'b0, old_rttvar, 1'b0} + {2'd0, old_rttvar};
-  wire sample_above = (r2_sample_reg >= old_srtt);
-  wire [VAR_W-1:0] var_sum_above = {2'd0, r2_sample_reg} - {2'd0, old_srtt} + triple_rttvar;
-  wire [VAR_W-1:0] var_sum_below = {2'd0, old_srtt} - {2'd0, r2_sample_reg} + triple_rttvar;
-  wire [VAR_W-1:0] var_sum = sample_above ? var_sum_above : var_sum_below;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RTO_W-1:0] new_srtt = first_sample ? r2_sample_reg : smooth_sum[SMOOTH_W-1:3];
-  wire [RTO_W-1:0] new_rttvar = first_sample ? {1'b0, r2_sample_reg[RTO_W-1:1]} :
-      var_sum[VAR_W-1:2];
+  wire [RTO_W-1:0] old_srtt_us = old_srtt[SRTT_W-1:3];
+
+  wire [SRTT_W-1:0] smooth_sum = old_srtt + {3'd0, r2_sample_reg} - {3'd0, old_srtt_us};
+  wire [RTTVAR_W-1:0] kept_rttvar = old_rttvar - {2'd0, old_rttvar[RTTVAR_W-1:2]};
+  wire sample_above = (r2_sample_reg >= old_srtt_us);
+  wire [RTTVAR_W-1:0] var_sum_above = kept_rttvar + {2'd0, r2_sample_reg} - {2'd0, old_srtt_us};
+  wire [RTTVAR_W-1:0] var_sum_below = kept_rttvar + {2'd0, old_srtt_us} - {2'd0, r2_sample_reg};
+  wire [RTTVAR_W-1:0] var_sum = sample_above ? var_sum_above : var_sum_below;
+
+  // first sample: SRTT8 = 8 s, RTTVAR4 = 2 s
+  wire [SRTT_W-1:0] new_srtt = first_sample ? {r2_sample_reg, 3'd0} : smooth_sum;
+  wire [RTTVAR_W-1:0] new_rttvar = first_sample ? {1'b0, r2_sample_reg, 1'b0} : var_sum;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -170,8 +176,8 @@ module bru_rtt (
   // R4: TIMEOUT SUM
   reg r3_valid_reg;
   reg [BRU_DEST_W-1:0] r3_dest_reg;
-  reg [RTO_W-1:0] r3_srtt_reg;
-  reg [RTO_W-1:0] r3_rttvar_reg;
+  reg [SRTT_W-1:0] r3_srtt_reg;
+  reg [RTTVAR_W-1:0] r3_rttvar_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -186,6 +192,14 @@ module bru_rtt (
     r3_srtt_reg   <= new_srtt;
     r3_rttvar_reg <= new_rttvar;
   end
+
+  // ceil(SRTT8 / 8) + max(G, RTTVAR4 + READ_AHEAD_US)
+  wire srtt_fraction = |r3_srtt_reg[2:0];
+  wire [SPREAD_W-1:0] spread_lead = {1'b0, r3_rttvar_reg} + LEAD;
+  wire [SPREAD_W-1:0] spread = (spread_lead < MARGIN) ? MARGIN : spread_lead;
+  wire [TIMEOUT_W-1:0] timeout = {4'd0, r3_srtt_reg[SRTT_W-1:3]} + {1'b0, spread} +
+      {{(TIMEOUT_W - 1) {1'b0}}, srtt_fraction};
+  wire timeout_over = |timeout[TIMEOUT_W-1:RTO_W];
 
   reg [SUM_W-1:0] sum_reg[0:NUM_DESTS-1];
   reg [NUM_DESTS-1:0] sum_valid_reg;
@@ -204,7 +218,7 @@ module bru_rtt (
 
   always @(posedge clk) begin
     if (sum_write) begin
-      sum_reg[r3_dest_reg] <= {3'd0, r3_srtt_reg} + {1'b0, r3_rttvar_reg, 2'd0};
+      sum_reg[r3_dest_reg] <= {timeout_over, timeout[RTO_W-1:0]};
     end
   end
 
@@ -222,9 +236,9 @@ module bru_rtt (
       for (clamp_dest = 0; clamp_dest < NUM_DESTS; clamp_dest = clamp_dest + 1) begin
         if (!sum_valid_reg[clamp_dest]) begin
           rto_reg[clamp_dest] <= rto_max_reg[clamp_dest];
-        end else if (sum_reg[clamp_dest] > {3'd0, rto_max_reg[clamp_dest]}) begin
+        end else if (sum_reg[clamp_dest] > {1'b0, rto_max_reg[clamp_dest]}) begin
           rto_reg[clamp_dest] <= rto_max_reg[clamp_dest];
-        end else if (sum_reg[clamp_dest] < {3'd0, rto_min_reg[clamp_dest]}) begin
+        end else if (sum_reg[clamp_dest] < {1'b0, rto_min_reg[clamp_dest]}) begin
           rto_reg[clamp_dest] <= rto_min_reg[clamp_dest];
         end else begin
           rto_reg[clamp_dest] <= sum_reg[clamp_dest][RTO_W-1:0];
@@ -243,7 +257,7 @@ module bru_rtt (
   generate
     for (output_dest = 0; output_dest < NUM_DESTS; output_dest = output_dest + 1) begin : g_output
       assign m_dest_rto[output_dest*RTO_W+:RTO_W]   = rto_reg[output_dest];
-      assign m_dest_srtt[output_dest*RTO_W+:RTO_W]  = srtt_reg[output_dest];
+      assign m_dest_srtt[output_dest*RTO_W+:RTO_W]  = srtt_reg[output_dest][SRTT_W-1:3];
       assign rto_min_flat[output_dest*RTO_W+:RTO_W] = rto_min_reg[output_dest];
       assign rto_max_flat[output_dest*RTO_W+:RTO_W] = rto_max_reg[output_dest];
     end
