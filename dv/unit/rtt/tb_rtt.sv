@@ -1,10 +1,13 @@
-// RTT estimator test with random samples, session starts and row writes against a per-destination model.
+// RTT estimator test: random samples, session starts and row writes against a per-destination model, and steady and jittered round trips against the timer's firing margin.
 module tb_rtt;
 
   localparam int NUM_DESTS = 32;
   localparam int APPLY_DELAY = 3;  // cycles before a sample can no longer be dropped by a clear
   localparam int SETTLE = 8;
   localparam longint WATCHDOG_CYCLES = 400000;
+  localparam int READ_AHEAD_US = 2;  // lead of the timer's firing before its deadline
+  localparam int MARGIN_US = READ_AHEAD_US + 2;  // G
+  localparam int WARM_SAMPLES = 40;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -60,10 +63,11 @@ module tb_rtt;
   endfunction
 
   // MODEL
-  int srtt[NUM_DESTS];
-  int rttvar[NUM_DESTS];
-  bit valid[NUM_DESTS];
-  bit enable[NUM_DESTS];
+  // SRTT in 1/8 us and RTTVAR in 1/4 us, as the specification keeps them.
+  int srtt8  [NUM_DESTS];
+  int rttvar4[NUM_DESTS];
+  bit valid  [NUM_DESTS];
+  bit enable [NUM_DESTS];
   int rto_min[NUM_DESTS];
   int rto_max[NUM_DESTS];
 
@@ -86,24 +90,31 @@ module tb_rtt;
 
   function automatic void apply(int dest, int sample);
     int error;
-    int magnitude;
     samples++;
     if (!valid[dest]) begin
-      srtt[dest]   = sample;
-      rttvar[dest] = sample >>> 1;
-      valid[dest]  = 1'b1;
+      srtt8[dest]   = 8 * sample;
+      rttvar4[dest] = 2 * sample;
+      valid[dest]   = 1'b1;
       return;
     end
-    error = sample - srtt[dest];
-    magnitude = (error < 0) ? -error : error;
-    rttvar[dest] = rttvar[dest] + ((magnitude - rttvar[dest]) >>> 2);
-    srtt[dest] = srtt[dest] + (error >>> 3);
+    error = sample - srtt8[dest] / 8;
+    rttvar4[dest] = rttvar4[dest] + ((error < 0) ? -error : error) - rttvar4[dest] / 4;
+    srtt8[dest] = srtt8[dest] + sample - srtt8[dest] / 8;
+  endfunction
+
+  function automatic int expected_srtt(int dest);
+    return srtt8[dest] / 8;
   endfunction
 
   function automatic int expected_rto(int dest);
+    int srtt_up;
+    int spread;
     int sum;
     if (!valid[dest]) return rto_max[dest];
-    sum = srtt[dest] + 4 * rttvar[dest];
+    srtt_up = (srtt8[dest] + 7) / 8;
+    spread  = rttvar4[dest] + READ_AHEAD_US;
+    if (spread < MARGIN_US) spread = MARGIN_US;
+    sum = srtt_up + spread;
     if (sum > rto_max[dest]) return rto_max[dest];
     if (sum < rto_min[dest]) return rto_min[dest];
     return sum;
@@ -160,13 +171,15 @@ module tb_rtt;
              valid[dest]
              ));
       end
-      if (valid[dest] && m_dest_srtt[dest*16+:16] !== 16'(srtt[dest])) begin
+      if (valid[dest] && m_dest_srtt[dest*16+:16] !== 16'(expected_srtt(dest))) begin
         fail($sformatf(
              "%s: destination %0d SRTT %0d, expected %0d",
              phase,
              dest,
              m_dest_srtt[dest*16+:16],
-             srtt[dest]
+             expected_srtt(
+                 dest
+             )
              ));
       end
       if (m_dest_rto[dest*16+:16] !== 16'(expected_rto(dest))) begin
@@ -238,6 +251,46 @@ module tb_rtt;
     @(negedge clk);
   endtask
 
+  // ROUND TRIPS AGAINST THE FIRING MARGIN
+  // A frame sent at a phase p of its tick with a round trip r gives the sample floor(p + r). Its
+  // timer fires READ_AHEAD_US ticks before the deadline, and it fires after the ack while the RTO
+  // is above the sample + READ_AHEAD_US. The check takes the largest sample since the warm-up.
+  task automatic round_trips(int dest, int rtt_ns, int jitter_ns, int count);
+    string phase = $sformatf("round trip %0d ns, jitter %0d ns", rtt_ns, jitter_ns);
+    int largest = 0;
+    int closest = 1 << 30;
+    int rto_low = 1 << 30;
+    int rto_high = 0;
+    row(dest, 1'b1, 1, 65535);
+    s_session_valid <= 1'b1;
+    s_session_dest  <= dest[4:0];
+    @(negedge clk);
+    settle_and_compare({phase, ": session start"});
+    for (int index = 0; index < count; index++) begin
+      int sample = (int'($urandom_range(999)) + rtt_ns + int'($urandom_range(jitter_ns))) / 1000;
+      int rto;
+      s_sample_valid <= 1'b1;
+      s_sample_dest  <= dest[4:0];
+      s_sample_echo  <= s_time_us - 32'(sample);
+      @(negedge clk);
+      settle_and_compare(phase);
+      if (index < WARM_SAMPLES) continue;
+      rto = int'(m_dest_rto[dest*16+:16]);
+      if (sample > largest) largest = sample;
+      if (rto - largest < closest) closest = rto - largest;
+      if (rto < rto_low) rto_low = rto;
+      if (rto > rto_high) rto_high = rto;
+      if (rto <= largest + READ_AHEAD_US) begin
+        fail(
+            $sformatf(
+            "%s: RTO %0d not above the largest sample %0d + %0d", phase, rto, largest, READ_AHEAD_US
+            ));
+      end
+    end
+    $display("%s: RTO %0d to %0d after %0d samples, RTO less the largest sample at least %0d",
+             phase, rto_low, rto_high, WARM_SAMPLES, closest);
+  endtask
+
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
@@ -281,6 +334,16 @@ module tb_rtt;
       int focus = $urandom_range(NUM_DESTS - 1);
       repeat (1 + $urandom_range(12)) random_cycle(focus);
       settle_and_compare("random");
+    end
+
+    // a steady round trip whose samples alternate between two floors
+    round_trips(7, 470300, 0, 400);
+    round_trips(8, 300000, 0, 400);
+
+    // jitter of 1 to 3 us
+    for (int jitter = 1; jitter <= 3; jitter++) begin
+      round_trips(9, 470300, 1000 * jitter, 600);
+      round_trips(10, 300000, 1000 * jitter, 600);
     end
 
     // reset in the middle of traffic
