@@ -508,7 +508,9 @@ The changed scheduler and the read-ahead were written into this document and
 the interface specification and read by a reviewer who had no part in them,
 with the requirements only. Its findings are below. The scheduler was built
 with the fixes of rows 41 to 44. The read-ahead was changed for rows 45 to
-50 but is not built.
+50 but is not built. Row 51 was found later in the RTT estimator, which the
+read-ahead relies on, by a review with a model of its arithmetic, and is
+fixed.
 
 .. list-table:: Faults found in the review of the new scheduler and the read-ahead
    :header-rows: 1
@@ -597,3 +599,20 @@ with the fixes of rows 41 to 44. The read-ahead was changed for rows 45 to
      - low
      - The statement is written for any lead from 2 to 7.
      - Design only; not built.
+   * - 51
+     - A steady RTT of 470.3 µs gives samples of 470 and 471 µs. The floors
+       of an estimator in whole microseconds take RTTVAR to 0 and SRTT to
+       the smaller sample, so RTO is 470 µs and every timer ends just before
+       its ack. The frame is resent needlessly and counted as a loss, which
+       backs the intake off. With the read-ahead the timer fires two ticks
+       before the deadline, and the frame is read from DRAM then.
+     - high, target
+     - SRTT is kept in 1/8 µs and RTTVAR in 1/4 µs, and RTO is the SRTT
+       rounded up plus the larger of G (4 µs) and 4 RTTVAR +
+       ``READ_AHEAD_US``. The lead is in the variance term too, because
+       without it 566 of 151,824 timers fired before their ack at 470.3 µs
+       with 3 µs of jitter in the model ``dv/unit/rtt/rto_margin.py``, and
+       none do with it at 300 or 470.3 µs and 0 to 3 µs.
+     - ``make test-rtt``: steady round trips of 470.3 and 300 µs and
+       jitter of 1 to 3 µs, with the RTO above the largest sample +
+       ``READ_AHEAD_US``.
