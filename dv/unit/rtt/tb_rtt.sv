@@ -63,7 +63,7 @@ module tb_rtt;
   endfunction
 
   // MODEL
-  // SRTT in 1/8 us and RTTVAR in 1/4 us, as the specification keeps them.
+  // SRTT in 1/8 us and RTTVAR in 1/4 us
   int srtt8  [NUM_DESTS];
   int rttvar4[NUM_DESTS];
   bit valid  [NUM_DESTS];
