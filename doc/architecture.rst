@@ -924,10 +924,18 @@ scheduler cannot see whether the next pop is a replay. It keeps a replay flag
 per destination from the pops it sees instead. A replay mark clears the retry
 count of every frame it marks and an expiry raises it, so a pop with a retry
 count of zero is a replay pop. The flag is set by a session refill and by a
-replay pop, and cleared by a pop with a nonzero retry count, and the gate
-applies the rule of the flag's kind. The first pop after the kind changes is
-therefore gated as the kind before it, for example a replayed frame lost
-again waits for credit at zero when it is popped during the replay.
+replay pop, and cleared by a pop with a nonzero retry count. A second flag
+per destination is set by each expiry that the tracker counts
+(``m_stat_expiry``) and cleared by the next pop with a nonzero retry count
+and by a session start or refill. The gate applies the replay rule while the
+replay flag is set and the expiry flag is clear, and the expired rule
+otherwise. The tracker counts an expiry in the cycle it sets the due bit, and
+its pump cannot pop that frame before the bit is set, so the expiry reaches
+the scheduler before the pop. A replayed frame lost again is therefore popped
+under the expired rule at once, and the replay around it keeps to the
+standby's intake. The first replay pop after an expired one is still gated as
+an expired frame and may overdraw the intake bucket by one frame, which the
+next replay pops wait out.
 
 A pop is registered with its wire length (length plus 98), its part charge is
 multiplied in the next cycle and taken in the one after, and the bit follows

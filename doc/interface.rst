@@ -1300,11 +1300,13 @@ destinations' buckets:
 New frames need the intake bucket at zero or above, so they repay an
 overdraft that pops leave. A pop with a retry count of zero is a replay pop,
 since a replay mark clears the retry counts it marks and an expiry raises
-them. The scheduler learns the kind only from the pops it sees, so the gate of
-a destination follows the last one: after a session refill or a replay pop it
-applies the replay rule, and after a pop with a nonzero retry count the
-expired rule. The first pop after a change of kind is therefore gated as the
-kind before it.
+them. The scheduler learns the kind from the pops and expiries it sees. After
+a session refill or a replay pop the gate of a destination applies the replay
+rule, and after a pop with a nonzero retry count the expired rule. An expiry
+of the destination that counts in ``EXPIRIES`` switches the gate to the
+expired rule until the next pop with a nonzero retry count, so a replayed
+frame that expires again is gated as an expired frame. The first replay pop
+after an expired one is gated as an expired frame too.
 
 The gate closes in the three cycles after a pop and follows the charged
 levels from the fourth. A pop that the window tracker has already taken is

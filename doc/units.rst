@@ -816,6 +816,12 @@ builder's new-frame queue.
      - a retransmission pop (the window tracker's ``m_read`` handshake),
        given to all four schedulers, and each charges only its own
        destinations; a retry count of zero marks a replay pop
+   * - ``s_expiry_valid``, ``s_expiry_dest``
+     - in
+     - 1, 5
+     - an expiry counted in ``EXPIRIES`` (the window tracker's
+       ``m_stat_expiry_*``); an expiry of this port's destination gates its
+       next pops as expired frames
    * - ``s_tick``
      - in
      - 1

@@ -32,6 +32,8 @@ module bru_egress_sched (
     s_pop_dest,
     s_pop_length,
     s_pop_retries,
+    s_expiry_valid,
+    s_expiry_dest,
     s_tick,
     s_refill_valid,
     s_refill_dest,
@@ -132,6 +134,8 @@ module bru_egress_sched (
   input wire [BRU_DEST_W-1:0] s_pop_dest;
   input wire [BRU_LEN_W-1:0] s_pop_length;
   input wire [BRU_RETRY_W-1:0] s_pop_retries;
+  input wire s_expiry_valid;  // an expiry that counted a retry or a dead server
+  input wire [BRU_DEST_W-1:0] s_expiry_dest;
   input wire s_tick;
   input wire s_refill_valid;
   input wire [BRU_DEST_W-1:0] s_refill_dest;
@@ -349,6 +353,26 @@ module bru_egress_sched (
       pop_valid_reg         <= pop_own;
       retx_charge_valid_reg <= pop_valid_reg;
       allow_reg             <= enable_reg & own_port & pop_credit & ~pop_hold;
+    end
+  end
+
+  // EXPIRIES
+  reg expiry_valid_reg;
+  reg [DEST_INDEX_W-1:0] expiry_dest_reg;
+
+  wire [DEST_INDEX_W-1:0] expiry_dest = s_expiry_dest[DEST_INDEX_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      expiry_valid_reg <= 1'b0;
+    end else begin
+      expiry_valid_reg <= s_expiry_valid && dest_in_range(s_expiry_dest) && own_port[expiry_dest];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_expiry_valid) begin
+      expiry_dest_reg <= expiry_dest;
     end
   end
 
@@ -627,6 +651,8 @@ module bru_egress_sched (
       .s_pop_dest         (pop_dest_reg),
       .s_pop_wire         (pop_wire_reg),
       .s_pop_replay       (pop_replay_reg),
+      .s_expiry_valid     (expiry_valid_reg),
+      .s_expiry_dest      (expiry_dest_reg),
       .s_part_charge_valid(retx_charge_valid_reg),
       .s_part_charge_dest (retx_charge_dest_reg),
       .s_part_charge      (retx_charge_reg),

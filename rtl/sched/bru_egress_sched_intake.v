@@ -35,6 +35,8 @@ module bru_egress_sched_intake #(
     input  wire [     DEST_INDEX_W-1:0] s_pop_dest,
     input  wire [           WIRE_W-1:0] s_pop_wire,
     input  wire                         s_pop_replay,
+    input  wire                         s_expiry_valid,
+    input  wire [     DEST_INDEX_W-1:0] s_expiry_dest,
     input  wire                         s_part_charge_valid,
     input  wire [     DEST_INDEX_W-1:0] s_part_charge_dest,
     input  wire [         CHARGE_W-1:0] s_part_charge,
@@ -152,6 +154,7 @@ module bru_egress_sched_intake #(
       reg [LEVEL_W-1:0] rate_level_reg;
       reg [PART_W-1:0] part_level_reg;
       reg replay_reg;  // the last pop or refill was of a replay
+      reg expired_reg;  // an expiry waits for its pop
 
       wire [LEVEL_W-1:0] burst = {2'b00, s_burst[dest*BURST_W+:BURST_W]};
       wire [LEVEL_W-1:0] rate = {{(LEVEL_W - RATE_W) {1'b0}}, s_rate[dest*RATE_W+:RATE_W]};
@@ -166,6 +169,7 @@ module bru_egress_sched_intake #(
       wire refill_here = s_refill_valid && s_refill_dest == INDEX;
       wire charge_here = charge_valid && charge_dest == INDEX;
       wire pop_here = s_pop_valid && s_pop_dest == INDEX;
+      wire expiry_here = s_expiry_valid && s_expiry_dest == INDEX;
       wire part_charge_here = s_part_charge_valid && s_part_charge_dest == INDEX && part_owned_reg;
 
       wire [LEVEL_W:0] charged = {level_reg[LEVEL_W-1], level_reg} - {1'b0, charge};
@@ -217,7 +221,7 @@ module bru_egress_sched_intake #(
         end
       end
 
-      // REPLAY FLAG
+      // REPLAY AND EXPIRY FLAGS
       always @(posedge clk) begin
         if (rst || start_here) begin
           replay_reg <= 1'b0;
@@ -228,10 +232,23 @@ module bru_egress_sched_intake #(
         end
       end
 
+      // The tracker reports an expiry before it can pop the frame, so the frame that expired
+      // is popped under the expired rule even while the last pop was a replay.
+      always @(posedge clk) begin
+        if (rst || start_here || refill_here) begin
+          expired_reg <= 1'b0;
+        end else if (expiry_here) begin
+          expired_reg <= 1'b1;
+        end else if (pop_here && !s_pop_replay) begin
+          expired_reg <= 1'b0;
+        end
+      end
+
       // GATE
       // An expired frame may take the intake and rate buckets down to one maximum frame
       // below zero, and its part down to its depth below zero or, once that is spent, the
-      // port's spare while it is full. A replay needs the intake and rate buckets at zero.
+      // port's spare while it is full. A replay needs the intake and rate buckets at zero
+      // unless an expired frame of the destination waits.
       wire [PART_W-1:0] part_margin = part_level_reg + part_depth;
       wire intake_above_floor = $signed(level_reg) > $signed(OVERDRAFT_FLOOR);
       wire rate_above_floor = $signed(rate_level_reg) > $signed(OVERDRAFT_FLOOR);
@@ -241,7 +258,7 @@ module bru_egress_sched_intake #(
 
       assign part_open[dest] = !part_margin[PART_W-1] && part_margin != {PART_W{1'b0}};
       assign m_credit[dest] = !level_reg[LEVEL_W-1];
-      assign m_pop_credit[dest] = replay_reg ? replay_open : expired_open;
+      assign m_pop_credit[dest] = (replay_reg && !expired_reg) ? replay_open : expired_open;
     end
   endgenerate
 

@@ -1133,6 +1133,8 @@ module bru_top #(
           .s_pop_dest(read_dest),
           .s_pop_length(read_length),
           .s_pop_retries(read_retries),
+          .s_expiry_valid(stat_expiry),
+          .s_expiry_dest(stat_expiry_dest),
           .s_refill_valid(session_valid),
           .s_refill_dest(session_dest),
           .m_dest_pop_allow(dest_pop_allow[unit*NUM_DESTS+:NUM_DESTS]),

@@ -23,6 +23,7 @@ longint rate_level[NUM_DESTS];
 longint retx_level[NUM_DESTS];  // the part
 longint spare_level;
 bit replay_kind[NUM_DESTS];  // the last pop or refill was of a replay
+bit expired_kind[NUM_DESTS];  // an expiry came after the last pop of an expired frame
 int allow_class[NUM_DESTS];  // 1 allowed, 0 held, 2 too close to call
 int class_cycles[NUM_DESTS];
 int last_pop_cycle[NUM_DESTS];
@@ -63,6 +64,7 @@ function automatic void reset_buckets();
     rate_level[dest] = 0;
     retx_level[dest] = 0;
     replay_kind[dest] = 1'b0;
+    expired_kind[dest] = 1'b0;
     allow_class[dest] = 0;
     class_cycles[dest] = 0;
     last_pop_cycle[dest] = -100;
@@ -127,6 +129,7 @@ always @(posedge clk) begin
         rate_level[dest] = FRAME_MAX;
         retx_level[dest] = longint'(FRAME_MAX) * cfg_dest_weight;
         replay_kind[dest] = 1'b0;
+        expired_kind[dest] = 1'b0;
       end
       bucket_enable[dest] = cfg_dest_enable;
       bucket_port[dest]   = cfg_dest_port;
@@ -187,15 +190,24 @@ always @(posedge clk) begin
       spare_level -= longint'(wire_bytes) * 256;
       if (spare_level < -4 * SPARE_DEPTH) spare_level = -4 * SPARE_DEPTH;
       replay_kind[dest] = s_pop_retries == 0;
+      if (s_pop_retries != 0) expired_kind[dest] = 1'b0;
       last_pop_cycle[dest] = cycle;
     end
     if (s_pop_valid) pop_log.push_back('{cycle, s_pop_dest, s_pop_length + OVERHEAD});
 
-    // A refill of this port's destination fills its intake bucket after any pop of its
-    // cycle, and its next pop is gated as a replay.
+    // An expiry of this port's destination gates its pops as expired frames until its next
+    // pop of an expired frame, also one in the same cycle.
+    if (s_expiry_valid && s_expiry_dest < NUM_DESTS && bucket_enable[s_expiry_dest] &&
+        bucket_port[s_expiry_dest] == PORT) begin
+      expired_kind[s_expiry_dest] = 1'b1;
+    end
+
+    // A refill of this port's destination fills its intake bucket after any pop or expiry of
+    // its cycle, and its next pop is gated as a replay.
     if (s_refill_valid && s_refill_dest < NUM_DESTS && bucket_port[s_refill_dest] == PORT) begin
       intake_level[s_refill_dest] = bucket_burst[s_refill_dest];
       replay_kind[s_refill_dest] = 1'b1;
+      expired_kind[s_refill_dest] = 1'b0;
     end
 
     // CHECK
@@ -209,7 +221,8 @@ always @(posedge clk) begin
       automatic longint rate_margin = ((retx_rate < FRAME_MAX) ? retx_rate : FRAME_MAX) +
           LEVEL_MARGIN;
       automatic longint retx_margin = retx_fill(dest) + LEVEL_MARGIN * enabled_weights();
-      automatic longint threshold = replay_kind[dest] ? 0 : -FRAME_MAX + 1;
+      automatic bit replay_rule = replay_kind[dest] && !expired_kind[dest];
+      automatic longint threshold = replay_rule ? 0 : -FRAME_MAX + 1;
       automatic longint retx_threshold = -retx_depth(dest) + 1;
       automatic bit spare_full = spare_level >= SPARE_DEPTH;
       automatic bit spare_empty = spare_level < SPARE_DEPTH - port_share() - 256 * LEVEL_MARGIN;
@@ -222,12 +235,12 @@ always @(posedge clk) begin
       bit
       held = !mapped || intake_level[dest] < threshold - intake_margin ||
             rate_level[dest] < threshold - rate_margin ||
-            (!replay_kind[dest] && part_held && spare_empty);
+            (!replay_rule && part_held && spare_empty);
       automatic
       bit
       open = mapped && intake_level[dest] >= threshold + intake_margin &&
             rate_level[dest] >= threshold + rate_margin &&
-            (replay_kind[dest] || part_open || spare_full);
+            (replay_rule || part_open || spare_full);
       automatic int state = open ? 1 : (held ? 0 : 2);
       // a row write moves the weight sums, which the scheduler takes up to 40 cycles to follow
       if (cfg_dest_we) class_cycles[dest] = 0;
@@ -242,14 +255,14 @@ always @(posedge clk) begin
           allow_errors++;
           if (allow_errors <= 5) begin
             fail($sformatf(
-                 "pop allow of destination %0d is %0b, buckets %0d, %0d and %0d, spare %0d, replay %0b",
+                 "pop allow of destination %0d is %0b, buckets %0d, %0d and %0d, spare %0d, replay rule %0b",
                  dest,
                  m_dest_pop_allow[dest],
                  intake_level[dest],
                  rate_level[dest],
                  retx_level[dest],
                  spare_level,
-                 replay_kind[dest]
+                 replay_rule
                  ));
           end
         end

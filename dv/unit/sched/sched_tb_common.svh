@@ -50,6 +50,8 @@
   logic                    s_tick;
   logic                    s_refill_valid = 1'b0;
   logic [             4:0] s_refill_dest = '0;
+  logic                    s_expiry_valid = 1'b0;
+  logic [             4:0] s_expiry_dest = '0;
   logic [   NUM_DESTS-1:0] m_dest_cut_busy;
   logic [   NUM_DESTS-1:0] m_dest_pop_allow;
 
@@ -98,6 +100,8 @@
       .s_pop_dest           (s_pop_dest),
       .s_pop_length         (s_pop_length),
       .s_pop_retries        (s_pop_retries),
+      .s_expiry_valid       (s_expiry_valid),
+      .s_expiry_dest        (s_expiry_dest),
       .s_tick               (s_tick),
       .s_refill_valid       (s_refill_valid),
       .s_refill_dest        (s_refill_dest),

@@ -886,6 +886,90 @@ module tb_sched;
     drain(100_000);
   endtask
 
+  // REPLAYED FRAME LOST AGAIN
+  // After a refill a replay pops as fast as the intake bucket allows, so the bucket stays
+  // near zero. Every 10 us one replayed frame expires again. Its expiry comes before its
+  // pop, which must go at once under the expired rule, and the replay around it must keep
+  // to the intake rate.
+  localparam int LOST_DEST = 27;
+  localparam int LOST_RATE = 800;
+  localparam int LOST_BURST = 4000;
+  localparam int LOST_WAIT_MAX = 8;  // expiry to pop: the gate's four cycles and a pop hold
+
+  task automatic replay_lost_phase(int span_us);
+    int start_cycle;
+    int start_ticks;
+    int span_ticks;
+    int worst = 0;
+    int expired_pops = 0;
+    longint pops;
+    longint limit;
+    longint floor;
+    phase = 70;
+    rate_25g = 1'b1;
+    retx_share = 255;
+    p_stall = 0;
+    retx_rate_row[LOST_DEST] = RATE_25G;
+    foreach (want_ready[dest]) want_ready[dest] = 1'b0;
+    streams[LOST_DEST] = new();
+    write_row(LOST_DEST, 1'b1, PORT, 1, LOST_RATE, LOST_BURST);
+    wait_rows();
+    repeat (64) @(posedge clk);
+    use_pop_gate = 1'b1;
+    single_pop = 1'b1;
+    pop_retries_value[LOST_DEST] = 0;
+    s_refill_valid <= 1'b1;
+    s_refill_dest  <= LOST_DEST;
+    @(posedge clk);
+    s_refill_valid <= 1'b0;
+    due_frames[LOST_DEST] = 1_000_000;
+    due_since[LOST_DEST] = cycle;
+    // the burst is spent first, so every expiry below meets a bucket near zero
+    repeat (10 * CLK_MHZ) @(posedge clk);
+    start_cycle = cycle;
+    start_ticks = ticks;
+    for (int period = 0; period < span_us / 10; period++) begin
+      int expiry_cycle;
+      int waited = 0;
+      repeat (10 * CLK_MHZ - 1) @(posedge clk);
+      s_expiry_valid <= 1'b1;
+      s_expiry_dest  <= LOST_DEST;
+      pop_retries_value[LOST_DEST] = 1;
+      @(posedge clk);
+      s_expiry_valid <= 1'b0;
+      expiry_cycle = cycle;
+      while (!(s_pop_valid && s_pop_dest == LOST_DEST && s_pop_retries != 0) && waited < 4000) begin
+        @(posedge clk);
+        waited++;
+      end
+      pop_retries_value[LOST_DEST] = 0;
+      if (waited < 4000) expired_pops++;
+      if (cycle - expiry_cycle > worst) worst = cycle - expiry_cycle;
+    end
+    span_ticks = ticks - start_ticks;
+    pops = pop_bytes(LOST_DEST, start_cycle, cycle);
+    // one expired frame's overdraft on top of the bucket bound
+    limit = LOST_BURST + FRAME_MAX + longint'(LOST_RATE) * (span_ticks + 1) + 6 * MIX_FRAME;
+    floor = longint'(LOST_RATE) * span_ticks - FRAME_MAX - 3 * MIX_FRAME;
+    $display("replay lost: %0d of %0d expired replayed frames popped, the longest wait %0d cycles",
+             expired_pops, span_us / 10, worst);
+    $display("replay lost: %0d us, %0d bytes of pops (limits %0d to %0d)", span_ticks, pops,
+             floor, limit);
+    if (expired_pops != span_us / 10)
+      fail($sformatf("replay lost: %0d of %0d expired frames popped", expired_pops, span_us / 10));
+    if (worst > LOST_WAIT_MAX)
+      fail($sformatf("replay lost: an expired replayed frame waited %0d cycles", worst));
+    if (pops > limit || pops < floor)
+      fail($sformatf("replay lost: %0d bytes of pops in %0d us at %0d bytes per us", pops,
+                     span_ticks, LOST_RATE));
+    due_frames[LOST_DEST] = 0;
+    use_pop_gate = 1'b0;
+    single_pop = 1'b0;
+    retx_share = 26;
+    quiet_all();
+    drain(100_000);
+  endtask
+
   // MAIN
   initial begin
     int fair_a[8] = '{3, 1, 1, 1, 1, 1, 1, 1};
@@ -908,6 +992,7 @@ module tb_sched;
     share_weight_phase(600);
     intake_rate_phase(150);
     refill_phase(20);
+    replay_lost_phase(200);
     reset_phase();
 
     foreach (grants[index]) if (grants[index].overlapped) summary_overlaps++;
