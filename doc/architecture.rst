@@ -754,6 +754,15 @@ Retransmitted bytes no longer count against a destination, as they did in the
 WF2Q+ tags. The history holds only the frames the scheduler grants, and
 retransmissions are paced by their own share.
 
+The rule remembers nothing older than the history. With the same destinations
+backlogged its grants settle into a pattern that repeats every 64 frames, so
+each long-run share is rounded to a whole number of frames per 64, and the
+rounding falls on the heaviest destination. At 2:1:1:1 it gets 25 frames of 64
+(39.06%) against its 40%, and the light ones 13 each. The window bound holds,
+but a heavy destination that offers a little more than its share builds a
+backlog faster than the light ones (README known issues). A carry of the share
+that leaving frames take with them would remove the rounding. It is not built.
+
 A destination is eligible when one of its streams is frame-ready, its window
 and quota have room, its server address is resolved, it is enabled and
 neither dead nor halted, it has no cut in flight and its intake bucket is not

@@ -473,11 +473,12 @@ fixes in the units.
        frame lost again waits likewise.
      - high, target
      - The pop of an expired frame goes while the buckets are above minus
-       one maximum frame, and new frames repay the overdraft.
-     - Scheduler unit case at the intake limit; top-level
-       ``retx_intake_limit``. ``replay_lost_standby`` misses, because a
-       replayed frame lost again is gated by the replay rule (README known
-       issues).
+       one maximum frame, and new frames repay the overdraft. An expiry
+       counted by the tracker switches its destination's gate to this rule
+       until the expired frame is popped, also during a replay.
+     - Scheduler unit cases at the intake limit and of a replay with
+       frames lost again; top-level ``retx_intake_limit`` and
+       ``replay_lost_standby``.
    * - 38
      - At the reset value of ``RETX_RATE`` a stalled destination spends the
        port's retransmit share, and a healthy destination's resend waits
@@ -597,3 +598,25 @@ with the fixes of rows 41 to 44. The read-ahead was changed for rows 45 to
      - low
      - The statement is written for any lead from 2 to 7.
      - Design only; not built.
+   * - 51
+     - Four destinations at 2:1:1:1 stay backlogged. The sliding-window
+       rule keeps every 64-frame window within a frame of the shares, but
+       its grants fall into a pattern that repeats every 64 frames, so a
+       long-run share is rounded to whole frames per 64 and the rounding
+       falls on the heaviest destination: 25 of 64 frames (39.06%) against
+       its 40%. In ``stalled_dest`` destination 0 got 39.37% of the port
+       while the stalled destination still took its share, so its staging
+       backlog grew faster than the others' and its streams saw XOFF after
+       the stall.
+     - medium, target
+     - Not built. Proposed: a carry per destination of the shares that
+       frames leaving the history take with them (a leaving frame of
+       ``l`` bytes adds ``l x w_d`` to each backlogged destination and takes
+       ``l x W`` from its own), cleared when the destination leaves the
+       backlogged set, with a quarter of it taken off the excess. A model
+       of the rule alone, run at 2:1:1:1 and the six weight sets of the
+       architecture on three seeds, gives the long-run shares to within
+       0.03 percentage points with the carry (0.96 without it) and a worst
+       64-frame window of 1,461 bytes (1,354 without it) against 1,498.
+     - ``stalled_dest`` (misses, README known issues). The model is not in
+       the repository.

@@ -158,19 +158,29 @@ failing tests that CI reports as known.
   misses 2 µs by the wire time of the resends due before it (216 resends,
   worst 3,174 ns, 2,232 ns less that wait), and on the 10 Gb/s port, without
   read-ahead, by more (50 resends, worst 10,507 ns).
-- `stalled_dest` misses its XOFF check since the sliding-window rule came
-  in (it passed with the WF2Q+ order): a stream of healthy destination 0
-  (weight 2 of 2:1:1:1) sees XOFF for 1,864 cycles of the measurement, while
-  the three healthy destinations get 109.9%, 110.7% and 109.9% of their
-  weighted shares. Leaving a destination held by its intake bucket out of
-  the backlogged set cut the XOFF from 8,452 cycles; the rest is not
-  explained.
-- The per-destination parts of the retransmit share: with each `RETX_RATE`
-  at a quarter of the share (`stalled_retx_isolation_limited`) a healthy
-  resend reached 2,026 ns on seed 1 (seed 2 meets it). A replayed frame lost
-  again is popped under the replay rule of the pop gate (credit at zero or
-  above) and waited 2,337 ns (`replay_lost_standby`). The 10 Gb/s port of
-  the 15% stress run (`retx_latency_10g` seed 2) reached 2,049 ns.
+- `stalled_dest` misses its XOFF check: a stream of healthy destination 0
+  (weight 2 of 2:1:1:1) sees XOFF for 1,555 cycles early in the measurement
+  (seed 1, without coverage counters), while the three healthy destinations
+  get 109.5%, 110.8% and 109.1% of their weighted shares. The sliding-window
+  rule rounds each long-run share to whole frames per 64, and the rounding
+  falls on the heaviest destination (design review row 51). While the
+  stalled destination still takes its share, every healthy destination
+  offers 105% of its share and builds a staging backlog, and destination 0,
+  which gets 39.37% of the new-frame bytes against its 40%, builds the
+  largest one. The
+  XOFF comes while that backlog drains after the stall. A carry that removes
+  the rounding is proposed and not built.
+- With each `RETX_RATE` at a quarter of the share
+  (`stalled_retx_isolation_limited`) the last CI run (with coverage
+  counters) measured a healthy resend at 2,026 ns on seed 1. Seed 1 without
+  coverage counters measures 45 resends, worst 1,139 ns, and no healthy pop
+  held by a bucket (the healthy rate buckets stay above 6,900 bytes). The
+  rate bucket holds a healthy pop only once the destination's pops exceed
+  its fill of 79 bytes per µs by two maximum frames, about 13 resends within
+  15 µs, while a healthy destination has 12 to 17 expiries in the whole run.
+  The rule therefore does not put the 2 µs target out of reach at that
+  setting and does not explain the CI miss, whose breakdown was not rerun. The 10 Gb/s port of the 15% stress run (`retx_latency_10g` seed 2)
+  reached 2,049 ns.
 - A read given up after its pop halts the destination only when the frame
   has expired before (retry count above zero). A replay pop carries a
   cleared retry count, so a read given up during a replay still leaves the
