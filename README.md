@@ -173,7 +173,7 @@ failing tests that CI reports as known.
 - With each `RETX_RATE` at a quarter of the share
   (`stalled_retx_isolation_limited`) the last CI run (with coverage
   counters) measured a healthy resend at 2,026 ns on seed 1. Seed 1 without
-  coverage counters measures 45 resends, worst 1,139 ns, and no healthy pop
+  coverage counters passes with 45 resends, worst 1,139 ns, and no healthy pop
   held by a bucket (the healthy rate buckets stay above 6,900 bytes). The
   rate bucket holds a healthy pop only once the destination's pops exceed
   its fill of 79 bytes per µs by two maximum frames, about 13 resends within
