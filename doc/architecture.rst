@@ -765,6 +765,15 @@ Retransmitted bytes no longer count against a destination, as they did in the
 WF2Q+ tags. The history holds only the frames the scheduler grants, and
 retransmissions are paced by their own share.
 
+The rule remembers nothing older than the history. With the same destinations
+backlogged its grants settle into a pattern that repeats every 64 frames, so
+each long-run share is rounded to a whole number of frames per 64, and the
+rounding falls on the heaviest destination. At 2:1:1:1 it gets 25 frames of 64
+(39.06%) against its 40%, and the light ones 13 each. The window bound holds,
+but a heavy destination that offers a little more than its share builds a
+backlog faster than the light ones (README known issues). A carry of the share
+that leaving frames take with them would remove the rounding. It is not built.
+
 A destination is eligible when one of its streams is frame-ready, its window
 and quota have room, its server address is resolved, it is enabled and
 neither dead nor halted, it has no cut in flight and its intake bucket is not
@@ -935,10 +944,18 @@ scheduler cannot see whether the next pop is a replay. It keeps a replay flag
 per destination from the pops it sees instead. A replay mark clears the retry
 count of every frame it marks and an expiry raises it, so a pop with a retry
 count of zero is a replay pop. The flag is set by a session refill and by a
-replay pop, and cleared by a pop with a nonzero retry count, and the gate
-applies the rule of the flag's kind. The first pop after the kind changes is
-therefore gated as the kind before it, for example a replayed frame lost
-again waits for credit at zero when it is popped during the replay.
+replay pop, and cleared by a pop with a nonzero retry count. A second flag
+per destination is set by each expiry that the tracker counts
+(``m_stat_expiry``) and cleared by the next pop with a nonzero retry count
+and by a session start or refill. The gate applies the replay rule while the
+replay flag is set and the expiry flag is clear, and the expired rule
+otherwise. The tracker counts an expiry in the cycle it sets the due bit, and
+its pump cannot pop that frame before the bit is set, so the expiry reaches
+the scheduler before the pop. A replayed frame lost again is therefore popped
+under the expired rule at once, and the replay around it keeps to the
+standby's intake. The first replay pop after an expired one is still gated as
+an expired frame and may overdraw the intake bucket by one frame, which the
+next replay pops wait out.
 
 A pop is registered with its wire length (length plus 98), its part charge is
 multiplied in the next cycle and taken in the one after, and the bit follows
