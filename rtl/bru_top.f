@@ -47,6 +47,7 @@ rtl/sched/bru_egress_sched_intake.v
 rtl/sched/bru_egress_sched_pace.v
 rtl/sched/bru_egress_sched_share.v
 rtl/sched/bru_egress_sched_sweep.v
+rtl/sched/bru_egress_sched_weight_sum.v
 rtl/splicer/bru_splicer.v
 rtl/splicer/bru_splicer_choice.v
 rtl/splicer/bru_splicer_output.v

@@ -28,8 +28,6 @@ module bru_egress_sched_share #(
   // destination's fill is share * port rate * weight / 256 and its depth one maximum frame
   // times its weight. The port's whole share is given in 1/256 byte per microsecond.
   localparam WEIGHT_SUM_W = WEIGHT_W + DEST_INDEX_W;
-  localparam HALF = NUM_DESTS / 2;
-  localparam HALF_SUM_W = WEIGHT_SUM_W - 1;
   localparam PORT_SHARE_W = PORT_FILL_W;
   localparam SHARE_PRODUCT_W = PORT_SHARE_W + WEIGHT_W;
   localparam SHARE_SHIFT = 8;
@@ -41,38 +39,19 @@ module bru_egress_sched_share #(
   localparam [DEST_INDEX_W-1:0] INDEX_LAST = LAST_DEST[DEST_INDEX_W-1:0];
 
   // ENABLED WEIGHT SUM
-  reg [HALF_SUM_W-1:0] low_sum_reg;
-  reg [HALF_SUM_W-1:0] high_sum_reg;
-  reg [WEIGHT_SUM_W-1:0] weight_sum_reg;
-  reg [HALF_SUM_W-1:0] low_sum;
-  reg [HALF_SUM_W-1:0] high_sum;
-  integer index;
+  wire [WEIGHT_SUM_W-1:0] weight_sum;
 
-  always @* begin
-    low_sum  = {HALF_SUM_W{1'b0}};
-    high_sum = {HALF_SUM_W{1'b0}};
-    for (index = 0; index < HALF; index = index + 1) begin
-      if (s_enabled[index]) begin
-        low_sum = low_sum + {{(HALF_SUM_W - WEIGHT_W) {1'b0}}, s_weight[index*WEIGHT_W+:WEIGHT_W]};
-      end
-      if (s_enabled[HALF+index]) begin
-        high_sum = high_sum +
-            {{(HALF_SUM_W - WEIGHT_W) {1'b0}}, s_weight[(HALF+index)*WEIGHT_W+:WEIGHT_W]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      low_sum_reg    <= {HALF_SUM_W{1'b0}};
-      high_sum_reg   <= {HALF_SUM_W{1'b0}};
-      weight_sum_reg <= {WEIGHT_SUM_W{1'b0}};
-    end else begin
-      low_sum_reg    <= low_sum;
-      high_sum_reg   <= high_sum;
-      weight_sum_reg <= {1'b0, low_sum_reg} + {1'b0, high_sum_reg};
-    end
-  end
+  bru_egress_sched_weight_sum #(
+      .NUM_DESTS(NUM_DESTS),
+      .WEIGHT_W (WEIGHT_W),
+      .SUM_W    (WEIGHT_SUM_W)
+  ) enabled_sum (
+      .clk     (clk),
+      .rst     (rst),
+      .s_mask  (s_enabled),
+      .s_weight(s_weight),
+      .m_sum   (weight_sum)
+  );
 
   // PORT SHARE
   // The share in 1/256 byte per microsecond.
@@ -142,7 +121,7 @@ module bru_egress_sched_share #(
     end
   endgenerate
 
-  assign m_weight_sum = weight_sum_reg;
+  assign m_weight_sum = weight_sum;
   assign m_port_fill  = port_share_reg;
 
 endmodule

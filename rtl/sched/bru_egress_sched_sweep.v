@@ -37,8 +37,6 @@ module bru_egress_sched_sweep #(
   localparam LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam LEVELS = $clog2(LANES);
   localparam WEIGHT_SUM_W = WEIGHT_W + DEST_INDEX_W;
-  localparam HALF = NUM_DESTS / 2;
-  localparam HALF_SUM_W = WEIGHT_SUM_W - 1;
   localparam WAIT_W = 27;
   localparam BASE_W = WAIT_W;
   localparam WINDOW_W = BASE_W + 1;
@@ -51,39 +49,19 @@ module bru_egress_sched_sweep #(
   localparam [ROUND_W-1:0] ROUND_LAST = LAST_ROUND[ROUND_W-1:0];
 
   // BACKLOGGED WEIGHT SUM
-  // Two halves in the first stage, their sum in the second.
-  reg [HALF_SUM_W-1:0] low_sum_reg;
-  reg [HALF_SUM_W-1:0] high_sum_reg;
-  reg [WEIGHT_SUM_W-1:0] weight_sum_reg;
-  reg [HALF_SUM_W-1:0] low_sum;
-  reg [HALF_SUM_W-1:0] high_sum;
-  integer index;
+  wire [WEIGHT_SUM_W-1:0] weight_sum;
 
-  always @* begin
-    low_sum  = {HALF_SUM_W{1'b0}};
-    high_sum = {HALF_SUM_W{1'b0}};
-    for (index = 0; index < HALF; index = index + 1) begin
-      if (s_backlogged[index]) begin
-        low_sum = low_sum + {{(HALF_SUM_W - WEIGHT_W) {1'b0}}, s_weight[index*WEIGHT_W+:WEIGHT_W]};
-      end
-      if (s_backlogged[HALF+index]) begin
-        high_sum = high_sum +
-            {{(HALF_SUM_W - WEIGHT_W) {1'b0}}, s_weight[(HALF+index)*WEIGHT_W+:WEIGHT_W]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      low_sum_reg    <= {HALF_SUM_W{1'b0}};
-      high_sum_reg   <= {HALF_SUM_W{1'b0}};
-      weight_sum_reg <= {WEIGHT_SUM_W{1'b0}};
-    end else begin
-      low_sum_reg    <= low_sum;
-      high_sum_reg   <= high_sum;
-      weight_sum_reg <= {1'b0, low_sum_reg} + {1'b0, high_sum_reg};
-    end
-  end
+  bru_egress_sched_weight_sum #(
+      .NUM_DESTS(NUM_DESTS),
+      .WEIGHT_W (WEIGHT_W),
+      .SUM_W    (WEIGHT_SUM_W)
+  ) backlogged_sum (
+      .clk     (clk),
+      .rst     (rst),
+      .s_mask  (s_backlogged),
+      .s_weight(s_weight),
+      .m_sum   (weight_sum)
+  );
 
   // ROUNDS
   // Sweeps follow each other without a gap. An abort flushes the lanes and starts a new
@@ -132,7 +110,7 @@ module bru_egress_sched_sweep #(
     if (first) begin
       read_total_reg <= s_total + s_pending;
       read_run_reg   <= s_run + {{(RUN_W - SUM_W) {1'b0}}, s_pending};
-      read_sum_reg   <= weight_sum_reg;
+      read_sum_reg   <= weight_sum;
     end
     sums_total_reg <= read_total_reg;
     sums_sum_reg   <= read_sum_reg;

@@ -4,6 +4,7 @@ rtl/lib/bru_rr_arbiter.v
 rtl/lib/bru_dest_count.v
 rtl/sched/bru_egress_sched_history.v
 rtl/sched/bru_egress_sched_sweep.v
+rtl/sched/bru_egress_sched_weight_sum.v
 rtl/sched/bru_egress_sched_share.v
 rtl/sched/bru_egress_sched_intake.v
 rtl/sched/bru_egress_sched_pace.v
