@@ -5,54 +5,18 @@ module tb_sched_fairness;
   localparam string TEST_NAME = "sched_fairness";
   localparam int WATCHDOG_CYCLES = 8_000_000;
 
-  `include "sched_tb_common.svh"
-  `include "sched_grant_rule.svh"
+  localparam int COMMIT_WAIT_CYCLES = 2_000_000;
 
-  // LOSS MONITOR AND RETRANSMIT RATE
-  // The effective intake rate is the row's rate, and no retransmit limit is set.
+  `include "sched_rule_tb_common.svh"
+
+  // RETRANSMIT RATE
+  // No retransmit limit is set.
   assign cfg_dest_retx_rate = 16'd0;
-
-  always @(posedge clk) begin
-    for (int dest = 0; dest < NUM_DESTS; dest++) s_dest_intake_rate[dest*16+:16] <= cfg_rate[dest];
-  end
 
   localparam int SETTLE_FRAMES = 63;
 
   int dests[8] = '{0, 5, 9, 12, 17, 22, 27, 31};
   int worst[3];
-
-  task automatic fresh_reset();
-    reset_length  = 5;
-    reset_request = 1'b1;
-    while (!rst) @(posedge clk);
-    while (rst) @(posedge clk);
-    repeat (4) @(posedge clk);
-  endtask
-
-  task automatic wait_commits(int which, int count);
-    int waited = 0;
-    int seen = 0;
-    while (seen < count && waited < 2_000_000) begin
-      @(posedge clk);
-      waited++;
-      seen = rule_phase_commits.exists(which) ? rule_phase_commits[which] : 0;
-    end
-    if (waited >= 2_000_000) fail($sformatf("phase %0d did not reach %0d frames", which, count));
-  endtask
-
-  function automatic void report_grants(string name, int which);
-    int compared;
-    int skipped;
-    int misses;
-    string first_misses;
-    phase_grant_counts(which, compared, skipped, misses, first_misses);
-    $display("%s: %0d grants compared with the rule, %0d with an input changed in the %0d cycles before",
-             name, compared, skipped, RULE_STALE + RULE_MARGIN);
-    if (misses > 0)
-      $display("%s: %0d grants differ from the rule, the first at grants%s of the phase", name,
-               misses, first_misses);
-    if (compared == 0) fail($sformatf("%s: no grant was compared with the rule", name));
-  endfunction
 
   // TARGET PHASE
   // Eight destinations of the port become backlogged together after a reset, with no
@@ -102,7 +66,7 @@ module tb_sched_fairness;
              name, frames.size(), off, int'(over), int'(under), windows, MIX_FRAME);
     $display("%s: counting the first 63 frames too, %0d over and %0d under in %0d windows",
              name, int'(first_over), int'(first_under), first_windows);
-    report_grants(name, which);
+    report_grants(name, which, 1);
     if (windows < 100) fail($sformatf("%s: only %0d windows", name, windows));
     if (off > MIX_FRAME)
       fail($sformatf("%s: 64-frame window %0d wire bytes off the share, bound %0d", name, off,
@@ -132,7 +96,7 @@ module tb_sched_fairness;
     window_deviation(frames, list, weight_list, SETTLE_FRAMES, over, under, windows);
     $display("%s: %0d frames, 64-frame windows %0d over and %0d under (not a bound here)", name,
              frames.size(), int'(over), int'(under));
-    report_grants(name, which + 1);
+    report_grants(name, which + 1, 1);
   endtask
 
   // MAIN

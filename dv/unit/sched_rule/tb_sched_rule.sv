@@ -5,8 +5,9 @@ module tb_sched_rule;
   localparam string TEST_NAME = "sched_rule";
   localparam int WATCHDOG_CYCLES = 10_000_000;
 
-  `include "sched_tb_common.svh"
-  `include "sched_grant_rule.svh"
+  localparam int COMMIT_WAIT_CYCLES = 3_000_000;
+
+  `include "sched_rule_tb_common.svh"
 
   // The specification gives about W / w frames for a waiting destination's grant when the
   // others are near their shares. The progress phases allow that plus one history.
@@ -15,50 +16,12 @@ module tb_sched_rule;
   endfunction
   localparam int MIN_COMPARED = 100;
 
-  // LOSS MONITOR AND RETRANSMIT RATE
-  // The effective intake rate is the row's rate, full for every destination, so no intake
-  // bucket empties and the eligible set is known from the ports.
+  // RETRANSMIT RATE
+  // Each row takes its destination's retransmit rate. The rows' intake rates are full, so
+  // no intake bucket empties and the eligible set is known from the ports.
   int retx_rate_row[NUM_DESTS];
 
   assign cfg_dest_retx_rate = retx_rate_row[cfg_dest_index];
-
-  always @(posedge clk) begin
-    for (int dest = 0; dest < NUM_DESTS; dest++) s_dest_intake_rate[dest*16+:16] <= cfg_rate[dest];
-  end
-
-  task automatic fresh_reset();
-    reset_length  = 5;
-    reset_request = 1'b1;
-    while (!rst) @(posedge clk);
-    while (rst) @(posedge clk);
-    repeat (4) @(posedge clk);
-  endtask
-
-  task automatic wait_commits(int which, int count);
-    int waited = 0;
-    int seen = 0;
-    while (seen < count && waited < 3_000_000) begin
-      @(posedge clk);
-      waited++;
-      seen = rule_phase_commits.exists(which) ? rule_phase_commits[which] : 0;
-    end
-    if (waited >= 3_000_000) fail($sformatf("phase %0d did not reach %0d frames", which, count));
-  endtask
-
-  function automatic void report_grants(string name, int which, int minimum);
-    int compared;
-    int skipped;
-    int misses;
-    string first_misses;
-    phase_grant_counts(which, compared, skipped, misses, first_misses);
-    $display("%s: %0d grants compared with the rule, %0d with an input changed in the %0d cycles before",
-             name, compared, skipped, RULE_STALE + RULE_MARGIN);
-    if (misses > 0)
-      $display("%s: %0d grants differ from the rule, the first at grants%s of the phase", name,
-               misses, first_misses);
-    if (compared < minimum)
-      fail($sformatf("%s: only %0d grants compared with the rule", name, compared));
-  endfunction
 
   // THE RULE ON ITS OWN
   // Figures of the specified rule without the scheduler: every destination always eligible
