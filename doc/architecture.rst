@@ -774,20 +774,26 @@ Decision pipeline
 The history is a ring of 64 entries in flops, one of them always free. A cut
 result writes its entry and, once 63 are held, reads the oldest one in the same
 cycle, so the destination sums and the history total take the entering and the
-leaving frame in one update. The sums are 20 bits (64 maximum frames and the
-cuts in flight). A 32-bit run total counts every frame of the port and wraps,
-and each destination keeps its value after its last frame, so ``S`` is one
-subtraction. The weight sums are 13 bits (32 weights of up to 255), each an
-adder tree over two stages.
+leaving frame in one update. The oldest entry is read into a register a cycle
+ahead, which keeps the ring's 64-way select off the path into the sums. The
+sums are 20 bits (64 maximum frames and the cuts in flight). A 32-bit run
+total counts every frame of the port and wraps, and each destination keeps its
+value after its last frame, so ``S`` is one subtraction. The weight sums are
+13 bits (32 weights of up to 255), each a balanced adder tree of five levels,
+registered after the third and at the root, so each takes two cycles from its
+inputs.
 
 A decision is a sweep over the port's destinations in eight lanes of four, one
 destination per lane per cycle. The sweep takes ``H``, the run total and ``W``
 in its first round and carries them with its destinations. Each lane has one
-stage per step: read the destination, form ``B + f`` and ``S``, take the
-larger of ``S`` and ``H``, add ``f``, multiply the two sums by ``W`` and by
-``w`` (20 x 13 and 28 x 8 bits, each product in a stage of its own),
-subtract, and keep the lane's smallest excess. A tree of three compare stages
-then picks among the lanes. The products drop their two low bits and the
+stage per step: read the destination, form ``B + f`` and ``S``, form
+``S + f`` and ``H + f`` beside the compare of ``S`` and ``H``, take the
+larger and form half products with the two halves of ``W`` and of ``w``,
+add the halves into the products of ``B + f`` by ``W`` and of the window by
+``w`` (20 x 13 and 28 x 8 bits), subtract, and keep the lane's smallest
+excess. Each product thus takes two stages, because neither fits in one
+cycle at the slow corner. A tree of three compare stages then picks among the
+lanes. The products drop their two low bits and the
 second saturates at 31 bits, so the subtraction and the compares are 32 bits
 wide and an excess moves by less than four units of ``1/W`` byte. A sweep
 takes 13 cycles, and sweeps follow each other every four cycles.
@@ -839,7 +845,9 @@ is ``S * w``, the depth ``9,038 * w`` and a pop's charge its wire bytes times
 ``V``, and nothing is divided. When ``V`` changes, every part of the port
 keeps its level in these units, which scales it in bytes by the old sum over
 the new. One engine steps through the destinations one per cycle and works
-out the fills and depths, with each product in a stage of its own. A
+out the fills and depths in two stages. The fill's 20 x 8 product is formed
+as two half products in the first, beside the depth, and added in the
+second, which writes the row. A
 destination whose row was just written goes first, and the part ticks wait
 the three cycles until its new values are in, so a session start never meets
 the fill of an old weight. The pop's charge is one 14 x 13-bit product, in the
@@ -1363,7 +1371,9 @@ Budgets
   one's-complement sums, the byte rotator and wide priority encoders take two
   stages. There is no divide. The scheduler multiplies (20 x 13, 28 x 8,
   20 x 8 and 14 x 13 bits), and a 16 x 16 multiply takes 1.5 ns, so each
-  product has a stage of its own.
+  product has a stage of its own. The 20 x 13, 28 x 8 and 20 x 8 products
+  still missed the period in synthesis, so each is formed as two half
+  products in one stage and added in the next.
 
 Verification
 ------------

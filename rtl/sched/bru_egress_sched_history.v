@@ -25,6 +25,7 @@ module bru_egress_sched_history #(
   localparam POINTER_W = 6;
   localparam COUNT_W = 6;
   localparam [POINTER_W-1:0] POINTER_ONE = 1;
+  localparam [POINTER_W-1:0] POINTER_TWO = 2;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_HELD = HELD[COUNT_W-1:0];
   localparam [SUM_W-1:0] SUM_ZERO = 0;
@@ -35,10 +36,11 @@ module bru_egress_sched_history #(
   reg [POINTER_W-1:0] write_reg;
   reg [COUNT_W-1:0] count_reg;
 
-  wire [POINTER_W-1:0] oldest = write_reg + POINTER_ONE;
+  reg [DEST_INDEX_W-1:0] leave_dest_reg;
+  reg [WIRE_W-1:0] leave_bytes_reg;
+
   wire leave = s_enter_valid && count_reg == COUNT_HELD;
-  wire [DEST_INDEX_W-1:0] leave_dest = dest_ring[oldest];
-  wire [SUM_W-1:0] leave_wire = leave ? {{(SUM_W - WIRE_W) {1'b0}}, wire_ring[oldest]} : SUM_ZERO;
+  wire [SUM_W-1:0] leave_wire = leave ? {{(SUM_W - WIRE_W) {1'b0}}, leave_bytes_reg} : SUM_ZERO;
   wire [SUM_W-1:0] enter_wire = {{(SUM_W - WIRE_W) {1'b0}}, s_enter_wire};
 
   always @(posedge clk) begin
@@ -59,6 +61,17 @@ module bru_egress_sched_history #(
       dest_ring[write_reg] <= s_enter_dest;
       wire_ring[write_reg] <= s_enter_wire;
     end
+  end
+
+  // OLDEST ENTRY
+  // The oldest entry is read a cycle ahead, because the pointer fans out to every ring word
+  // and the sums leave no time for that read. An enter moves it on by one. The entry read
+  // is never the one written in the same cycle.
+  wire [POINTER_W-1:0] next_oldest = write_reg + (s_enter_valid ? POINTER_TWO : POINTER_ONE);
+
+  always @(posedge clk) begin
+    leave_dest_reg  <= dest_ring[next_oldest];
+    leave_bytes_reg <= wire_ring[next_oldest];
   end
 
   // SUMS
@@ -89,7 +102,7 @@ module bru_egress_sched_history #(
       reg [RUN_W-1:0] last_reg;
 
       wire [SUM_W-1:0] added = (s_enter_dest == INDEX) ? enter_wire : SUM_ZERO;
-      wire [SUM_W-1:0] removed = (leave_dest == INDEX) ? leave_wire : SUM_ZERO;
+      wire [SUM_W-1:0] removed = (leave_dest_reg == INDEX) ? leave_wire : SUM_ZERO;
 
       always @(posedge clk) begin
         if (rst) begin

@@ -30,6 +30,9 @@ module bru_egress_sched_share #(
   localparam WEIGHT_SUM_W = WEIGHT_W + DEST_INDEX_W;
   localparam PORT_SHARE_W = PORT_FILL_W;
   localparam SHARE_PRODUCT_W = PORT_SHARE_W + WEIGHT_W;
+  localparam WEIGHT_SPLIT = WEIGHT_W / 2;
+  localparam SHARE_LOW_W = PORT_SHARE_W + WEIGHT_SPLIT;
+  localparam SHARE_HIGH_W = PORT_SHARE_W + WEIGHT_W - WEIGHT_SPLIT;
   localparam SHARE_SHIFT = 8;
   localparam [PORT_SHARE_W-1:0] RATE_25G_BYTES = 3125;  // per microsecond
   localparam [PORT_SHARE_W-1:0] RATE_10G_BYTES = 1250;
@@ -68,17 +71,19 @@ module bru_egress_sched_share #(
   // ENGINE
   // One destination per cycle: the products in one stage and the write in the next. A
   // destination whose row was just written goes first, so a session start finds its new
-  // fill and depth within a few cycles; the others are refreshed in turn.
+  // fill and depth within a few cycles; the others are refreshed in turn. The share
+  // product is formed as two halves of the weight, which the write stage adds, because
+  // the weight select and the whole product do not fit in one cycle.
   reg [DEST_INDEX_W-1:0] index_reg;
   reg product_valid_reg;
   reg [DEST_INDEX_W-1:0] product_dest_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [SHARE_PRODUCT_W-1:0] share_product_reg;  // its fraction bits are dropped
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SHARE_LOW_W-1:0] share_low_reg;
+  reg [SHARE_HIGH_W-1:0] share_high_reg;
   reg [DEPTH_W-1:0] depth_product_reg;
 
   wire [DEST_INDEX_W-1:0] engine_dest = s_write_valid ? s_write_dest : index_reg;
-  wire [WEIGHT_W-1:0] weight = s_weight[engine_dest*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] weight = s_write_valid ? s_weight[s_write_dest*WEIGHT_W+:WEIGHT_W] :
+      s_weight[index_reg*WEIGHT_W+:WEIGHT_W];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -92,11 +97,17 @@ module bru_egress_sched_share #(
 
   always @(posedge clk) begin
     product_dest_reg  <= engine_dest;
-    share_product_reg <= port_share_reg * weight;
+    share_low_reg     <= port_share_reg * weight[WEIGHT_SPLIT-1:0];
+    share_high_reg    <= port_share_reg * weight[WEIGHT_W-1:WEIGHT_SPLIT];
     depth_product_reg <= FRAME_BYTES * weight;
   end
 
-  wire [FILL_W-1:0] fill = share_product_reg[SHARE_PRODUCT_W-1:SHARE_SHIFT];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SHARE_PRODUCT_W-1:0] share_product = {
+    {(SHARE_PRODUCT_W - SHARE_LOW_W) {1'b0}}, share_low_reg
+  } + {share_high_reg, {WEIGHT_SPLIT{1'b0}}};  // its fraction bits are dropped
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FILL_W-1:0] fill = share_product[SHARE_PRODUCT_W-1:SHARE_SHIFT];
 
   genvar dest;
   generate

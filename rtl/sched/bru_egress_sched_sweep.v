@@ -42,6 +42,12 @@ module bru_egress_sched_sweep #(
   localparam WINDOW_W = BASE_W + 1;
   localparam PRODUCT_W = SUM_W + WEIGHT_SUM_W;
   localparam SHARE_PRODUCT_W = WINDOW_W + WEIGHT_W;
+  localparam SUM_SPLIT = WEIGHT_SUM_W / 2;
+  localparam WEIGHT_SPLIT = WEIGHT_W / 2;
+  localparam OWN_LOW_W = SUM_W + SUM_SPLIT;
+  localparam OWN_HIGH_W = SUM_W + WEIGHT_SUM_W - SUM_SPLIT;
+  localparam SHARE_LOW_W = WINDOW_W + WEIGHT_SPLIT;
+  localparam SHARE_HIGH_W = WINDOW_W + WEIGHT_W - WEIGHT_SPLIT;
   localparam DROP = 2;
   localparam EXCESS_W = 32;
   localparam LAST_ROUND = ROUNDS - 1;
@@ -92,7 +98,6 @@ module bru_egress_sched_sweep #(
   reg [SUM_W-1:0] sums_total_reg;
   reg [WEIGHT_SUM_W-1:0] sums_sum_reg;
   reg [WEIGHT_SUM_W-1:0] base_sum_reg;
-  reg [WEIGHT_SUM_W-1:0] window_sum_reg;
 
   always @(posedge clk) begin
     if (rst || s_abort) begin
@@ -115,7 +120,6 @@ module bru_egress_sched_sweep #(
     sums_total_reg <= read_total_reg;
     sums_sum_reg   <= read_sum_reg;
     base_sum_reg   <= sums_sum_reg;
-    window_sum_reg <= base_sum_reg;
   end
 
   // LANES
@@ -170,40 +174,52 @@ module bru_egress_sched_sweep #(
         sums_weight_reg   <= read_weight_reg;
       end
 
-      // window base: the longer of the history and the wait
+      // window: the longer of the history and the wait, with the next frame
+      // Both sums are formed beside the compare and chosen in the next stage, so that each
+      // product has two stages.
       reg base_eligible_reg;
       reg [DEST_INDEX_W-1:0] base_dest_reg;
       reg [SUM_W-1:0] base_own_reg;
-      reg [BASE_W-1:0] base_reg;
-      reg [WIRE_W-1:0] base_next_reg;
+      reg base_wait_longer_reg;
+      reg [WINDOW_W-1:0] base_wait_window_reg;
+      reg [WINDOW_W-1:0] base_history_window_reg;
       reg [WEIGHT_W-1:0] base_weight_reg;
 
       wire wait_saturated = |sums_wait_reg[RUN_W-1:WAIT_W];
       wire [BASE_W-1:0] wait_bytes = wait_saturated ? {WAIT_W{1'b1}} : sums_wait_reg[WAIT_W-1:0];
       wire [BASE_W-1:0] history_bytes = {{(BASE_W - SUM_W) {1'b0}}, sums_total_reg};
+      wire [WINDOW_W-1:0] next_bytes = {{(WINDOW_W - WIRE_W) {1'b0}}, sums_next_reg};
 
       always @(posedge clk) begin
-        base_eligible_reg <= sums_eligible_reg;
-        base_dest_reg     <= sums_dest_reg;
-        base_own_reg      <= sums_own_reg;
-        base_reg          <= (wait_bytes > history_bytes) ? wait_bytes : history_bytes;
-        base_next_reg     <= sums_next_reg;
-        base_weight_reg   <= sums_weight_reg;
+        base_eligible_reg       <= sums_eligible_reg;
+        base_dest_reg           <= sums_dest_reg;
+        base_own_reg            <= sums_own_reg;
+        base_wait_longer_reg    <= wait_bytes > history_bytes;
+        base_wait_window_reg    <= {1'b0, wait_bytes} + next_bytes;
+        base_history_window_reg <= {1'b0, history_bytes} + next_bytes;
+        base_weight_reg         <= sums_weight_reg;
       end
 
-      // window with the next frame
+      // partial products
+      // Each product is split at the middle of its narrow operand, and the halves are added
+      // in the next stage.
       reg window_eligible_reg;
       reg [DEST_INDEX_W-1:0] window_dest_reg;
-      reg [SUM_W-1:0] window_own_reg;
-      reg [WINDOW_W-1:0] window_reg;
-      reg [WEIGHT_W-1:0] window_weight_reg;
+      reg [OWN_LOW_W-1:0] own_low_reg;
+      reg [OWN_HIGH_W-1:0] own_high_reg;
+      reg [SHARE_LOW_W-1:0] share_low_reg;
+      reg [SHARE_HIGH_W-1:0] share_high_reg;
+
+      wire [WINDOW_W-1:0] window = base_wait_longer_reg ? base_wait_window_reg :
+          base_history_window_reg;
 
       always @(posedge clk) begin
         window_eligible_reg <= base_eligible_reg;
         window_dest_reg     <= base_dest_reg;
-        window_own_reg      <= base_own_reg;
-        window_reg          <= {1'b0, base_reg} + {{(WINDOW_W - WIRE_W) {1'b0}}, base_next_reg};
-        window_weight_reg   <= base_weight_reg;
+        own_low_reg         <= base_own_reg * base_sum_reg[SUM_SPLIT-1:0];
+        own_high_reg        <= base_own_reg * base_sum_reg[WEIGHT_SUM_W-1:SUM_SPLIT];
+        share_low_reg       <= window * base_weight_reg[WEIGHT_SPLIT-1:0];
+        share_high_reg      <= window * base_weight_reg[WEIGHT_W-1:WEIGHT_SPLIT];
       end
 
       // products
@@ -218,8 +234,10 @@ module bru_egress_sched_sweep #(
       always @(posedge clk) begin
         product_eligible_reg <= window_eligible_reg;
         product_dest_reg     <= window_dest_reg;
-        own_product_reg      <= window_own_reg * window_sum_reg;
-        share_product_reg    <= window_reg * window_weight_reg;
+        own_product_reg      <= {{(PRODUCT_W - OWN_LOW_W) {1'b0}}, own_low_reg} +
+            {own_high_reg, {SUM_SPLIT{1'b0}}};
+        share_product_reg    <= {{(SHARE_PRODUCT_W - SHARE_LOW_W) {1'b0}}, share_low_reg} +
+            {share_high_reg, {WEIGHT_SPLIT{1'b0}}};
       end
 
       // excess
