@@ -131,7 +131,7 @@ counters), seed 1 unless seeds are named.
 | builder, 64-bit beats per cycle, back to back | 1.0 | 1.0 | `make test-builder` |
 | timer wheel, expiries later than one tick at the real tick | none | none | `make test-timer_wheel` |
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
-| unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps and the loss monitor with 870.3 ps; the rewritten scheduler has not been run alone; see syn/README.rst | `make synth-units` |
+| unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps, the scheduler with 276.3 ps and the loss monitor with 870.3 ps; see syn/README.rst | `make synth-units` |
 | whole block, slow corner, before placement | 1,876 ps period | 194.6 ps of setup slack, no failing end point, 5.9 ps hold, with `bru_slot_alloc` stopped by the 50-minute limit and left out, on a tree with the earlier scheduler, loss monitor and memory interface | `make synth` |
 | unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | not finished: `bru_rtt` was stopped in detailed routing; after global routing 63.8 ps setup and 35.4 ps hold slack, worst of both corners | `make pnr` |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | not run: synthesis stopped after 4 of 22 unit runs | `make gate` |
@@ -176,11 +176,6 @@ failing tests that CI reports as known.
   cleared retry count, so a read given up during a replay still leaves the
   destination without a halt and `base` held. `STATUS.NOCOPY` also reads 1
   for a destination halted by a dead report.
-- The rewritten scheduler has not been synthesized. Its masked weight sums
-  add 16 weights in one stage for each half, written as a chain, which may
-  not meet 1,876 ps. The same two-stage sum is built twice, once over the
-  enabled destinations for the retransmit parts and once over the
-  backlogged ones for the grants.
 - The fairness bound holds for the frame sizes of the target. At 64-byte
   payloads a grant can be made while another destination's cut is in flight,
   and the unit test measures 227 bytes against a frame of 162 (it checks two
