@@ -70,7 +70,7 @@ module bru_splicer (
   localparam LINK_STREAMS = 16;
   localparam TDEST_W = 4;
   localparam STREAMS = LINKS * LINK_STREAMS;
-  localparam DESTS = 32;
+  parameter DESTS = 32;
   localparam SHIFT_W = 3;
   localparam FRAG_FLAGS_W = 4;
   localparam REMAINDER_W = BRU_DATA_BYTES_LOG2;
@@ -210,7 +210,9 @@ module bru_splicer (
   wire [  BRU_CSUM_W-1:0] sum;
 
   // STREAM CHOICE
-  bru_splicer_choice choice (
+  bru_splicer_choice #(
+      .DESTS(DESTS)
+  ) choice (
       .clk              (clk),
       .rst              (rst),
       .s_cut_valid      (s_cut_valid),

@@ -29,7 +29,7 @@ module bru_splicer_choice (
 
   localparam PORTS = 4;
   localparam STREAMS = 64;
-  localparam DESTS = 32;
+  parameter DESTS = 32;
   localparam GROUP_SIZE = 16;
   localparam GROUPS = STREAMS / GROUP_SIZE;
   localparam GROUP_W = 2;

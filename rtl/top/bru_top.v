@@ -675,7 +675,9 @@ module bru_top #(
       link_dest_ready[3*NUM_DESTS+:NUM_DESTS];
 
   // SPLICER
-  bru_splicer u_splicer (
+  bru_splicer #(
+      .DESTS(NUM_DESTS)
+  ) u_splicer (
       .clk(clk),
       .rst(rst),
       .s_cut_valid(cut_valid),
@@ -808,7 +810,9 @@ module bru_top #(
   );
 
   // MEMORY INTERFACE
-  bru_mem_if u_mem_if (
+  bru_mem_if #(
+      .NUM_DESTS(NUM_DESTS)
+  ) u_mem_if (
       .clk(clk),
       .rst(rst),
       .cfg_dram_base(cfg_dram_base),
@@ -889,7 +893,9 @@ module bru_top #(
 
   // WINDOW TRACKER
   // Expiries and replay marks come with the timer wheel and failover.
-  bru_window u_window (
+  bru_window #(
+      .NUM_DESTS(NUM_DESTS)
+  ) u_window (
       .clk(clk),
       .rst(rst),
       .cfg_dest_we(cfg_dest_we),

@@ -98,7 +98,7 @@ module bru_window (
   /* verilator lint_on UNUSEDPARAM */
 
   // SIZES
-  localparam NUM_DESTS = 1 << BRU_DEST_W;
+  parameter NUM_DESTS = 1 << BRU_DEST_W;
   localparam NUM_PORTS = 1 << BRU_PORT_W;
   localparam GROUPS = 1 << (BRU_POS_W - 6);
   localparam WORD_W = BRU_POS_W - 2;
@@ -607,7 +607,9 @@ module bru_window (
   wire [ BRU_SEQ_W-1:0] ack_op_seq_next;
   wire [    WORD_W-1:0] ack_op_next_word;
 
-  bru_window_ack ack (
+  bru_window_ack #(
+      .NUM_DESTS(NUM_DESTS)
+  ) ack (
       .clk               (clk),
       .rst               (rst),
       .run               (run),
@@ -684,7 +686,9 @@ module bru_window (
   wire [            1:0] nocopy_op_entry;
   wire [ BRU_SLOT_W-1:0] nocopy_op_slot;
 
-  bru_window_intake intake (
+  bru_window_intake #(
+      .NUM_DESTS(NUM_DESTS)
+  ) intake (
       .clk                (clk),
       .rst                (rst),
       .run                (run),
@@ -756,7 +760,9 @@ module bru_window (
   wire [           3:0] sweep_op_mask;
   wire                  sweep_op_last;
 
-  bru_window_sweep sweep (
+  bru_window_sweep #(
+      .NUM_DESTS(NUM_DESTS)
+  ) sweep (
       .clk                (clk),
       .rst                (rst),
       .run                (run),
@@ -810,7 +816,9 @@ module bru_window (
   wire [BRU_PORT_W-1:0] read_done_port;
   wire [    GROUPS-1:0] summary;
 
-  bru_window_pump pump (
+  bru_window_pump #(
+      .NUM_DESTS(NUM_DESTS)
+  ) pump (
       .clk                (clk),
       .rst                (rst),
       .run                (run),
@@ -843,7 +851,9 @@ module bru_window (
   // FRAME-STATE PIPELINE
   wire [BRU_DEST_W-1:0] stat_expire_dest;
 
-  bru_window_pipe pipe (
+  bru_window_pipe #(
+      .NUM_DESTS(NUM_DESTS)
+  ) pipe (
       .clk                  (clk),
       .rst                  (rst),
       .ack_op_valid         (ack_op_valid),

@@ -114,7 +114,7 @@ module bru_window_pipe (
   /* verilator lint_on UNUSEDPARAM */
 
   // SIZES
-  localparam NUM_DESTS = 1 << BRU_DEST_W;
+  parameter NUM_DESTS = 1 << BRU_DEST_W;
   localparam NUM_PORTS = 1 << BRU_PORT_W;
   localparam WORD_W = BRU_POS_W - 2;
   localparam GROUP_W = BRU_POS_W - 6;

@@ -35,7 +35,7 @@ module bru_window_pump (
   /* verilator lint_on UNUSEDPARAM */
 
   // SIZES
-  localparam NUM_DESTS = 1 << BRU_DEST_W;
+  parameter NUM_DESTS = 1 << BRU_DEST_W;
   localparam NUM_PORTS = 1 << BRU_PORT_W;
   localparam GROUP_W = BRU_POS_W - 6;
   localparam GROUPS = 1 << GROUP_W;

@@ -41,7 +41,7 @@ module bru_window_sweep (
   /* verilator lint_on UNUSEDPARAM */
 
   // SIZES
-  localparam NUM_DESTS = 1 << BRU_DEST_W;
+  parameter NUM_DESTS = 1 << BRU_DEST_W;
   localparam WORD_W = BRU_POS_W - 2;
   localparam GEN_W = 2;
   localparam LOG2_W = 4;
