@@ -354,7 +354,8 @@ answers in the same cycle.
 bru_splicer
 -----------
 
-No parameters.
+Parameter ``DESTS`` (32), the destinations of the stream choice, which
+``bru_top`` sets to its ``NUM_DESTS``. Widths below are at 32 destinations.
 
 .. list-table::
    :header-rows: 1
@@ -640,8 +641,9 @@ write up.
 bru_window
 ----------
 
-No parameters. The unit is sized by ``BRU_DEST_W`` (32 destinations) and
-``BRU_POS_W`` (16,384 frame-state entries).
+Parameter ``NUM_DESTS`` (32, from ``BRU_DEST_W``), which ``bru_top`` sets to
+its own. The frame state is sized by ``BRU_POS_W`` (16,384 entries). Widths
+below are at 32 destinations.
 
 .. list-table::
    :header-rows: 1
