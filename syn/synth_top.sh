@@ -77,7 +77,9 @@ netlist = instance.sub(lambda m: "%s%s %s (" % (m.group(1), cells[m.start()], m.
 EOF
 
 # UNIT RUNS
-# Largest units first so that the parallel runs end close together.
+# Largest units first so that the parallel runs end close together. SYNTH_REUSE=1
+# keeps a unit netlist already in the build folder, to link a run that was
+# stopped. It is valid only for the same RTL and parameters.
 order="bru_ctrl bru_ingress bru_window bru_egress_sched bru_splicer bru_slot_alloc bru_pkt_builder
   bru_rx_parser bru_mem_if bru_timer_wheel bru_loss_monitor bru_rtt bru_arp"
 running=0
@@ -85,6 +87,10 @@ running=0
 for module in $order; do
   while read -r nick name params; do
     [ "$name" = "$module" ] || continue
+    if [ "${SYNTH_REUSE:-0}" = 1 ] && [ -s "$work/results/asap7/$nick/base/1_2_yosys.v" ]; then
+      echo "$top: unit $nick kept from an earlier run"
+      continue
+    fi
     if [ "$running" -ge "$jobs" ]; then
       wait -n
       running=$((running - 1))
