@@ -431,14 +431,19 @@ module bru_ctrl_rows #(
   end
 
   reg [BANKS*WORD_W-1:0] dest_quad_words;
-  reg [QUADS*BANKS*WORD_W-1:0] dest_reset_words;
-  integer reset_word;
+  wire [QUADS*BANKS*WORD_W-1:0] dest_reset_words;
+  genvar reset_word;
 
-  always @* begin
-    for (reset_word = 0; reset_word < QUADS * BANKS; reset_word = reset_word + 1) begin
-      dest_reset_words[reset_word*WORD_W+:WORD_W] = dest_reset(reset_word[SLOT_W-1:0]);
+  // Continuous assigns, because an always block with only constant inputs never runs in an
+  // event-driven simulator and would leave the reset words unknown there.
+  generate
+    for (
+        reset_word = 0; reset_word < QUADS * BANKS; reset_word = reset_word + 1
+    ) begin : g_reset_word
+      localparam [SLOT_W-1:0] RESET_SLOT = reset_word;
+      assign dest_reset_words[reset_word*WORD_W+:WORD_W] = dest_reset(RESET_SLOT);
     end
-  end
+  endgenerate
 
   always @* begin
     for (dest_slot = 0; dest_slot < BANKS; dest_slot = dest_slot + 1) begin
