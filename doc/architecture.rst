@@ -698,8 +698,9 @@ and SRTT to the smallest sample whenever the jitter is under a microsecond.
 The RTO would then equal the RTT, and every timer would fire just before its
 ack. The fractions keep the mean of samples that alternate between two
 floors. The timeout adds at least G (4 µs) to the SRTT rounded up, for the
-arm's phase in its tick, the floor of the sample and the read-ahead lead. The
-lead is added to 4 RTTVAR as well, so that it still counts once the jitter
+arm's phase in its tick, the floor of the sample and ``READ_AHEAD_US``, the
+lead of the read-ahead of resends, which is designed (design review rows 45
+to 50) but not yet built. The lead is added to 4 RTTVAR as well, so that it still counts once the jitter
 outgrows G.
 
 Both updates are single sums with the shifts folded in, so one stage reads

@@ -511,7 +511,8 @@ with the requirements only. Its findings are below. The scheduler was built
 with the fixes of rows 41 to 44. The read-ahead was changed for rows 45 to
 50 but is not built. Row 51 was found later in the RTT estimator, which the
 read-ahead relies on, by a review with a model of its arithmetic, and is
-fixed.
+fixed. Row 52 was found in a cycle-by-cycle trace of the stalled-destination
+test and is not fixed.
 
 .. list-table:: Faults found in the review of the new scheduler and the read-ahead
    :header-rows: 1
@@ -617,7 +618,7 @@ fixed.
      - ``make test-rtt``: steady round trips of 470.3 and 300 µs and
        jitter of 1 to 3 µs, with the RTO above the largest sample +
        ``READ_AHEAD_US``.
-   * - 60
+   * - 52
      - Four destinations at 2:1:1:1 stay backlogged. The sliding-window
        rule keeps every 64-frame window within a frame of the shares, but
        its grants fall into a pattern that repeats every 64 frames, so a

@@ -1023,9 +1023,9 @@ The timeout is
 
 ``RTTVAR4`` read in microseconds is 4 RTTVAR. With a steady RTT, G keeps the
 timer's firing after the ack: one tick covers the phase of the arm inside its
-tick, one the floor of the sample, and ``READ_AHEAD_US`` (2) the lead by which
-the read-ahead fires a timer before its deadline. The lead is added to the
-variance term too, because 4 RTTVAR covers only the spread of the samples. Until
+tick, one the floor of the sample, and ``READ_AHEAD_US`` (2) a margin by which
+a timer may fire ahead of its deadline and still come after the ack. The
+margin is added to the variance term too, because 4 RTTVAR covers only the spread of the samples. Until
 the first sample of a session, ``RTO`` is ``RTO.MAX``. A session start clears
 the estimate and drops any sample of that destination that arrived in the
 same cycle or the two before. The

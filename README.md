@@ -163,7 +163,7 @@ failing tests that CI reports as known.
   (seed 1, without coverage counters), while the three healthy destinations
   get 109.5%, 110.8% and 109.1% of their weighted shares. The sliding-window
   rule rounds each long-run share to whole frames per 64, and the rounding
-  falls on the heaviest destination (design review row 51). While the
+  falls on the heaviest destination (design review row 52). While the
   stalled destination still takes its share, every healthy destination
   offers 105% of its share and builds a staging backlog, and destination 0,
   which gets 39.37% of the new-frame bytes against its 40%, builds the
