@@ -102,9 +102,10 @@
 
     // Latency distribution of the retransmissions measured on the given ports
     // and destinations, with the wait behind earlier-due resends of the same
-    // port, checked against the bound
+    // port, checked against the bound. With each set, every resend gets a line
+    // of its own.
     function void latency_report(string tag, int ports_mask, int dests_mask, real bound_ns,
-                                 int min_samples, longint from_cycle = 0);
+                                 int min_samples, longint from_cycle = 0, bit each = 0);
       real v[$];
       real w[$];
       real x[$];
@@ -118,6 +119,11 @@
           foreach (env.sb.retx_lat_ns[p][i])
             if (dests_mask[env.sb.retx_lat_dest[p][i]] && env.sb.retx_lat_start[p][i] >= from_cycle) begin
               real b = behind_ns(p, i);
+              if (each)
+                $display("%s: resend %0d port %0d dest %0d seq %0h, deadline at %0.3f us, first beat %0.0f ns after it, %0.0f ns of that behind earlier-due resends of the port",
+                         tag, v.size(), p, env.sb.retx_lat_dest[p][i], env.sb.retx_lat_seq[p][i],
+                         ns_of(env.sb.retx_lat_deadline[p][i] - env.sb.time_origin) / 1000.0,
+                         env.sb.retx_lat_ns[p][i], b);
               v.push_back(env.sb.retx_lat_ns[p][i]);
               w.push_back(b);
               x.push_back(env.sb.retx_lat_ns[p][i] - b);
@@ -150,7 +156,9 @@
       if (worst > bound_ns)
         bru_log::error($sformatf("%s: worst deadline to retransmission %0.0f ns above %0.0f ns",
                                  tag, worst, bound_ns));
-      if (v[0] < -600.0)
+      // a frame waits until TIME_US reaches its deadline, and the allowance
+      // covers the cycle in which TIME_US starts counting
+      if (v[0] < -ns_of(4))
         bru_log::error($sformatf("%s: a retransmission left %0.0f ns before its deadline", tag, v[0]));
     endfunction
 
@@ -321,10 +329,12 @@
 
     // RETRANSMISSION LATENCY BREAKDOWN
     // For each retransmission on port p after from_cycle whose timeout is
-    // fixed (RTO.MIN equal to RTO.MAX): deadline (time field of the previous
-    // transmission plus RTO) to the AR of its slot, AR to the last R beat,
-    // last R beat to the first beat on m_mac_tx, and the frame in progress on
-    // the port when the data was back
+    // fixed (RTO.MIN equal to RTO.MAX): deadline to the AR of its slot, AR to
+    // the last R beat, and the first beat on m_mac_tx after the frame was
+    // ready, which is the later of its deadline and its last R beat. A read
+    // made ahead of the deadline gives a negative first part. The frame in
+    // progress on the port when it became ready and the frames started after
+    // that are what it waited for.
     function void retx_breakdown(string tag, int p, int dests_mask, longint from_cycle);
       bru_tx_probe last[bit [39:0]];
       int reads[bit [39:0]][$];
@@ -353,8 +363,9 @@
         end
       end
       // The port's retransmit bucket rebuilt from the wire: empty after
-      // reset, RETX_SHARE / 256 of the port rate earned every us up to
-      // 9,038 bytes, a retransmission charged when it starts with credit
+      // reset, RETX_SHARE / 256 of the port rate earned every us up to two
+      // maximum frames (18,076 bytes), a retransmission charged when it
+      // starts with credit
       begin
         real share = real'(port_share[p]) / 256.0 * (env.cfg.ports[p].rate_gbps == 25 ? 3125.0 : 1250.0);
         real bucket = 0.0;
@@ -363,7 +374,7 @@
           bru_tx_probe t = env.sb.tx_probe[p][i];
           longint now_ticks = (t.start - env.sb.time_origin) / env.sb.cycles_per_us;
           bucket += real'(now_ticks - ticks) * share;
-          if (bucket > 9038.0) bucket = 9038.0;
+          if (bucket > 18076.0) bucket = 18076.0;
           ticks = now_ticks;
           credit.push_back(bucket);
           if (t.retx && bucket > 0.0) bucket -= real'(t.length + 98);
@@ -380,8 +391,7 @@
             t.retries == last[key].retries + 1 &&
             env.cfg.dests[t.dest].rto_min_us == env.cfg.dests[t.dest].rto_max_us) begin
           bru_tx_probe prev = last[key];
-          longint deadline = env.sb.time_origin +
-              (longint'(prev.time_us) + env.cfg.dests[t.dest].rto_max_us) * env.sb.cycles_per_us;
+          longint deadline = env.sb.retx_deadline(prev.time_us, env.cfg.dests[t.dest].rto_max_us);
           bru_rd_probe rd = null;
           if (reads.exists(key))
             foreach (reads[key][k]) begin
@@ -391,6 +401,7 @@
           if (rd == null) unmatched++;
           else begin
             bru_tx_probe busy = null;
+            longint ready = rd.rlast > deadline ? rd.rlast : deadline;
             longint prev_ar = -1;
             int cuts_between = 0;
             int ahead = 0;
@@ -399,8 +410,8 @@
             longint rem = 0;
             foreach (env.sb.tx_probe[p][j]) begin
               bru_tx_probe o = env.sb.tx_probe[p][j];
-              if (o.start <= rd.rlast && o.stop >= rd.rlast) busy = o;
-              if (o.start > rd.rlast && o.start < t.start) begin
+              if (o.start <= ready && o.stop >= ready && o != t) busy = o;
+              if (o.start > ready && o.start < t.start) begin
                 if (ahead == 0) begin
                   credit_over.push_back(credit[j]);
                   if (credit[j] > 0.0) with_credit++;
@@ -413,7 +424,7 @@
             end
             if (busy != null) begin
               with_frame++;
-              rem = busy.stop - rd.rlast;
+              rem = busy.stop - ready;
             end
             // the destination's read before this one, and its new frames
             // that started in between
@@ -426,14 +437,14 @@
             if (ahead != 0) overtaken++;
             to_ar.push_back(ns_of(rd.ar - deadline));
             ar_to_r.push_back(ns_of(rd.rlast - rd.ar));
-            r_to_tx.push_back(ns_of(t.start - rd.rlast));
+            r_to_tx.push_back(ns_of(t.start - ready));
             total.push_back(ns_of(t.start - deadline));
             left.push_back(ns_of(rem));
-            wait_after.push_back(ns_of(t.start - rd.rlast - rem));
+            wait_after.push_back(ns_of(t.start - ready - rem));
             worst.push_back($sformatf(
-                "%s: dest %0d seq %0h retry %0d: %0.0f ns = deadline to AR %0.0f + AR to last R %0.0f + last R to first beat %0.0f; at the last R %s, %0d frames started after it (%0d resent), share credit %0.0f bytes at the first of them and %0.0f at its own start; the destination's previous read %0.0f ns before its AR, %0d of its new frames started in between",
+                "%s: dest %0d seq %0h retry %0d: %0.0f ns from the deadline; deadline to AR %0.0f, AR to last R %0.0f, ready to first beat %0.0f; when ready %s, %0d frames started after it (%0d resent), share credit %0.0f bytes at the first of them and %0.0f at its own start; the destination's previous read %0.0f ns before its AR, %0d of its new frames started in between",
                 tag, t.dest, t.seq, t.retries, ns_of(t.start - deadline), ns_of(rd.ar - deadline),
-                ns_of(rd.rlast - rd.ar), ns_of(t.start - rd.rlast),
+                ns_of(rd.rlast - rd.ar), ns_of(t.start - ready),
                 busy == null ? "no frame in progress" :
                 $sformatf("a %s frame of %0d bytes in progress for %0.0f ns more (%0d cycles for %0d beats)",
                           busy.retx ? "resent" : "new", busy.bytes, ns_of(rem),
@@ -447,9 +458,9 @@
       end
       $display("%s: %0d retransmissions broken down (%0d without a matching read); ns %s; %s; %s; %s",
                tag, total.size(), unmatched, spread("deadline to AR", to_ar),
-               spread("AR to last R", ar_to_r), spread("last R to first beat", r_to_tx),
+               spread("AR to last R", ar_to_r), spread("ready to first beat", r_to_tx),
                spread("deadline to first beat", total));
-      $display("%s: at the last R beat a frame was in progress for %0d of %0d, %s; %s; %0d overtaken by a frame that started after the data was back",
+      $display("%s: when ready a frame was in progress for %0d of %0d, %s; %s; %0d overtaken by a frame that started after it was ready",
                tag, with_frame, total.size(), spread("its remaining ns", left),
                spread("ns from its end to the first beat", wait_after), overtaken);
       $display("%s: the port's retransmit share had %s bytes of credit when the first overtaking frame started, above zero for %0d of %0d",
@@ -480,7 +491,8 @@
     // times 3 RTO + RTT + two resend latencies, with RTO equal to the round
     // trip. It uses a 470 us round trip, RTO.MIN 480 us and RTO.MAX 960 us,
     // so that a resend lost again waits RTO plus twice RTO, 1,914 us in all,
-    // 3,993 frames at 2.09 frames per us.
+    // 3,993 frames at 2.09 frames per us. The two read-ahead leads add 4 us
+    // (9 frames).
     task t_goodput_loss(bit long_rtt);
       string tag = long_rtt ? "goodput_loss_long" : "goodput_loss";
       int rtt_us = long_rtt ? 470 : 50;
@@ -508,9 +520,11 @@
       // Short run: a hole holds base for RTO.MAX, a lost first retransmission
       // for RTO.MAX more, plus the round trip and two retransmit latencies.
       // Long run: RTO, then twice RTO after the backoff, plus the round trip
-      // and two retransmit latencies.
+      // and two retransmit latencies. Each resend also waits READ_AHEAD_US
+      // from its expiry to its deadline.
       if (long_rtt) hold_us = 3.0 * rto_min + real'(rtt_us + jitter_us / 2) + 4.0;
       else hold_us = 2.0 * rto_max + real'(rtt_us + jitter_us / 2) + 4.0;
+      hold_us += 2.0 * env.cfg.read_ahead_us;
       need_frames = int'(frames_per_us * hold_us) + 1;
       $display("%s: window rule %0.2f frames/us x %0.0f us = %0d frames, window and quota %0d of the 4,096 per destination, round trip %0d us",
                tag, frames_per_us, hold_us, need_frames, window, rtt_us);
@@ -883,21 +897,22 @@
 
     // ACK AND EXPIRY IN THE SAME CYCLE
     // One destination with RTO.MIN = RTO.MAX = 30 us and single-frame events
-    // 700 to 900 cycles apart, so every frame's timer falls due at a tick of
+    // 700 to 900 cycles apart, so every frame's timer expires at a tick of
     // its own: the tick at which TIME_US reaches the frame's time field plus
     // 30, cycle time_origin + (time + 30) x (TICK_PRESCALE + 1). The server
     // stays silent and the test acks each first copy itself, with a
     // cumulative ack of that frame alone whose last beat enters s_mac_rx a
-    // chosen number of cycles from the deadline tick. Each offset of the
+    // chosen number of cycles from the expiry tick. Each offset of the
     // range is used by one frame, in random order, so that for some offset
     // the ack reaches the window tracker in the cycle of the expiry, whatever
     // the receive and timer latencies are within the range. Either order is
     // allowed. The bound cover point of the meeting is counted and must hit.
-    int ae_offsets[$];  // offsets still to use, in cycles from the deadline tick
+    int ae_offsets[$];  // offsets still to use, in cycles from the reference tick
     int ae_mode = 0;  // 1 timed acks, 2 no acks, 0 stopped
     int ae_tick_cycles = 533;
     int ae_rto = 30;
-    longint ae_tick_of[bit [31:0]];  // deadline tick of each first copy
+    int ae_lead_us = 0;  // reference tick after the expiry: 0, or the lead to the deadline
+    longint ae_tick_of[bit [31:0]];  // reference tick of each first copy
     int ae_off_of[bit [31:0]];  // offset of each swept frame
     longint ae_beat_of[bit [31:0]];  // planned cycle of its ack's last beat
     bit [31:0] ae_time_of[bit [31:0]];
@@ -931,7 +946,7 @@
     endfunction
 
     // Places the ack of each first copy of destination 0 so that its last
-    // beat is taken at the frame's deadline tick plus the next offset. A
+    // beat is taken at the frame's reference tick plus the next offset. A
     // frame queued in cycle c has its first beat taken at c + 1 and its last
     // at c + beats, because s_mac_rx is always ready and the MAC model sends
     // without line-rate gaps in this test.
@@ -953,7 +968,7 @@
           if (ae_mode != 1) continue;
           ae_order.push_back(t.seq);
           ae_time_of[t.seq] = t.time_us;
-          ae_tick_of[t.seq] = env.sb.time_origin + (longint'(t.time_us) + ae_rto) * ae_tick_cycles;
+          ae_tick_of[t.seq] = env.sb.expiry_tick(t.time_us, ae_rto + ae_lead_us);
           at = ae_offsets.size() != 0 ? ae_tick_of[t.seq] + ae_offsets[0] : ae_tick_of[t.seq] - 2000;
           // acks keep their order and the receive side its line rate
           if (at < last_beat + 40) begin
@@ -987,6 +1002,66 @@
           ae_last_beats.push_back(bru_cycle());
       end
     endtask
+
+    // READ-AHEAD RULE
+    // Every acknowledged first copy is placed by the last beat of its ack on
+    // s_mac_rx against its retransmission deadline tick. An ack 4 us or more
+    // before the deadline drops the frame, so the frame is neither resent
+    // nor counted. An ack that comes later may drop the frame or let it be
+    // sent and counted, so EXPIRIES of the sweep can be no more than the
+    // frames acked later. Such frames that were read before their ack are
+    // the case of an ack while the frame waits read ahead; those acked
+    // ae_margin cycles or more before the deadline are counted by outcome,
+    // and how many of them were dropped is returned.
+    int ae_sure_us = 4;
+    int ae_margin = 400;
+
+    function void ae_deadline_rule(string tag, ref longint beat_of[bit [31:0]],
+                                   input longint expiries, output int read_dropped);
+      longint ar_of[bit [31:0]];
+      int sure = 0;
+      int sure_resent = 0;
+      int waiting = 0;
+      int waiting_resent = 0;
+      int later = 0;
+      int resent = 0;
+      read_dropped = 0;
+      foreach (env.sb.rd_probe[i]) begin
+        bru_rd_probe r = env.sb.rd_probe[i];
+        if (r.dest == 0 && !ar_of.exists(r.seq)) ar_of[r.seq] = r.ar;
+      end
+      foreach (ae_order[n]) begin
+        bit [31:0] s = ae_order[n];
+        longint off;
+        if (!beat_of.exists(s)) continue;
+        off = beat_of[s] - env.sb.retx_deadline(ae_time_of[s], ae_rto);
+        if (ae_resent.exists(s)) resent++;
+        if (off <= -longint'(ae_sure_us) * env.sb.cycles_per_us) begin
+          sure++;
+          if (ae_resent.exists(s)) begin
+            if (sure_resent == 0)
+              bru_log::error($sformatf("%s: frame %0h acknowledged %0d cycles before its deadline tick and resent",
+                                       tag, s, -off));
+            sure_resent++;
+          end
+          continue;
+        end
+        later++;
+        if (!ar_of.exists(s) || ar_of[s] >= beat_of[s] || off > -ae_margin) continue;
+        waiting++;
+        if (ae_resent.exists(s)) waiting_resent++;
+        else read_dropped++;
+      end
+      $display("%s: acks against the deadline tick (READ_AHEAD_US %0d): %0d frames acked %0d us or more ahead (%0d resent), %0d later; of these %0d read before an ack %0d cycles or more ahead of the deadline, %0d of them dropped and %0d resent; %0d resent in all, EXPIRIES %0d",
+               tag, env.cfg.read_ahead_us, sure, ae_sure_us, sure_resent, later, waiting, ae_margin,
+               read_dropped, waiting_resent, resent, expiries);
+      if (sure_resent != 0)
+        bru_log::error($sformatf("%s: %0d frames acknowledged %0d us or more before their deadline were resent",
+                                 tag, sure_resent, ae_sure_us));
+      if (expiries > later)
+        bru_log::error($sformatf("%s: EXPIRIES %0d, but only %0d frames were acknowledged less than %0d us before their deadline",
+                                 tag, expiries, later, ae_sure_us));
+    endfunction
 
     task t_ack_at_expiry();
       int lo = -200;
@@ -1053,7 +1128,7 @@
       drop1 = longint'(v64);
       global_stat(BRU_STAT_GLOBAL_LATE_EXPIRIES_LO_OFFSET, late1);
       foreach (ae_resent[s]) resent_frames++;
-      $display("ack_at_expiry: %0d frames, %0d acked at an offset from %0d to %0d cycles of the deadline tick (%0d placed behind the previous ack), %0d resent; EXPIRIES %0d, RETX_FRAMES %0d, ACKS %0d, ACKS_IGNORED %0d, EXPIRE_DROPPED %0d, LATE_EXPIRIES %0d",
+      $display("ack_at_expiry: %0d frames, %0d acked at an offset from %0d to %0d cycles of the expiry tick (%0d placed behind the previous ack), %0d resent; EXPIRIES %0d, RETX_FRAMES %0d, ACKS %0d, ACKS_IGNORED %0d, EXPIRE_DROPPED %0d, LATE_EXPIRIES %0d",
                ae_order.size(), ae_off_of.size(), lo, hi, ae_unswept, resent_frames,
                c1[0] - c0[0], c1[1] - c0[1], c1[4] - c0[4], c1[3] - c0[3], drop1 - drop0,
                late1 - late0);
@@ -1112,6 +1187,10 @@
                  moved, line);
         $display("ack_at_expiry: lowest offset with a resend %0d, highest without %0d",
                  first_resent, last_clean);
+        begin
+          int read_dropped;
+          ae_deadline_rule("ack_at_expiry", beat_of, c1[0] - c0[0], read_dropped);
+        end
         foreach (ae_hits[h]) begin
           bit [31:0] best = 0;
           bit any = 0;
@@ -1121,12 +1200,18 @@
               any = 1;
             end
           if (!any) continue;
-          $display("ack_at_expiry: meeting at cycle %0d: frame %0h, ack offset %0s, %0d cycles after its last beat and %0d after the deadline tick, %0s",
+          $display("ack_at_expiry: meeting at cycle %0d: frame %0h, ack offset %0s, %0d cycles after its last beat and %0d after the expiry tick, %0s",
                    ae_hits[h], best,
                    ae_off_of.exists(best) ? $sformatf("%0d", ae_off_of[best]) : "none",
                    ae_hits[h] - beat_of[best], ae_hits[h] - ae_tick_of[best],
                    ae_resent.exists(best) ? "resent" : "not resent");
           if (ae_off_of.exists(best)) by_off[ae_off_of[best]]++;
+          // Acks are at least 40 cycles apart, so an ack that ended fewer
+          // cycles before the meeting is the one that met the expiry. With
+          // read-ahead the frame is read and dropped at its deadline.
+          if (env.cfg.read_ahead_us > 0 && ae_hits[h] - beat_of[best] < 40 && ae_resent.exists(best))
+            bru_log::error($sformatf("ack_at_expiry: frame %0h, whose ack met its expiry in the same cycle, was resent",
+                                     best));
         end
         $display("ack_at_expiry: ack and expiry met in the same cycle %0d times, at %0d offsets",
                  ae_hits.size(), by_off.size());
@@ -1242,8 +1327,9 @@
     // With RTO.MIN 20 us and a round trip far below it, RTO is 20 us. The
     // server then stops acknowledging. Each silent frame is sent at most
     // RETRY_LIMIT + 1 times, with gaps of min(RTO << min(retries, cap),
-    // RTO.MAX) from one transmission to the next, then the destination halts
-    // because it has no standby.
+    // RTO.MAX) + READ_AHEAD_US from one transmission to the next, since each
+    // resend waits for its retransmission deadline, then the destination
+    // halts because it has no standby.
     task t_backoff_limit();
       int limit = 4;
       int cap = 2;
@@ -1285,7 +1371,7 @@
           bru_log::error($sformatf("first silent frame sent %0d times, expected %0d", t.size(), limit + 1));
         for (int i = 1; i < t.size(); i++) begin
           int sh = (i - 1) < cap ? i - 1 : cap;
-          int gap = (rto << sh) < 1000 ? (rto << sh) : 1000;
+          int gap = ((rto << sh) < 1000 ? (rto << sh) : 1000) + env.cfg.read_ahead_us;
           int seen = int'(t[i] - t[i-1]);
           if (seen < gap || seen > gap + 3)
             bru_log::error($sformatf("seq %0h: transmission %0d came %0d us after the previous, expected %0d",
@@ -1492,9 +1578,10 @@
     //
     // The loss rate rebuilt from the port, for the report and to check that
     // the run is long enough: every transmission a sample of 0, and an expiry
-    // (a sample of 1) at the deadline of every transmission that was resent.
-    // The deadline is the time field plus min(RTO.MIN << retries, RTO.MAX),
-    // which holds while SRTT + 4 x RTTVAR stays below RTO.MIN.
+    // (a sample of 1) at the retransmission deadline of every transmission
+    // that was resent. That deadline is the time field plus
+    // min(RTO.MIN << retries, RTO.MAX) plus READ_AHEAD_US, which holds while
+    // SRTT + 4 x RTTVAR stays below RTO.MIN.
     function void loss_model(int d, ref longint marks[$], output int at_marks[$],
                              output longint below_at);
       int l = 0;
@@ -1515,7 +1602,7 @@
           int r = last[t.seq].retries;
           longint rto = longint'(env.cfg.dests[d].rto_min_us) << (r < env.cfg.dests[d].backoff_cap ? r : env.cfg.dests[d].backoff_cap);
           if (rto > env.cfg.dests[d].rto_max_us) rto = env.cfg.dests[d].rto_max_us;
-          exp_at.push_back(env.sb.time_origin + (longint'(last[t.seq].time_us) + rto) * env.sb.cycles_per_us);
+          exp_at.push_back(env.sb.retx_deadline(last[t.seq].time_us, int'(rto)));
         end
         last[t.seq] = t;
       end

@@ -3,12 +3,19 @@ package bru_top_tests_pkg;
   import bru_tb_pkg::*;
   import bru_regs_pkg::*;
 
+  // Ticks from a timer's expiry to the retransmission deadline. A plusarg
+  // overrides it so that the same build can measure an RTL without read-ahead.
+  localparam int READ_AHEAD_US = 0;
+
   class bru_top_tests;
     bru_env env;
     string  fail_reason = "";
+    int     read_ahead_us = READ_AHEAD_US;
 
     function new(bru_env env);
       this.env = env;
+      void'($value$plusargs("read_ahead_us=%d", read_ahead_us));
+      env.cfg.read_ahead_us = read_ahead_us;
     endfunction
 
     function longint max_cycles(string name);
