@@ -3,15 +3,22 @@
     // frames and of acks, RTO.MIN equal to RTO.MAX, and every resend must
     // leave within 2 us of its deadline. With slow_port set port 3 runs at
     // 10 Gb/s. The loss monitor keeps its register values, which do not back
-    // off at 1% loss. A 10 Gb/s port resends about 0.0083 frames per us at
-    // 1% loss, so 200 resends there take about 24 ms over the seeds; each
-    // run checks a floor well below its expected count, and the seeds of
-    // tests.txt are chosen for the total.
+    // off at 1% loss, and each port is checked to have run at full load.
+    // Every resend is listed with its wait behind resends of its port that
+    // fell due earlier.
+    //
+    // The target needs 200 resends at each rate over the seeds of tests.txt.
+    // At 1% loss a 25 Gb/s port resends about 0.021 frames per us and a
+    // 10 Gb/s port about 0.0083, so four 25 Gb/s ports give 200 in about
+    // 2.4 ms and the 10 Gb/s port in about 24 ms. The runs are as long as the
+    // longest other top-level runs, so the seeds split the 24 ms, and each
+    // run checks a floor well below its expected count.
     task t_retx_target(bit slow_port);
       string tag = slow_port ? "retx_target_10g" : "retx_target";
       longint run = slow_port ? 1400000 : 700000;
       int min_fast = slow_port ? 60 : 70;
       int min_slow = 12;
+      longint t0;
       void'($value$plusargs("rt_run=%d", run));
       void'($value$plusargs("rt_min_fast=%d", min_fast));
       void'($value$plusargs("rt_min_slow=%d", min_slow));
@@ -24,17 +31,39 @@
       env.sb.probe = 1;
       start_block();
       full_load_start();
+      t0 = bru_cycle();
       repeat (run) @(posedge env.ctl.clk);
       for (int p = 0; p < 4; p++)
         retx_breakdown($sformatf("%s port %0d (%0d Gb/s)", tag, p, env.cfg.ports[p].rate_gbps), p, -1, 0);
-      $display("%s: %0.0f us measured, the network lost %0d %0d %0d %0d data frames on ports 0 to 3",
+      $display("%s: %0.0f us measured, the network lost %0d %0d %0d %0d data frames and %0d %0d %0d %0d acks on ports 0 to 3",
                tag, ns_of(run) / 1000.0, env.net[0].lost, env.net[1].lost, env.net[2].lost,
-               env.net[3].lost);
+               env.net[3].lost, env.net[0].acks_lost, env.net[1].acks_lost, env.net[2].acks_lost,
+               env.net[3].acks_lost);
+      full_load_check(tag, t0 + 100 * env.sb.cycles_per_us, bru_cycle());
       latency_report($sformatf("%s 25 Gb/s ports", tag), slow_port ? 4'b0111 : 4'b1111, -1, 2000.0,
-                     min_fast);
-      if (slow_port) latency_report($sformatf("%s 10 Gb/s port", tag), 4'b1000, -1, 2000.0, min_slow);
+                     min_fast, 0, 1);
+      if (slow_port)
+        latency_report($sformatf("%s 10 Gb/s port", tag), 4'b1000, -1, 2000.0, min_slow, 0, 1);
       drain(200000, tag);
     endtask
+
+    // Each port must have carried new data at full load over [t0, t1): the
+    // wire busy for at least 95% of its line rate, and new frames taking all
+    // of it but the resends
+    function void full_load_check(string tag, longint t0, longint t1);
+      for (int p = 0; p < 4; p++) begin
+        longint new_bytes, wire_bytes, idle, full;
+        int retx, max_flight;
+        real wire_pct;
+        port_profile(p, p, t0, t1, new_bytes, retx, wire_bytes, idle, full, max_flight);
+        wire_pct = 100.0 * real'(wire_bytes) / (real'(t1 - t0) * env.cfg.port_bytes_per_clk(p));
+        $display("%s: port %0d at %0d Gb/s carried %0.2f Gb/s of new payload and %0d resends, wire %0.1f%% of the line, window full %0d cycles",
+                 tag, p, env.cfg.ports[p].rate_gbps, gbps_of(new_bytes, t1 - t0), retx, wire_pct, full);
+        if (wire_pct < 95.0)
+          bru_log::error($sformatf("%s: port %0d was busy for %0.1f%% of its line rate, not at full load",
+                                   tag, p, wire_pct));
+      end
+    endfunction
 
     // Last sequence number destination d has sent as a first copy
     function bit [31:0] last_new_seq(int d);
@@ -54,11 +83,16 @@
     // Full load with one destination per port, port 3 at 10 Gb/s. Every
     // 40 us the network loses four consecutive frames of each destination,
     // so four of its resends fall due within 2 us (within 4 us at 10 Gb/s).
-    // Every resend must leave within 2 us of its deadline.
+    // Every resend must leave within 2 us of its deadline, and every run of
+    // lost frames planned early enough to fall due before the end must have
+    // all four resends measured.
     task t_retx_due_run();
       longint run = 420000;
       bit running = 1;
       bit [31:0] first_lost[4][$];
+      longint planned[$];
+      longint cutoff;
+      int missing = 0;
       int complete = 0;
       int bursts = 0;
       real spread_worst = 0.0;
@@ -75,6 +109,7 @@
         while (running) begin
           repeat (40 * 533) @(posedge env.ctl.clk);
           if (!running) break;
+          planned.push_back(bru_cycle());
           for (int d = 0; d < 4; d++) begin
             bit [31:0] s = last_new_seq(d) + (d == 3 ? 6 : 12);
             for (int k = 0; k < 4; k++) env.net[d].drop_first[{8'(d), 32'(s + k)}] = 1;
@@ -84,7 +119,10 @@
       join_none
       repeat (run) @(posedge env.ctl.clk);
       running = 0;
-      // runs whose four resends were all measured, and how far apart they left
+      // runs whose four resends were all measured, and how far apart they
+      // left; a run planned 20 us more than RTO and the lead before the end
+      // is due in the run
+      cutoff = bru_cycle() - longint'(60 + env.cfg.read_ahead_us + 20) * env.sb.cycles_per_us;
       for (int d = 0; d < 4; d++)
         foreach (first_lost[d][r]) begin
           int idx[4];
@@ -94,18 +132,22 @@
             if (idx[k] < 0) all = 0;
           end
           bursts++;
-          if (!all) continue;
+          if (!all) begin
+            if (planned[r] < cutoff) missing++;
+            continue;
+          end
           complete++;
           begin
             real spread = ns_of(env.sb.retx_lat_start[d][idx[3]] - env.sb.retx_lat_start[d][idx[0]]);
             if (spread > spread_worst) spread_worst = spread;
           end
         end
-      $display("retx_due_run: %0d runs of four lost frames planned, %0d with all four resends measured, first to last resend at most %0.0f ns apart",
-               bursts, complete, spread_worst);
+      $display("retx_due_run: %0d runs of four lost frames planned, %0d with all four resends measured, %0d due before the end without, first to last resend at most %0.0f ns apart",
+               bursts, complete, missing, spread_worst);
       latency_report("retx_due_run 25 Gb/s ports", 4'b0111, -1, 2000.0, 150);
       latency_report("retx_due_run 10 Gb/s port", 4'b1000, -1, 2000.0, 40);
-      need(complete >= bursts / 2, "retx_due_run: fewer than half of the runs of lost frames were resent and measured");
+      need(missing == 0, $sformatf("retx_due_run: %0d runs of lost frames due before the end were not all resent and measured",
+                                   missing));
       drain(200000, "retx_due_run");
     endtask
 
@@ -298,30 +340,29 @@
     endtask
 
     // ACK WHILE THE FRAME WAITS READ AHEAD
-    // As ack_at_expiry, one silent destination with RTO fixed at 30 us, but
-    // each first copy's ack reaches s_mac_rx 50 to 1,200 cycles before its
-    // deadline tick. The wheel fires about 1.5 us (800 cycles) ahead of the
-    // deadline and the frame is read then, so most of these acks arrive
-    // while the frame is read or waits in the retransmit queue. A frame
-    // acknowledged 400 cycles or more before its deadline must not be sent
-    // again, RETX_FRAMES must count exactly the resends on the port, and all
-    // slots must be free afterwards. The test fails if no frame was read
-    // before its ack, since then the case was not reached.
+    // As ack_at_expiry, one silent destination with RTO fixed at 30 us whose
+    // first copies the test acks itself, but each offset is taken from the
+    // frame's retransmission deadline tick, READ_AHEAD_US after its expiry.
+    // The offsets run from before the expiry to past the end of the deadline
+    // tick, so most acks arrive after the frame was read, while it waits in
+    // the retransmit queue. The rule of ae_deadline_rule holds, RETX_FRAMES
+    // must count exactly the resends on the port and EXPIRIES at least as
+    // many, every resend must leave at its deadline tick or later and within
+    // 2 us of it, and all slots must be free afterwards. The test fails if
+    // fewer than ten frames were read, acknowledged ae_margin cycles or more
+    // before their deadline and then dropped, since then the case was not
+    // reached.
     task t_ack_during_readahead();
-      int lo = -1200;
-      int hi = -50;
+      int tick;
+      int lo;
+      int hi;
       int quota = 32;
       int swept;
-      int early_resent = 0;
-      int read_first = 0;
-      int read_first_in[int];
       int probe_frames = 0;
       longint c0[5];
       longint c1[5];
       longint t0;
       bit [31:0] v;
-      void'($value$plusargs("ae_lo=%d", lo));
-      void'($value$plusargs("ae_hi=%d", hi));
       map_streams(1, 1, 1);
       set_rto(0, ae_rto, ae_rto);
       env.cfg.dests[0].window = 64;
@@ -332,10 +373,17 @@
       env.mac[0].rx_line_rate = 0;
       env.net[0].delay_min = 100;
       env.net[0].delay_max = 100;
+      env.sb.measure_latency = 1;
       env.sb.probe = 1;
       start_block();
       env.regs.rd(BRU_GLOBAL_TICK_PRESCALE, v);
       ae_tick_cycles = int'(v[15:0]) + 1;
+      tick = env.sb.cycles_per_us;
+      lo = -(env.cfg.read_ahead_us * tick + 250);
+      hi = tick + 200;
+      void'($value$plusargs("ae_lo=%d", lo));
+      void'($value$plusargs("ae_hi=%d", hi));
+      ae_lead_us = env.cfg.read_ahead_us;
       for (int o = lo; o <= hi; o += 5) ae_offsets.insert($urandom_range(ae_offsets.size(), 0), o);
       swept = ae_offsets.size();
       dest_stats(0, c0);
@@ -356,48 +404,34 @@
       if (fail_reason != "") return;
       dest_stats(0, c1);
 
-      // READS BEFORE THE ACK, RESENDS
-      // Offsets are taken from the last beats seen on s_mac_rx, as in
-      // ack_at_expiry.
+      // COUNTERS AND THE RULE
+      // The k-th last beat on s_mac_rx ends the k-th ack.
       begin
         longint beat_of[bit [31:0]];
-        longint ar_of[bit [31:0]];
+        int read_dropped;
+        if (ae_last_beats.size() < ae_sent.size())
+          bru_log::error($sformatf("ack_during_readahead: %0d acks queued, %0d seen on s_mac_rx",
+                                   ae_sent.size(), ae_last_beats.size()));
         foreach (ae_sent[k]) if (k < ae_last_beats.size()) beat_of[ae_sent[k]] = ae_last_beats[k];
-        foreach (env.sb.rd_probe[i]) begin
-          bru_rd_probe r = env.sb.rd_probe[i];
-          if (r.dest == 0 && !ar_of.exists(r.seq)) ar_of[r.seq] = r.ar;
-        end
-        foreach (ae_off_of[s]) begin
-          int off;
-          if (!beat_of.exists(s)) continue;
-          off = int'(beat_of[s] - ae_tick_of[s]);
-          if (ar_of.exists(s) && ar_of[s] < beat_of[s]) begin
-            read_first++;
-            read_first_in[off >>> 7]++;
-            if (ae_resent.exists(s) && off <= -400)
-              bru_log::error($sformatf("ack_during_readahead: frame %0h read ahead, acknowledged %0d cycles before its deadline tick and still resent",
-                                       s, -off));
-          end
-          if (ae_resent.exists(s) && off <= -400) early_resent++;
-        end
-        begin
-          string line = "";
-          foreach (read_first_in[b])
-            line = {line, $sformatf(" [%0d,%0d] %0d", b * 128, b * 128 + 127, read_first_in[b])};
-          $display("ack_during_readahead: %0d frames acknowledged %0d to %0d cycles before the deadline tick, %0d of them read before the ack arrived, by offset:%s",
-                   ae_off_of.size(), -hi, -lo, read_first, line);
-        end
+        $display("ack_during_readahead: %0d frames, %0d acked at an offset from %0d to %0d cycles of the deadline tick (%0d placed behind the previous ack); EXPIRIES %0d, RETX_FRAMES %0d, ACKS %0d, ACKS_IGNORED %0d",
+                 ae_order.size(), ae_off_of.size(), lo, hi, ae_unswept, c1[0] - c0[0],
+                 c1[1] - c0[1], c1[4] - c0[4], c1[3] - c0[3]);
+        ae_deadline_rule("ack_during_readahead", beat_of, c1[0] - c0[0], read_dropped);
+        expect_eq("ack_during_readahead: RETX_FRAMES against the resends on the port", c1[1] - c0[1],
+                  env.sb.dest_retx[0]);
+        expect_eq("ack_during_readahead: ACKS against the acks sent", c1[4] - c0[4], ae_acks);
+        expect_eq("ack_during_readahead: ACKS_IGNORED", c1[3] - c0[3], 0);
+        if (env.sb.dest_retx[0] > c1[0] - c0[0])
+          bru_log::error($sformatf("ack_during_readahead: %0d resends but %0d expiries counted",
+                                   env.sb.dest_retx[0], c1[0] - c0[0]));
+        foreach (ae_resent[s])
+          if (ae_resent[s] > 1)
+            bru_log::error($sformatf("ack_during_readahead: frame %0h resent %0d times", s, ae_resent[s]));
+        if (read_dropped < 10)
+          bru_log::error($sformatf("ack_during_readahead: %0d frames read, acknowledged ahead of their deadline and dropped, the case needs 10",
+                                   read_dropped));
       end
-      $display("ack_during_readahead: %0d frames resent, %0d of them acknowledged 400 cycles or more before the deadline; EXPIRIES %0d, RETX_FRAMES %0d, ACKS %0d",
-               env.sb.dest_retx[0], early_resent, c1[0] - c0[0], c1[1] - c0[1], c1[4] - c0[4]);
-      expect_eq("ack_during_readahead: RETX_FRAMES against the resends on the port", c1[1] - c0[1],
-                env.sb.dest_retx[0]);
-      expect_eq("ack_during_readahead: ACKS against the acks sent", c1[4] - c0[4], ae_acks);
-      if (early_resent != 0)
-        bru_log::error($sformatf("ack_during_readahead: %0d frames acknowledged 400 cycles or more before their deadline were resent",
-                                 early_resent));
-      if (read_first == 0)
-        bru_log::error("ack_during_readahead: no frame was read before its ack arrived, so no ack met a frame waiting read ahead");
+      latency_report("ack_during_readahead resends", 4'b0001, 32'h1, 2000.0, 1);
 
       // NO SLOT LEFT BEHIND
       ae_mode = 2;
@@ -421,13 +455,16 @@
     // 20 us. Its server goes silent, its frames reach the retry limit of 3
     // and the window (about 60 frames) is replayed to the standby, paced by
     // the intake bucket, whose credit the replay pops keep near zero. The
-    // network loses every fourth replayed frame. Each of them must be resent
-    // within 2 us of its deadline and reach the standby once.
+    // network loses every fourth replayed frame. Each frame it lost must be
+    // resent within 2 us of its deadline and reach the standby. A frame
+    // marked for loss that was replayed before the mark was set is not lost
+    // and is left out.
     task t_replay_lost_standby();
       bit ok;
       bit [31:0] from;
       bit [31:0] upto;
       bit [31:0] lost[$];
+      int dropped = 0;
       int got = 0;
       int resent = 0;
       failover_setup(3, 256);
@@ -454,13 +491,22 @@
       wait_sources_or_fail(400000);
       settle(300000, "replay_lost_standby");
       foreach (lost[i]) begin
+        bit [39:0] key = {8'd0, lost[i]};
+        if (env.net[0].drop_first.exists(key)) begin
+          env.net[0].drop_first.delete(key);
+          continue;
+        end
+        dropped++;
         if (resend_index(0, 0, lost[i]) >= 0) resent++;
+        else bru_log::error($sformatf("replay_lost_standby: replayed frame %0h was lost and has no measured resend",
+                                      lost[i]));
         if (env.servers[0].received(lost[i])) got++;
+        else bru_log::error($sformatf("replay_lost_standby: replayed frame %0h was lost and never reached the standby",
+                                      lost[i]));
       end
-      $display("replay_lost_standby: %0d of %0d lost replays resent and measured, %0d received by the standby, %0d duplicates there",
-               resent, lost.size(), got, env.servers[0].dups);
-      need(lost.size() >= 5, "replay_lost_standby: the replay was too short to lose five frames");
-      need(resent >= lost.size() / 2, "replay_lost_standby: fewer than half of the lost replays were resent and measured");
+      $display("replay_lost_standby: %0d replayed frames marked for loss, %0d of them lost, %0d of those resent and measured, %0d received by the standby, %0d duplicates there",
+               lost.size(), dropped, resent, got, env.servers[0].dups);
+      need(dropped >= 5, "replay_lost_standby: the replay was too short to lose five frames");
       latency_report("replay_lost_standby resends to the standby", 4'b0001, 32'h1, 2000.0, 1,
                      env.failover_cycle[0]);
       check_after_failover("replay_lost_standby", 1);
