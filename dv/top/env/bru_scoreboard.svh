@@ -464,24 +464,23 @@ class bru_scoreboard extends bru_delivery_sink;
     end
   endfunction
 
-  // Cycle of the TIME_US tick at which the timer of a transmission with the
-  // given time field and timeout expires, and of the tick of its
-  // retransmission deadline, READ_AHEAD_US later
-  function longint expiry_tick(bit [31:0] time_us, int rto_us);
+  // Cycle of the TIME_US tick of the retransmission deadline of a
+  // transmission with the given time field and timeout, the end of its
+  // timeout, and of the tick READ_AHEAD_US earlier at which its timer fires
+  function longint retx_deadline(bit [31:0] time_us, int rto_us);
     return time_origin + (longint'(time_us) + rto_us) * cycles_per_us;
   endfunction
 
-  function longint retx_deadline(bit [31:0] time_us, int rto_us);
-    return expiry_tick(time_us, rto_us + cfg.read_ahead_us);
+  function longint firing_tick(bit [31:0] time_us, int rto_us);
+    return retx_deadline(time_us, rto_us) - longint'(cfg.read_ahead_us) * cycles_per_us;
   endfunction
 
   // RETRANSMISSIONS
   // A retransmission carries the fields and payload of the first
   // transmission. It is spurious when the current server already holds the
-  // frame. With RTO.MIN equal to RTO.MAX the retransmission deadline of each
-  // transmission is its time field plus RTO plus READ_AHEAD_US, so the delay
-  // from the deadline to the first beat of the retransmission is measured
-  // exactly.
+  // frame. With RTO.MIN equal to RTO.MAX the deadline of each transmission is
+  // its time field plus RTO, so the delay from the deadline to the first beat
+  // of the retransmission is measured exactly.
   function void track_retx(int port, int d, bru_data_hdr h, ref bytes_t f);
     bru_tx_rec r;
     bit [63:0] sig = {h.stream, h.event_no[23:0], h.offset[23:0], h.flags & 8'hef};

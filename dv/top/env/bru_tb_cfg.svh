@@ -72,7 +72,7 @@ class bru_cfg;
   real                  clk_ns            = 1.876;
   longint               time_origin       = 0;  // cycle TIME_US started from zero
   int                   cycles_per_us     = 533;
-  int                   read_ahead_us     = 0;  // retransmission deadline after the timer's expiry
+  int                   read_ahead_us     = 0;  // ticks a timer fires before its deadline
 
   function new();
     foreach (ports[p]) begin

@@ -10,13 +10,15 @@
     // The target needs 200 resends at each rate over the seeds of tests.txt.
     // At 1% loss a 25 Gb/s port resends about 0.021 frames per us and a
     // 10 Gb/s port about 0.0083, so four 25 Gb/s ports give 200 in about
-    // 2.4 ms and the 10 Gb/s port in about 24 ms. The runs are as long as the
-    // longest other top-level runs, so the seeds split the 24 ms, and each
-    // run checks a floor well below its expected count.
+    // 2.6 ms, which one run of retx_target measures. The 10 Gb/s port needs
+    // about 24 ms, and a run of 2.6 ms already takes most of the 20 minutes
+    // that scripts/run_tests.sh allows a run on a loaded machine, so the
+    // seeds of retx_target_10g split it. Each run checks a floor well below
+    // its expected count.
     task t_retx_target(bit slow_port);
       string tag = slow_port ? "retx_target_10g" : "retx_target";
-      longint run = slow_port ? 1400000 : 700000;
-      int min_fast = slow_port ? 60 : 70;
+      longint run = slow_port ? 1400000 : 1450000;
+      int min_fast = slow_port ? 60 : 150;
       int min_slow = 12;
       longint t0;
       void'($value$plusargs("rt_run=%d", run));
@@ -120,9 +122,9 @@
       repeat (run) @(posedge env.ctl.clk);
       running = 0;
       // runs whose four resends were all measured, and how far apart they
-      // left; a run planned 20 us more than RTO and the lead before the end
-      // is due in the run
-      cutoff = bru_cycle() - longint'(60 + env.cfg.read_ahead_us + 20) * env.sb.cycles_per_us;
+      // left; a run planned 20 us more than RTO before the end is due in the
+      // run
+      cutoff = bru_cycle() - longint'(60 + 20) * env.sb.cycles_per_us;
       for (int d = 0; d < 4; d++)
         foreach (first_lost[d][r]) begin
           int idx[4];
@@ -342,8 +344,8 @@
     // ACK WHILE THE FRAME WAITS READ AHEAD
     // As ack_at_expiry, one silent destination with RTO fixed at 30 us whose
     // first copies the test acks itself, but each offset is taken from the
-    // frame's retransmission deadline tick, READ_AHEAD_US after its expiry.
-    // The offsets run from before the expiry to past the end of the deadline
+    // frame's deadline tick, READ_AHEAD_US after its timer fires. The
+    // offsets run from before the firing tick to past the end of the deadline
     // tick, so most acks arrive after the frame was read, while it waits in
     // the retransmit queue. The rule of ae_deadline_rule holds, RETX_FRAMES
     // must count exactly the resends on the port and EXPIRIES at least as
@@ -383,7 +385,6 @@
       hi = tick + 200;
       void'($value$plusargs("ae_lo=%d", lo));
       void'($value$plusargs("ae_hi=%d", hi));
-      ae_lead_us = env.cfg.read_ahead_us;
       for (int o = lo; o <= hi; o += 5) ae_offsets.insert($urandom_range(ae_offsets.size(), 0), o);
       swept = ae_offsets.size();
       dest_stats(0, c0);

@@ -491,8 +491,7 @@
     // times 3 RTO + RTT + two resend latencies, with RTO equal to the round
     // trip. It uses a 470 us round trip, RTO.MIN 480 us and RTO.MAX 960 us,
     // so that a resend lost again waits RTO plus twice RTO, 1,914 us in all,
-    // 3,993 frames at 2.09 frames per us. The two read-ahead leads add 4 us
-    // (9 frames).
+    // 3,993 frames at 2.09 frames per us.
     task t_goodput_loss(bit long_rtt);
       string tag = long_rtt ? "goodput_loss_long" : "goodput_loss";
       int rtt_us = long_rtt ? 470 : 50;
@@ -520,11 +519,9 @@
       // Short run: a hole holds base for RTO.MAX, a lost first retransmission
       // for RTO.MAX more, plus the round trip and two retransmit latencies.
       // Long run: RTO, then twice RTO after the backoff, plus the round trip
-      // and two retransmit latencies. Each resend also waits READ_AHEAD_US
-      // from its expiry to its deadline.
+      // and two retransmit latencies.
       if (long_rtt) hold_us = 3.0 * rto_min + real'(rtt_us + jitter_us / 2) + 4.0;
       else hold_us = 2.0 * rto_max + real'(rtt_us + jitter_us / 2) + 4.0;
-      hold_us += 2.0 * env.cfg.read_ahead_us;
       need_frames = int'(frames_per_us * hold_us) + 1;
       $display("%s: window rule %0.2f frames/us x %0.0f us = %0d frames, window and quota %0d of the 4,096 per destination, round trip %0d us",
                tag, frames_per_us, hold_us, need_frames, window, rtt_us);
@@ -898,8 +895,9 @@
     // ACK AND EXPIRY IN THE SAME CYCLE
     // One destination with RTO.MIN = RTO.MAX = 30 us and single-frame events
     // 700 to 900 cycles apart, so every frame's timer expires at a tick of
-    // its own: the tick at which TIME_US reaches the frame's time field plus
-    // 30, cycle time_origin + (time + 30) x (TICK_PRESCALE + 1). The server
+    // its own: the firing tick, READ_AHEAD_US before the tick at which
+    // TIME_US reaches the frame's time field plus 30, so cycle time_origin +
+    // (time + 30 - READ_AHEAD_US) x (TICK_PRESCALE + 1). The server
     // stays silent and the test acks each first copy itself, with a
     // cumulative ack of that frame alone whose last beat enters s_mac_rx a
     // chosen number of cycles from the expiry tick. Each offset of the
@@ -911,7 +909,7 @@
     int ae_mode = 0;  // 1 timed acks, 2 no acks, 0 stopped
     int ae_tick_cycles = 533;
     int ae_rto = 30;
-    int ae_lead_us = 0;  // reference tick after the expiry: 0, or the lead to the deadline
+    bit ae_at_firing = 0;  // offsets from the firing tick, else from the deadline tick
     longint ae_tick_of[bit [31:0]];  // reference tick of each first copy
     int ae_off_of[bit [31:0]];  // offset of each swept frame
     longint ae_beat_of[bit [31:0]];  // planned cycle of its ack's last beat
@@ -968,7 +966,8 @@
           if (ae_mode != 1) continue;
           ae_order.push_back(t.seq);
           ae_time_of[t.seq] = t.time_us;
-          ae_tick_of[t.seq] = env.sb.expiry_tick(t.time_us, ae_rto + ae_lead_us);
+          ae_tick_of[t.seq] = ae_at_firing ? env.sb.firing_tick(t.time_us, ae_rto) :
+              env.sb.retx_deadline(t.time_us, ae_rto);
           at = ae_offsets.size() != 0 ? ae_tick_of[t.seq] + ae_offsets[0] : ae_tick_of[t.seq] - 2000;
           // acks keep their order and the receive side its line rate
           if (at < last_beat + 40) begin
@@ -1005,15 +1004,16 @@
 
     // READ-AHEAD RULE
     // Every acknowledged first copy is placed by the last beat of its ack on
-    // s_mac_rx against its retransmission deadline tick. An ack 4 us or more
-    // before the deadline drops the frame, so the frame is neither resent
-    // nor counted. An ack that comes later may drop the frame or let it be
+    // s_mac_rx against its deadline tick. With at most 16 acks in the ack
+    // FIFOs, which the test never exceeds, an ack 1 us or more before the
+    // deadline drops the frame, so the frame is neither resent nor counted.
+    // An ack that comes later may drop the frame or let it be
     // sent and counted, so EXPIRIES of the sweep can be no more than the
     // frames acked later. Such frames that were read before their ack are
     // the case of an ack while the frame waits read ahead; those acked
     // ae_margin cycles or more before the deadline are counted by outcome,
     // and how many of them were dropped is returned.
-    int ae_sure_us = 4;
+    int ae_sure_us = 1;
     int ae_margin = 400;
 
     function void ae_deadline_rule(string tag, ref longint beat_of[bit [31:0]],
@@ -1100,6 +1100,7 @@
                                  env.sb.cycles_per_us - 1));
       for (int o = lo; o <= hi; o++) ae_offsets.insert($urandom_range(ae_offsets.size(), 0), o);
       swept = ae_offsets.size();
+      ae_at_firing = 1;
       dest_stats(0, c0);
       env.regs.rd64(BRU_STAT_GLOBAL_EXPIRE_DROPPED_LO, v64);
       drop0 = longint'(v64);
@@ -1327,9 +1328,8 @@
     // With RTO.MIN 20 us and a round trip far below it, RTO is 20 us. The
     // server then stops acknowledging. Each silent frame is sent at most
     // RETRY_LIMIT + 1 times, with gaps of min(RTO << min(retries, cap),
-    // RTO.MAX) + READ_AHEAD_US from one transmission to the next, since each
-    // resend waits for its retransmission deadline, then the destination
-    // halts because it has no standby.
+    // RTO.MAX) from one transmission to the next, then the destination halts
+    // because it has no standby.
     task t_backoff_limit();
       int limit = 4;
       int cap = 2;
@@ -1371,7 +1371,7 @@
           bru_log::error($sformatf("first silent frame sent %0d times, expected %0d", t.size(), limit + 1));
         for (int i = 1; i < t.size(); i++) begin
           int sh = (i - 1) < cap ? i - 1 : cap;
-          int gap = ((rto << sh) < 1000 ? (rto << sh) : 1000) + env.cfg.read_ahead_us;
+          int gap = (rto << sh) < 1000 ? (rto << sh) : 1000;
           int seen = int'(t[i] - t[i-1]);
           if (seen < gap || seen > gap + 3)
             bru_log::error($sformatf("seq %0h: transmission %0d came %0d us after the previous, expected %0d",
@@ -1578,10 +1578,9 @@
     //
     // The loss rate rebuilt from the port, for the report and to check that
     // the run is long enough: every transmission a sample of 0, and an expiry
-    // (a sample of 1) at the retransmission deadline of every transmission
-    // that was resent. That deadline is the time field plus
-    // min(RTO.MIN << retries, RTO.MAX) plus READ_AHEAD_US, which holds while
-    // SRTT + 4 x RTTVAR stays below RTO.MIN.
+    // (a sample of 1) at the deadline of every transmission that was resent.
+    // The deadline is the time field plus min(RTO.MIN << retries, RTO.MAX),
+    // which holds while SRTT + 4 x RTTVAR stays below RTO.MIN.
     function void loss_model(int d, ref longint marks[$], output int at_marks[$],
                              output longint below_at);
       int l = 0;

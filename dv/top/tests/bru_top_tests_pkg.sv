@@ -3,8 +3,9 @@ package bru_top_tests_pkg;
   import bru_tb_pkg::*;
   import bru_regs_pkg::*;
 
-  // Ticks from a timer's expiry to the retransmission deadline. A plusarg
-  // overrides it so that the same build can measure an RTL without read-ahead.
+  // Ticks a timer fires before the retransmission deadline, so that the frame
+  // can be read ahead. A plusarg overrides it so that the same build can
+  // measure an RTL without read-ahead.
   localparam int READ_AHEAD_US = 0;
 
   class bru_top_tests;
