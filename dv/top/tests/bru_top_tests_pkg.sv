@@ -6,7 +6,7 @@ package bru_top_tests_pkg;
   // Ticks a timer fires before the retransmission deadline, so that the frame
   // can be read ahead. A plusarg overrides it so that the same build can
   // measure an RTL without read-ahead.
-  localparam int READ_AHEAD_US = 0;
+  localparam int READ_AHEAD_US = 2;
 
   class bru_top_tests;
     bru_env env;
