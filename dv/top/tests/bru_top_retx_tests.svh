@@ -120,9 +120,9 @@
             if (dests_mask[env.sb.retx_lat_dest[p][i]] && env.sb.retx_lat_start[p][i] >= from_cycle) begin
               real b = behind_ns(p, i);
               if (each)
-                $display("%s: resend %0d port %0d dest %0d seq %0h, deadline at %0.3f us, first beat %0.0f ns after it, %0.0f ns of that behind earlier-due resends of the port",
+                $display("%s: resend %0d port %0d dest %0d seq %0h, deadline TIME_US %0d, first beat %0.0f ns after it, %0.0f ns of that behind earlier-due resends of the port",
                          tag, v.size(), p, env.sb.retx_lat_dest[p][i], env.sb.retx_lat_seq[p][i],
-                         ns_of(env.sb.retx_lat_deadline[p][i] - env.sb.time_origin) / 1000.0,
+                         (env.sb.retx_lat_deadline[p][i] - env.sb.time_origin) / env.sb.cycles_per_us,
                          env.sb.retx_lat_ns[p][i], b);
               v.push_back(env.sb.retx_lat_ns[p][i]);
               w.push_back(b);
