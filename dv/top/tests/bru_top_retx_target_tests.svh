@@ -87,7 +87,11 @@
     // so four of its resends fall due within 2 us (within 4 us at 10 Gb/s).
     // Every resend must leave within 2 us of its deadline, and every run of
     // lost frames planned early enough to fall due before the end must have
-    // all four resends measured.
+    // all four resends measured. Four resends per 40 us are 150 wire bytes
+    // per us, above the reset RETX_SHARE of a 10 Gb/s port (127), so port 3
+    // gets RETX_SHARE 80 (391 bytes per us) as in retx_latency_10g, and the
+    // loss monitor is off, so the share keeps credit and the intake stays at
+    // full load.
     task t_retx_due_run();
       longint run = 420000;
       bit running = 1;
@@ -100,8 +104,13 @@
       real spread_worst = 0.0;
       void'($value$plusargs("rt_run=%d", run));
       full_load_map(1024);
-      for (int d = 0; d < 4; d++) set_rto(d, 60, 60);
+      for (int d = 0; d < 4; d++) begin
+        set_rto(d, 60, 60);
+        env.cfg.dests[d].loss_backoff = 0;
+        env.cfg.dests[d].loss_dead = 0;
+      end
       env.cfg.ports[3].rate_gbps = 10;
+      env.cfg.ports[3].retx_share = 80;
       set_rtt(20, 2);
       env.sb.measure_latency = 1;
       env.sb.probe = 1;
