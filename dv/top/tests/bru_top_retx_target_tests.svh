@@ -49,9 +49,8 @@
       drain(200000, tag);
     endtask
 
-    // Each port must have carried new data at full load over [t0, t1): the
-    // wire busy for at least 95% of its line rate, and new frames taking all
-    // of it but the resends
+    // Each port must have run at full load over [t0, t1), its wire busy for
+    // at least 95% of its line rate
     function void full_load_check(string tag, longint t0, longint t1);
       for (int p = 0; p < 4; p++) begin
         longint new_bytes, wire_bytes, idle, full;
