@@ -10,15 +10,15 @@
     // The target needs 200 resends at each rate over the seeds of tests.txt.
     // At 1% loss a 25 Gb/s port resends about 0.021 frames per us and a
     // 10 Gb/s port about 0.0083, so four 25 Gb/s ports give 200 in about
-    // 2.6 ms, and one run of retx_target measures 2.9 ms. The 10 Gb/s port
-    // needs about 24 ms, and a run of 2.6 ms already takes about 14 minutes
-    // of one core against the 20 minutes that scripts/run_tests.sh allows a
-    // run, so the seeds of retx_target_10g split it. Each run checks a floor
-    // well below its expected count.
+    // 2.6 ms, which three runs of retx_target of 1.2 ms give. The 10 Gb/s
+    // port needs about 24 ms, and a run of 2.6 ms already takes 14 to 16
+    // minutes in CI against the 20 minutes that scripts/run_tests.sh allows
+    // a run, so ten seeds of retx_target_10g split it. Each run checks a
+    // floor well below its expected count.
     task t_retx_target(bit slow_port);
       string tag = slow_port ? "retx_target_10g" : "retx_target";
-      longint run = slow_port ? 1400000 : 1550000;
-      int min_fast = slow_port ? 60 : 160;
+      longint run = slow_port ? 1400000 : 640000;
+      int min_fast = 60;
       int min_slow = 12;
       longint t0;
       void'($value$plusargs("rt_run=%d", run));

@@ -27,7 +27,7 @@ package bru_top_tests_pkg;
         "payload_change": return 600000;
         "goodput_loss", "retx_latency", "retx_latency_10g": return 900000;
         "goodput_loss_long": return 3000000;
-        "retx_target": return 2200000;
+        "retx_target": return 1200000;
         "retx_target_10g": return 1900000;
         "retx_due_run", "retx_intake_limit", "retx_last_frame", "retx_10g_pair": return 900000;
         "ack_during_readahead", "replay_lost_standby", "dram_payload_fail": return 900000;
