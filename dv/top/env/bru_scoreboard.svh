@@ -464,6 +464,17 @@ class bru_scoreboard extends bru_delivery_sink;
     end
   endfunction
 
+  // Cycle of the TIME_US tick of the retransmission deadline of a
+  // transmission with the given time field and timeout, the end of its
+  // timeout, and of the tick READ_AHEAD_US earlier at which its timer fires
+  function longint retx_deadline(bit [31:0] time_us, int rto_us);
+    return time_origin + (longint'(time_us) + rto_us) * cycles_per_us;
+  endfunction
+
+  function longint firing_tick(bit [31:0] time_us, int rto_us);
+    return retx_deadline(time_us, rto_us) - longint'(cfg.read_ahead_us) * cycles_per_us;
+  endfunction
+
   // RETRANSMISSIONS
   // A retransmission carries the fields and payload of the first
   // transmission. It is spurious when the current server already holds the
@@ -508,7 +519,7 @@ class bru_scoreboard extends bru_delivery_sink;
     end
     if (measure_latency && r.retries >= 0 && h.epoch == r.epoch && h.retries == r.retries + 1 &&
         cfg.dests[d].rto_min_us == cfg.dests[d].rto_max_us) begin
-      longint deadline = time_origin + (longint'(r.time_us) + cfg.dests[d].rto_max_us) * cycles_per_us;
+      longint deadline = retx_deadline(r.time_us, cfg.dests[d].rto_max_us);
       longint start = macs[port] != null ? macs[port].frame_start : bru_cycle();
       retx_lat_ns[port].push_back(real'(start - deadline) * real'(BRU_CLK_PS) / 1000.0);
       retx_lat_dest[port].push_back(d);
