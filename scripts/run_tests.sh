@@ -53,7 +53,10 @@ run_one() { # <test name> <binary> <seed> [plusargs]
   local name=$1 bin=$2 seed=$3 log verdict
   shift 3
   log=$(dirname "$bin")/$name.seed$seed.log
-  nice -n "${run_nice:-0}" timeout 1200 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  # A wall-clock guard against a hung process only; the testbench's own cycle
+  # watchdog ends a run that does not progress. The longest run takes about
+  # 15 minutes with coverage counters on a loaded machine.
+  nice -n "${run_nice:-0}" timeout 2400 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$(dirname "$bin")/coverage_$name.seed$seed.dat" "$@" >"$log" 2>&1
   if grep -q "^TEST .* PASS" "$log" && ! grep -qE "^TEST .* FAIL|%Error|Assertion failed" "$log"; then
     verdict="PASS $name seed $seed"

@@ -4,9 +4,9 @@ package bru_top_tests_pkg;
   import bru_regs_pkg::*;
 
   // Ticks a timer fires before the retransmission deadline, so that the frame
-  // can be read ahead. A plusarg overrides it so that the same build can
-  // measure an RTL without read-ahead.
-  localparam int READ_AHEAD_US = 2;
+  // can be read ahead. The RTL has no read-ahead yet, so it is 0; a plusarg
+  // sets it for an RTL that has one.
+  localparam int READ_AHEAD_US = 0;
 
   class bru_top_tests;
     bru_env env;
