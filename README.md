@@ -84,19 +84,23 @@ AXI4-Lite --> control (registers, shadow rows, counters, interrupt) --> every un
 
 The test command is
 
-    make COVERAGE=1 lint test elab coverage formal mutants
+    make -k -j8 -Otarget COVERAGE=1 FORMAL_JOBS=2 ci
 
-which `.ci/run` runs after installing tshark and ccache. Each testbench is
-built once with coverage counters, seeds and tests run in parallel (`JOBS`,
-the core count in CI), and the mutant copies share a compiler cache. `make
-model` runs the two Murphi protocol models with rumur, `make synth` and
-`make synth-units` run synthesis on ASAP7, `make pnr` places and routes units
-and `make gate` simulates a synthesized reduced `bru_top`; none of these five
-is part of CI.
+which `.ci/run` runs after installing tshark and ccache. `make ci` is `make
+COVERAGE=1 lint test elab coverage formal mutants` run side by side: lint,
+elaboration and two proofs at a time beside the tests, coverage once the tests
+have ended, and the mutants at a lower priority once every test run has
+started. Each testbench is built once with coverage counters, its seeds start
+as soon as it is built (`JOBS`, the core count in CI), and the mutant copies
+share a compiler cache. `make ci` needs GNU make 4.4 or later. `make model`
+runs the two Murphi protocol models with rumur (Debian package `rumur`),
+`make synth` and `make synth-units` run synthesis on ASAP7, `make pnr` places
+and routes units and `make gate` simulates a synthesized reduced `bru_top`;
+none of these five is part of CI.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on `rtl/bru_top.f`, the one shipped build |
+| `make lint` | Verilator `-Wall` and slang on `rtl/bru_top.f`, the one shipped build, and a check that the register headers match `regs/bru_regs.txt` |
 | `make test` | unit tests (`dv/unit/*`) and top-level tests (`dv/top/tests.txt`) on fixed seeds, assertions on, random initial state |
 | `make test-<name>` | one unit test, or `test-top` for the top-level tests |
 | `make elab` | Yosys `read_slang`, fails on any latch, combinational loop, undriven or multiply driven net |
@@ -144,15 +148,18 @@ Each line is a failing test, a missed target, a feature not finished or a
 weakness found by review, with its reason. `dv/known_failures.txt` lists the
 failing tests that CI reports as known.
 
-- Read-ahead of resends is designed and reviewed (doc/design_review.rst,
-  rows 36 and 45 to 50) but not in the RTL: its build had not passed the
-  full regression in time. Without it a resend on a 10 Gb/s port waits for its DRAM
-  read and then for a frame started meanwhile, so the retransmit target is
-  missed there at 1% loss (`retx_target_10g`, `retx_10g_pair`, the 10 Gb/s
-  port of `retx_due_run`), and `ack_during_readahead` cannot reach its case.
-  The 25 Gb/s ports meet it (`retx_target`). `retx_target_10g` runs one seed
-  in CI (about 25 resends on the 10 Gb/s port), short of the 200 resends at
-  each rate that the figure asks for.
+- Read-ahead of resends (the timer fires `READ_AHEAD_US` before the
+  deadline, the pump reads the frame then, the frame waits in the retransmit
+  queue until its deadline and the builder keeps the port free for it) is
+  designed and reviewed (design review rows 36 and 45 to 50), and its built
+  form was reviewed again, but it is not in this RTL. Its build stops four
+  full-load tests on the builder checker's launch-hold assertion (a new frame
+  started in the cycle `TIME_US` reaches a held resend's deadline), and in
+  `stalled_dest` its port carried 93% of the line, so it was kept out. Without
+  it a resend on a 10 Gb/s port waits for its DRAM read and then for a frame
+  started meanwhile. `retx_target_10g` meets 2 µs at 1% loss over its seeds,
+  but two resends due within a microsecond miss (`retx_10g_pair`), and
+  `ack_during_readahead` cannot reach its case.
 - `retx_due_run`: four consecutive frames of one destination lost every
   40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
   misses 2 µs by the wire time of the resends due before it (216 resends,
