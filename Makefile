@@ -12,7 +12,7 @@ COVERAGE ?= 0
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all ci ci-lint ci-tests ci-mutants lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean $(addprefix test-,$(UNIT_TESTS) top)
+.PHONY: all ci ci-lint ci-tests ci-mutants lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean test-figures $(addprefix test-,$(UNIT_TESTS) top)
 
 all: lint test elab mutants
 
@@ -66,6 +66,11 @@ test:
 
 $(addprefix test-,$(UNIT_TESTS) top): test-%:
 	COVERAGE=$(COVERAGE) scripts/run_tests.sh $*
+
+# The further seeds of the retransmit target runs (dv/top/figures.txt), about
+# two hours of CPU time, run outside CI.
+test-figures:
+	COVERAGE=$(COVERAGE) TOP_TESTS=dv/top/figures.txt scripts/run_tests.sh top
 
 # ELABORATION
 elab:

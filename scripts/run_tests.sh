@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Build each testbench once, run its seeds in parallel, then print the tally.
 # Arguments are unit test names (dv/unit/<name>) or "top" for every line of
-# dv/top/tests.txt.
+# dv/top/tests.txt (or of the list that TOP_TESTS names).
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
@@ -81,7 +81,7 @@ queue_runs() { # <name>
     while read -r test seeds; do
       case "$test" in "" | \#*) continue ;; esac
       for seed in $seeds; do top_runs+=("top_$test $bin $seed +test=$test"); done
-    done <dv/top/tests.txt
+    done <"${TOP_TESTS:-dv/top/tests.txt}"
   else
     for seed in $(seeds_of "$name"); do unit_runs+=("$name $bin $seed"); done
   fi
