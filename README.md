@@ -103,6 +103,7 @@ none of these five is part of CI.
 | `make lint` | Verilator `-Wall` and slang on `rtl/bru_top.f`, the one shipped build, and a check that the register headers match `regs/bru_regs.txt` |
 | `make test` | unit tests (`dv/unit/*`) and top-level tests (`dv/top/tests.txt`) on fixed seeds, assertions on, random initial state |
 | `make test-<name>` | one unit test, or `test-top` for the top-level tests |
+| `make test-figures` | the further seeds of the retransmit target runs (`dv/top/figures.txt`), outside CI |
 | `make elab` | Yosys `read_slang`, fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of `rtl/` (Verilator's statement-block and branch counters) merged over every unit and top-level run of the last `make COVERAGE=1 test`, against 90%, and the test plan's cover points of `dv/coverage/cover_points.txt`, each to be hit at least once |
 | `make formal` | SymbiYosys proofs of `formal/*.sby` at small sizes (doc/formal.rst) |
@@ -114,33 +115,36 @@ none of these five is part of CI.
 
 ## Measured results
 
-The simulation figures come from the last `.ci/run` (with coverage
-counters), seed 1 unless seeds are named.
+The simulation figures come from runs with coverage counters, seed 1 unless
+seeds are named: the last `.ci/run`, and for the further seeds of the
+retransmit target runs (`make test-figures`, outside CI) a run of the same
+tests on the same RTL.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | payload goodput, 1,400-byte frames from 8,192-byte events, 4 ports at 25 Gb/s, 1% loss of frames and acks, 52 µs round trip | 22.5 Gb/s per port | 23.32, 22.94, 23.16, 23.10 Gb/s of payload first received by the servers over 201 µs, no spurious retransmission | `make test-top` (`goodput_loss`) |
 | same at the round-trip limit of the specification for a 4,096-frame window (470 µs round trip, RTO 480 µs) | 22.5 Gb/s per port | 23.02, 23.10, 23.06, 23.12 Gb/s over 600 µs, window never full | `make test-top` (`goodput_loss_long`) |
 | same load without loss | 22.5 Gb/s per port | 23.39, 23.31, 23.35, 23.39 Gb/s | `make test-top` (`throughput`) |
-| deadline to retransmission, 25 Gb/s ports, 1% loss of frames and acks, full load | 2 µs | 100 resends, median 758 ns, worst 1,428 ns; with one port at 10 Gb/s, 153 resends on the 25 Gb/s ports, worst 1,366 ns | `make test-top` (`retx_target`, `retx_target_10g`) |
-| deadline to retransmission, 10 Gb/s port, 1% loss, full load | 2 µs | 21 resends (one seed, short of the 200 the figure asks for), median 1,002 ns, worst 1,758 ns | `make test-top` (`retx_target_10g`) |
-| deadline to retransmission, 10 Gb/s port, two resends due within 1 µs | 2 µs | 60 resends, worst 2,958 ns (missed, no read-ahead) | `make test-top` (`retx_10g_pair`) |
+| deadline to retransmission, 25 Gb/s ports, 1% loss of frames and acks, full load | 2 µs | four 25 Gb/s ports, seeds 1 to 3 of 1.2 ms: 248 resends, median 752 ns, worst 1,428 ns; with one port at 10 Gb/s, seeds 1 to 10 of 2.6 ms: 1,617 resends on the 25 Gb/s ports, median 713 ns, worst 1,812 ns | `make test-top`, `make test-figures` (`retx_target`, `retx_target_10g`) |
+| deadline to retransmission, 10 Gb/s port, 1% loss, full load | 2 µs | seeds 1 to 10: 208 resends, median 1,162 ns, worst 2,249 ns (missed on seed 10 by one resend; seeds 1 to 9 within 2 µs, worst 1,782 ns) | `make test-top`, `make test-figures` (`retx_target_10g`) |
+| deadline to retransmission, 10 Gb/s port, two resends due within 1 µs | 2 µs | 60 resends, median 1,332 ns, worst 2,958 ns (missed, 9 over 2 µs, no read-ahead) | `make test-top` (`retx_10g_pair`) |
 | deadline to retransmission, stress: 25 Gb/s ports at 5% loss | 2 µs | worst 1,364, 1,581 and 1,523 ns over seeds 1 to 3 (median 719 to 773 ns, 174 to 196 resends each) | `make test-top` (`retx_latency`) |
 | deadline to retransmission, stress: one port at 10 Gb/s with 15% loss | 2 µs | 10 Gb/s port: worst 1,938, 2,049 (missed) and 1,762 ns over seeds 1 to 3 (52 to 61 resends each); 1,758 ns at most on its 25 Gb/s ports | `make test-top` (`retx_latency_10g`) |
 | one of four destinations stalled: share of the other three | at least 95% of their weighted share, no XOFF | 109.9%, 110.7%, 109.9%; XOFF on a stream of destination 0 for 1,864 cycles (missed); stalled one within its quota | `make test-top` (`stalled_dest`) |
 | deadline to retransmission of healthy destinations beside a stalled one, register reset values | 2 µs | 29 resends, worst 1,259 ns; with `RETX_RATE` at a quarter of the share, worst 2,026 ns on seed 1 (missed) and 1,071 ns on seed 2 | `make test-top` (`stalled_retx_isolation`, `stalled_retx_isolation_limited`) |
-| intake rate under 25% loss and after it | backoff, then recovery | 23.38 Gb/s before, 5.15 Gb/s under the loss, 23.31 Gb/s after | `make test-top` (`loss_backoff`) |
+| intake rate under 25% loss and after it | backoff, then recovery | 23.38 Gb/s before, 5.95 Gb/s under the loss, 23.31 Gb/s after | `make test-top` (`loss_backoff`) |
 | fairness, 8 backlogged destinations, every 64-frame window, weights 3:1:1:1:1:1:1:1, 8:4:2:1:1:1:1:1, 16:1:1:1:1:1:1:1 | within 1,498 wire bytes | 1,011, 1,266 and 1,299 at the top level; 1,053 to 1,115, 902 to 1,077 and 1,299 to 1,308 in the unit test (seeds 1 to 3) | `make test-top` (`fairness`), `make test-sched_fairness` |
 | splicer, cycles per 1,400-byte frame | 45 | 45.0 | `make test-splicer` |
 | builder, 64-bit beats per cycle, back to back | 1.0 | 1.0 | `make test-builder` |
 | timer wheel, expiries later than one tick at the real tick | none | none | `make test-timer_wheel` |
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
-| unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps, the scheduler with 276.3 ps and the loss monitor with 870.3 ps; see syn/README.rst | `make synth-units` |
-| whole block, slow corner, before placement | 1,876 ps period | 194.6 ps of setup slack, no failing end point, 5.9 ps hold, with `bru_slot_alloc` stopped by the 50-minute limit and left out, on a tree with the earlier scheduler, loss monitor and memory interface | `make synth` |
-| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | not finished: `bru_rtt` was stopped in detailed routing; after global routing 63.8 ps setup and 35.4 ps hold slack, worst of both corners | `make pnr` |
-| gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | not run: synthesis stopped after 4 of 22 unit runs | `make gate` |
-| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 5,993 lines, 99.6% of 7,187 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
+| unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps, the scheduler with 276.3 ps (its weight sums now a pipelined adder tree, 262.9 ps short before), the RTT estimator with 384.8 ps and the loss monitor with 870.3 ps; see syn/README.rst | `make synth-units` |
+| whole block, slow corner, before placement | 1,876 ps period | 194.6 ps of setup slack, no failing end point, 5.9 ps hold, with `bru_slot_alloc` stopped by the 50-minute limit and left out, on a tree with the earlier scheduler, loss monitor and memory interface; a third run on the present scheduler was stopped after 2 h 12 min with 4 of 22 unit runs done | `make synth` |
+| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | not finished: a second run of `bru_rtt` was in detailed routing at the time of this record (701 violations after the router's second pass); after global routing 63.8 ps setup and 35.4 ps hold slack, worst of both corners | `make pnr` |
+| gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
+| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 5,985 lines, 99.6% of 7,178 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
+| planted faults, deliberate test bugs (`dv/mutants/table.tsv`) | each killed, at most two waived with a reason | 28 killed, 2 waived (m12, m31) | `make mutants` |
 
 ## Known issues
 
@@ -164,7 +168,12 @@ failing tests that CI reports as known.
   40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
   misses 2 µs by the wire time of the resends due before it (216 resends,
   worst 3,174 ns, 2,232 ns less that wait), and on the 10 Gb/s port, without
-  read-ahead, by more (50 resends, worst 10,507 ns).
+  read-ahead and with `RETX_SHARE` 80 so that the share covers the run, by
+  more (69 resends, worst 2,998 ns).
+- `retx_target_10g` seed 10 (one of the further seeds, `make
+  test-figures`): without read-ahead one of its 19 resends on the 10 Gb/s
+  port left 2,249 ns after its deadline, behind no earlier-due resend, so
+  the 10 Gb/s figure over seeds 1 to 10 misses 2 µs by that resend.
 - `stalled_dest` misses its XOFF check: a stream of healthy destination 0
   (weight 2 of 2:1:1:1) sees XOFF for 1,555 cycles early in the measurement
   (seed 1, without coverage counters), while the three healthy destinations
@@ -238,21 +247,32 @@ failing tests that CI reports as known.
   test checks the lower bound of a refresh, not its upper bound. ARP frames
   that a parser cannot hand over while the ARP unit waits for a free reply
   slot are dropped without a counter.
-- `make synth` (latest run, syn/README.rst) meets 1,876 ps with 194.6 ps of
-  setup slack and no failing end point, but `bru_slot_alloc` was stopped by
-  the run's 50-minute limit per unit and is not in it, and the run used the
-  earlier RTL of the scheduler, the loss monitor and the memory interface.
-  A second full run on the present tree has not been made.
-- `.ci/run` took about 38 minutes on 8 cores against an aim of half an
-  hour. The new retransmission tests add about 45 minutes of simulated load
-  to the top-level runs, and `retx_target_10g` alone runs 2.6 ms of
-  simulated time.
+- `make synth` (latest complete run, syn/README.rst) meets 1,876 ps with
+  194.6 ps of setup slack and no failing end point, but `bru_slot_alloc` was
+  stopped by the run's 50-minute limit per unit and is not in it, and the run
+  used the earlier RTL of the scheduler, the loss monitor and the memory
+  interface. A third run on the present scheduler was stopped after 2 h 12 min
+  with 4 of its 22 unit runs done, on a machine shared with simulation, so the
+  present tree has no full-block timing. Its scheduler meets alone with
+  276.3 ps (`syn/synth_unit.sh bru_egress_sched`).
+- The CI time is above the aim of half an hour. CI now runs lint, elaboration and the proofs beside the
+  tests and starts the mutants as the last tests run (`make ci`), and the
+  further seeds of the retransmit target runs, about two hours of CPU time,
+  run outside it (`make test-figures`). The last `.ci/run` took 34 minutes on
+  8 cores, with a layout run at low priority beside it.
 - No unit has finished place and route. `bru_rtt` passed placement, clock
-  tree synthesis and global routing (63.8 ps setup and 35.4 ps hold slack,
-  worst of both corners, no overflow) and was stopped, unfinished, in its
-  second detailed routing pass (2,871 violations when 70% of the pass was
-  done). `bru_loss_monitor`, `bru_arp` and `bru_rx_parser` were not laid
-  out (syn/README.rst).
-- `make gate` has not run to the end: its synthesis of the reduced `bru_top`
-  was stopped after 4 of 22 runs, so no netlist of the block has been
-  simulated.
+  tree synthesis and global routing twice with the same figures (63.8 ps
+  setup and 35.4 ps hold slack, worst of both corners, no overflow). The
+  first run was stopped in its second detailed routing pass, and the second
+  had 701 violations after its second pass and was still routing when this
+  record was made. `bru_loss_monitor`, `bru_arp` and `bru_rx_parser` were not
+  laid out (syn/README.rst).
+- `make gate`: the reduced `bru_top` (4 destinations, 1,024 slots) was
+  synthesized, but in the reset from X in Icarus `m_axi_arvalid` becomes
+  unknown 1,046 cycles after reset, with every control output known before.
+  The cause is not found. It may be an unreset control path into the read
+  issue, or pessimism of the gate-level simulation of a RAM macro read. The run was
+  stopped at cycle 1,081 of 4,016 by its memory guard, and `basic` on the
+  netlist was not run because its Verilator build needs more memory than
+  the shared machine had free. At 1,024 slots the free-list banks fall below
+  the macro limit and stay in flip-flops (236,790 cells of `bru_slot_alloc`).
