@@ -155,15 +155,15 @@ failing tests that CI reports as known.
 - Read-ahead of resends (the timer fires `READ_AHEAD_US` before the
   deadline, the pump reads the frame then, the frame waits in the retransmit
   queue until its deadline and the builder keeps the port free for it) is
-  designed and reviewed (design review rows 36 and 45 to 50), and its built
-  form was reviewed again, but it is not in this RTL. Its build stops four
-  full-load tests on the builder checker's launch-hold assertion (a new frame
-  started in the cycle `TIME_US` reaches a held resend's deadline), and in
-  `stalled_dest` its port carried 93% of the line, so it was kept out. Without
-  it a resend on a 10 Gb/s port waits for its DRAM read and then for a frame
-  started meanwhile. `retx_target_10g` meets 2 µs at 1% loss over its seeds,
-  but two resends due within a microsecond miss (`retx_10g_pair`), and
-  `ack_during_readahead` cannot reach its case.
+  designed and reviewed (design review rows 36 and 45 to 50, and a second
+  review of its detailed design), but it is not in this RTL: its build had
+  not passed the full regression in time, and with it `stalled_dest` saw
+  more XOFF. Without it a resend on a 10 Gb/s port waits for its DRAM read
+  and then for a frame started meanwhile, so two resends due within a
+  microsecond miss 2 µs (`retx_10g_pair`), one resend of seed 10 of
+  `retx_target_10g` misses it, and `ack_during_readahead` cannot reach its
+  case. A read given up during a failover replay also still leaves its
+  destination without a halt (below), which the read-ahead's design fixes.
 - `retx_due_run`: four consecutive frames of one destination lost every
   40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
   misses 2 µs by the wire time of the resends due before it (216 resends,
