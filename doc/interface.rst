@@ -230,10 +230,10 @@ the occupancy or the event count across a threshold. A stream whose quota is
 not above ``SKID`` keeps XOFF high while it is enabled. XOFF of a disabled
 stream is high.
 
-The front end must stop sending beats of a stream within 16 cycles after its
-XOFF bit rises, also in the middle of an event. The skid allowance must cover
-the 8 cycles of the block and these 16 cycles at one beat per cycle, so
-``SKID`` must be at least 192 bytes. The same 24 cycles add at most 24 events
+The front end may send beats of a stream in at most the 16 cycles that begin
+with the first cycle in which its XOFF bit is high, also in the middle of an
+event. The skid allowance must cover the 8 cycles of the block and these 16
+cycles at one beat per cycle, so ``SKID`` must be at least 192 bytes. The same 24 cycles add at most 24 events
 to the 40 that raised XOFF, which stays within the 65 that staging holds, so
 zero-length events at one per cycle cannot overflow it. A front end that
 honours XOFF never overruns a quota or the event limit.
@@ -301,12 +301,12 @@ in which the stream has room, whatever the other streams of the link do in
 that cycle. The queue of a stream keeps its events as at most four runs,
 each of closed or of refused events, and starts a new run of refused events
 only while it holds two runs or fewer, so a refused event can also wait for
-the oldest run to leave. Like any event, its frame goes to the destination
-bound at its first beat, also when the stream is remapped while it waits. A stream keeps
-the destinations of its refused events, waiting or queued, as at most two
-runs. An event refused while runs of two other destinations are held goes to
-the destination of the newer run. Every closed event counts once in
-``EVENTS``, truncated or not, and a refused event counts when it is refused.
+the oldest run to leave. A stream keeps the destinations of its refused
+events, waiting or queued, as at most two runs. Its frame goes to the
+destination bound at its first beat, also when the stream is remapped while
+it waits, unless the stream holds two runs: an event refused then goes to the
+destination of the newer run. Every closed event counts once in ``EVENTS``,
+truncated or not, and a refused event counts when it is refused.
 
 Disabled streams
 ~~~~~~~~~~~~~~~~
@@ -811,17 +811,17 @@ DRAM errors
 ~~~~~~~~~~~
 
 Any response other than OKAY is an error, EXOKAY included, because the
-block issues no exclusive access. A write with an error response is written
-again from the write buffer, up to 3 times, and every burst written again is
-counted in ``DRAM_WRITE_RETRY``. When the last attempt fails, the frame has
-no copy. It is counted in ``DRAM_WRITE_FAIL`` and sets
-``ERR_STATUS.WRITE_FAIL``, and its frame-state entry is marked as having no
-copy. Its first transmission
-goes out as usual, because it was sent from the port queue.
+block issues no exclusive access. An error response on any burst fails the
+attempt, and the whole frame is written again from the write buffer, up to 3
+times; every burst written again is counted in ``DRAM_WRITE_RETRY``. When the
+last attempt fails, the frame has no copy. It is counted in
+``DRAM_WRITE_FAIL`` and sets ``ERR_STATUS.WRITE_FAIL``, and its frame-state
+entry is marked as having no copy. Its first transmission goes out as usual,
+because it was sent from the port queue.
 
 A read with an error response on any beat, or with a metadata mismatch, is
-counted in ``DRAM_READ_ERROR`` and issued again, up to 3 times. Every failed
-attempt is counted, so a read that is given up counts 4. When the last
+counted in ``DRAM_READ_ERROR``, and the whole frame is read again, up to 3
+times. Every failed attempt is counted, so a read that is given up counts 4. When the last
 attempt fails, the frame has no copy. It sets ``ERR_STATUS.READ_FAIL`` and
 the entry is marked as having no copy.
 
@@ -951,6 +951,8 @@ acts as follows:
 - for each set bitmap bit ``i`` whose frame ``trigger - i`` lies in
   ``[cum, next)``, the entry becomes acknowledged, and bits for frames before
   ``cum`` or before the old ``base`` are ignored;
+- ``base`` then moves on past every entry at ``base`` that is acknowledged, so
+  it is always the oldest unacknowledged sequence number;
 - each entry that becomes acknowledged clears its due bit, so a frame
   acknowledged while waiting for retransmission is not resent;
 - an entry releases its slot when ``base`` passes it, so a selectively
@@ -1522,7 +1524,9 @@ are validated on the write, and a refused write leaves the register unchanged
      - 15:0 ``CYCLES``
      - RW
      - ``CLK_MHZ - 1`` (532)
-     - clock cycles per microsecond less one, used from the next tick
+     - clock cycles per microsecond less one, used from the next tick; at
+       least ``NUM_DESTS`` + 1 (33 at the default); smaller values are not
+       supported
    * - 0x024
      - ``TIME_US``
      - 31:0 ``TIME``
@@ -2320,8 +2324,8 @@ Every event that sets an ``ERR_STATUS`` bit also sets ``INT_STATUS.ERROR``.
        requests
    * - 7
      - ``LATE_EXPIRY``
-     - a timer expired more than one tick after its deadline, which the
-       timer wheel must never do
+     - an expiry was delivered more than one tick after its deadline (see
+       Timers, backoff and retry limit)
 
 Requests that meet
 ------------------
