@@ -1511,6 +1511,10 @@ another lane, and a lane also waits for an older cancel of its slot. All ready
 outputs are low in reset and for ``NUM_SLOTS`` cycles after it, while the
 bucket RAM is cleared.
 
+The slot fields of the ports are 14 bits at every ``NUM_SLOTS``, as on the
+other units. The wheel keeps their low ``$clog2(NUM_SLOTS)`` bits and pads the
+expiry slot with zeros.
+
 bru_rtt
 -------
 

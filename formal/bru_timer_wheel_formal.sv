@@ -25,12 +25,24 @@ module bru_timer_wheel_formal #(
 );
 
   localparam SLOT_W = $clog2(NUM_SLOTS);
+  localparam FIELD_W = 14;  // slot field on the wheel ports
   localparam TAG_W = 27;
+
+  // The free slot inputs are SLOT_W bits, and the bits above them in each field are zero.
+  logic [ARM_LANES*FIELD_W-1:0] arm_slot_field;
+  logic [          FIELD_W-1:0] cancel_slot_field;
+
+  always_comb begin
+    for (int lane = 0; lane < ARM_LANES; lane++) begin
+      arm_slot_field[lane*FIELD_W+:FIELD_W] = FIELD_W'(s_arm_slot[lane*SLOT_W+:SLOT_W]);
+    end
+    cancel_slot_field = FIELD_W'(s_cancel_slot);
+  end
 
   logic [ARM_LANES-1:0] s_arm_ready;
   logic                 s_cancel_ready;
   logic                 m_expire_valid;
-  logic [   SLOT_W-1:0] m_expire_slot;
+  logic [  FIELD_W-1:0] m_expire_slot;
   logic [          4:0] m_expire_dest;
   logic [         13:0] m_expire_pos;
   logic [          7:0] m_expire_epoch;
@@ -53,14 +65,14 @@ module bru_timer_wheel_formal #(
       .s_dest_rto          (s_dest_rto),
       .s_arm_valid         (s_arm_valid),
       .s_arm_ready         (s_arm_ready),
-      .s_arm_slot          (s_arm_slot),
+      .s_arm_slot          (arm_slot_field),
       .s_arm_dest          (s_arm_dest),
       .s_arm_pos           (s_arm_pos),
       .s_arm_epoch         (s_arm_epoch),
       .s_arm_retries       (s_arm_retries),
       .s_cancel_valid      (s_cancel_valid),
       .s_cancel_ready      (s_cancel_ready),
-      .s_cancel_slot       (s_cancel_slot),
+      .s_cancel_slot       (cancel_slot_field),
       .m_expire_valid      (m_expire_valid),
       .m_expire_ready      (m_expire_ready),
       .m_expire_slot       (m_expire_slot),

@@ -2,7 +2,8 @@
 module bru_timer_wheel_chk #(
     parameter int NUM_SLOTS = 16384,
     parameter int ARM_LANES = 4,
-    parameter int BUCKETS   = 704
+    parameter int BUCKETS   = 704,
+    parameter int NODE_W    = $clog2(NUM_SLOTS)  // node numbers inside the lists
 ) (
     input logic                    clk,
     input logic                    rst,
@@ -28,7 +29,7 @@ module bru_timer_wheel_chk #(
     input logic [            31:0] wheel_time,
     input logic                    advance,
     input logic [             2:0] stage1_op,
-    input logic [            13:0] stage1_node,
+    input logic [      NODE_W-1:0] stage1_node,
     input logic [            58:0] stage1_payload,   // deadline, destination, position, epoch
     input logic                    stage1_level2,
     input logic [             9:0] stage1_bucket,
@@ -36,14 +37,14 @@ module bru_timer_wheel_chk #(
     input logic                    remove_is_head,
     input logic                    remove_is_tail,
     input logic                    unlink,
-    input logic [            13:0] add_node,
+    input logic [      NODE_W-1:0] add_node,
     input logic [             9:0] add_bucket,
     input logic                    add_active,
     input logic                    head_remove,
     input logic                    head_add,
     input logic                    tail_remove,
     input logic [             3:0] walk_ready,
-    input logic [            55:0] walk_heads,
+    input logic [    4*NODE_W-1:0] walk_heads,
     input logic                    pending_valid,
     input logic [     BUCKETS-1:0] occupied,
     input logic [             2:0] queue_count,
@@ -62,6 +63,20 @@ module bru_timer_wheel_chk #(
 
   logic clocked = 1'b0;
   always_ff @(posedge clk) clocked <= 1'b1;
+
+  // SLOT RANGE
+  // The wheel keeps the low bits of a slot field, so every accepted slot must be below NUM_SLOTS.
+  logic slot_out_of_range;
+  always_comb begin
+    slot_out_of_range = s_cancel_valid && int'(s_cancel_slot) >= NUM_SLOTS;
+    for (int lane = 0; lane < ARM_LANES; lane++) begin
+      if (s_arm_valid[lane] && int'(s_arm_slot[lane*14+:14]) >= NUM_SLOTS) slot_out_of_range = 1'b1;
+    end
+  end
+
+  slot_in_range :
+  assert property (@(posedge clk) disable iff (rst) !slot_out_of_range)
+  else $error("bru_timer_wheel_chk: arm or cancel of a slot at or above %0d", NUM_SLOTS);
 
   wire walk = stage1_op == OP_POP || stage1_op == OP_CASCADE;
 
@@ -352,7 +367,7 @@ module bru_timer_wheel_chk #(
 
   walk_from_cache :
   assert property (@(posedge clk) disable iff (rst) walk |-> walk_ready[walk_cache] &&
-      walk_heads[walk_cache*14+:14] == stage1_node)
+      walk_heads[walk_cache*NODE_W+:NODE_W] == stage1_node)
   else $error("bru_timer_wheel_chk: walk of node %0d not from its cached head", stage1_node);
 
   one_head_write_per_bank :

@@ -71,9 +71,13 @@ module bru_timer_wheel (
   input wire [CAP_W-1:0] cfg_dest_backoff_cap;
   input wire [NUM_DESTS*RTO_W-1:0] s_dest_rto;
   // ARMS
+  // Slot fields are BRU_SLOT_W bits wide as on the other units, and the wheel keeps their low
+  // SLOT_W bits. The bits above are zero when NUM_SLOTS is below the largest size.
   input wire [ARM_LANES-1:0] s_arm_valid;
   output wire [ARM_LANES-1:0] s_arm_ready;
-  input wire [ARM_LANES*SLOT_W-1:0] s_arm_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ARM_LANES*BRU_SLOT_W-1:0] s_arm_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ARM_LANES*BRU_DEST_W-1:0] s_arm_dest;
   input wire [ARM_LANES*BRU_POS_W-1:0] s_arm_pos;
   input wire [ARM_LANES*BRU_EPOCH_W-1:0] s_arm_epoch;
@@ -81,11 +85,13 @@ module bru_timer_wheel (
   // CANCELS
   input wire s_cancel_valid;
   output wire s_cancel_ready;
-  input wire [SLOT_W-1:0] s_cancel_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BRU_SLOT_W-1:0] s_cancel_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   // EXPIRIES
   output wire m_expire_valid;
   input wire m_expire_ready;
-  output wire [SLOT_W-1:0] m_expire_slot;
+  output wire [BRU_SLOT_W-1:0] m_expire_slot;
   output wire [BRU_DEST_W-1:0] m_expire_dest;
   output wire [BRU_POS_W-1:0] m_expire_pos;
   output wire [BRU_EPOCH_W-1:0] m_expire_epoch;
@@ -133,6 +139,17 @@ module bru_timer_wheel (
 
   wire [REQUESTS-1:0] taken = grant & {REQUESTS{a1_free}};
 
+  // SLOT FIELDS
+  wire [SLOT_W-1:0] arm_slot[0:ARM_LANES-1];
+  wire [SLOT_W-1:0] cancel_slot = s_cancel_slot[SLOT_W-1:0];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < ARM_LANES; lane = lane + 1) begin : g_slot
+      assign arm_slot[lane] = s_arm_slot[lane*BRU_SLOT_W+:SLOT_W];
+    end
+  endgenerate
+
   // ARM LANES
   // Each lane holds one arm with TIME_US at its acceptance.
   reg [ARM_LANES-1:0] lane_valid_reg;
@@ -146,7 +163,6 @@ module bru_timer_wheel (
 
   assign s_arm_ready = {ARM_LANES{run}} & (~lane_valid_reg | taken[ARM_LANES-1:0]);
 
-  genvar lane;
   generate
     for (lane = 0; lane < ARM_LANES; lane = lane + 1) begin : g_lane
       always @(posedge clk) begin
@@ -161,7 +177,7 @@ module bru_timer_wheel (
 
       always @(posedge clk) begin
         if (lane_accept[lane]) begin
-          lane_slot_reg[lane] <= s_arm_slot[lane*SLOT_W+:SLOT_W];
+          lane_slot_reg[lane] <= arm_slot[lane];
           lane_dest_reg[lane] <= s_arm_dest[lane*BRU_DEST_W+:BRU_DEST_W];
           lane_pos_reg[lane] <= s_arm_pos[lane*BRU_POS_W+:BRU_POS_W];
           lane_epoch_reg[lane] <= s_arm_epoch[lane*BRU_EPOCH_W+:BRU_EPOCH_W];
@@ -186,9 +202,8 @@ module bru_timer_wheel (
     for (wait_lane = 0; wait_lane < ARM_LANES; wait_lane = wait_lane + 1) begin
       cancel_wait_start[wait_lane] =
           (lane_valid_reg[wait_lane] && !taken[wait_lane] &&
-           (lane_slot_reg[wait_lane] == s_cancel_slot)) ||
-          (lane_accept[wait_lane] &&
-           (s_arm_slot[wait_lane*SLOT_W+:SLOT_W] == s_cancel_slot));
+           (lane_slot_reg[wait_lane] == cancel_slot)) ||
+          (lane_accept[wait_lane] && (arm_slot[wait_lane] == cancel_slot));
     end
   end
 
@@ -215,7 +230,7 @@ module bru_timer_wheel (
 
   always @(posedge clk) begin
     if (cancel_accept) begin
-      cancel_slot_reg <= s_cancel_slot;
+      cancel_slot_reg <= cancel_slot;
     end
   end
 
@@ -234,10 +249,10 @@ module bru_timer_wheel (
       for (order_other = 0; order_other < ARM_LANES; order_other = order_other + 1) begin
         lane_wait_start[order_lane*ARM_LANES+order_other] =
             (order_other != order_lane) && lane_valid_reg[order_other] && !taken[order_other] &&
-            (lane_slot_reg[order_other] == s_arm_slot[order_lane*SLOT_W+:SLOT_W]);
+            (lane_slot_reg[order_other] == arm_slot[order_lane]);
       end
       lane_cancel_wait_start[order_lane] = cancel_valid_reg && !taken[ARM_LANES] &&
-          (cancel_slot_reg == s_arm_slot[order_lane*SLOT_W+:SLOT_W]);
+          (cancel_slot_reg == arm_slot[order_lane]);
     end
   end
 
@@ -547,8 +562,17 @@ module bru_timer_wheel (
     end
   end
 
+  wire [SLOT_W-1:0] out_slot;
   wire [BRU_TIME_W-1:0] out_deadline;
-  assign {m_expire_slot, out_deadline, m_expire_dest, m_expire_pos, m_expire_epoch} = out_entry_reg;
+  assign {out_slot, out_deadline, m_expire_dest, m_expire_pos, m_expire_epoch} = out_entry_reg;
+
+  generate
+    if (SLOT_W < BRU_SLOT_W) begin : g_slot_pad
+      assign m_expire_slot = {{(BRU_SLOT_W - SLOT_W) {1'b0}}, out_slot};
+    end else begin : g_slot_full
+      assign m_expire_slot = out_slot;
+    end
+  endgenerate
   assign m_expire_valid = out_valid_reg;
 
   // LATE EXPIRIES

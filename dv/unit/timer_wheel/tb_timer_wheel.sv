@@ -1157,6 +1157,202 @@ module tb_timer_wheel;
     if (armed_count != 0) fail($sformatf("%s: %0d timers still armed", phase, armed_count));
   endtask
 
+  // REDUCED SIZE
+  // A second wheel at 1,024 slots and four destinations, the size of the gate-level build. Its
+  // slot fields are still 14 bits per lane, so each lane must take its own field. Every round
+  // arms all four lanes in one cycle and may cancel one of the arms.
+  localparam int SMALL_SLOTS = 1024;
+  localparam int SMALL_DESTS = 4;
+  localparam int SMALL_ROUNDS = 96;
+  localparam int SMALL_RTO = 8;  // ticks, plus three per destination
+  localparam int SMALL_LATE = 16;  // ticks past the last deadline by which every timer has fired
+
+  logic                      small_rst = 1'b1;
+  logic [              31:0] small_time_us = '0;
+  logic [SMALL_DESTS*16-1:0] small_dest_rto;
+  logic [         LANES-1:0] small_arm_valid = '0;
+  logic [         LANES-1:0] small_arm_ready;
+  logic [      LANES*14-1:0] small_arm_slot = '0;
+  logic [       LANES*5-1:0] small_arm_dest = '0;
+  logic [      LANES*14-1:0] small_arm_pos = '0;
+  logic [       LANES*8-1:0] small_arm_epoch = '0;
+  logic                      small_cancel_valid = 1'b0;
+  logic                      small_cancel_ready;
+  logic [              13:0] small_cancel_slot = '0;
+  logic                      small_expire_valid;
+  logic                      small_expire_ready = 1'b0;
+  logic [              13:0] small_expire_slot;
+  logic [               4:0] small_expire_dest;
+  logic [              13:0] small_expire_pos;
+  logic [               7:0] small_expire_epoch;
+  logic                      small_ready;
+
+  always_comb begin
+    for (int dest = 0; dest < SMALL_DESTS; dest++) begin
+      small_dest_rto[dest*16+:16] = 16'(SMALL_RTO + 3 * dest);
+    end
+  end
+
+  bru_timer_wheel #(
+      .NUM_SLOTS(SMALL_SLOTS),
+      .NUM_DESTS(SMALL_DESTS),
+      .ARM_LANES(LANES)
+  ) small_dut (
+      .clk                 (clk),
+      .rst                 (small_rst),
+      .s_tick              (1'b0),
+      .s_time_us           (small_time_us),
+      .cfg_dest_we         (1'b0),
+      .cfg_dest_index      (5'd0),
+      .cfg_dest_rto_max    (16'd0),
+      .cfg_dest_backoff_cap(3'd0),
+      .s_dest_rto          (small_dest_rto),
+      .s_arm_valid         (small_arm_valid),
+      .s_arm_ready         (small_arm_ready),
+      .s_arm_slot          (small_arm_slot),
+      .s_arm_dest          (small_arm_dest),
+      .s_arm_pos           (small_arm_pos),
+      .s_arm_epoch         (small_arm_epoch),
+      .s_arm_retries       (16'd0),
+      .s_cancel_valid      (small_cancel_valid),
+      .s_cancel_ready      (small_cancel_ready),
+      .s_cancel_slot       (small_cancel_slot),
+      .m_expire_valid      (small_expire_valid),
+      .m_expire_ready      (small_expire_ready),
+      .m_expire_slot       (small_expire_slot),
+      .m_expire_dest       (small_expire_dest),
+      .m_expire_pos        (small_expire_pos),
+      .m_expire_epoch      (small_expire_epoch),
+      .m_stat_late         (),
+      .m_ready             (small_ready)
+  );
+
+  // The small wheel has a time of its own, so pauses of the main test do not reach it. Its
+  // output ready draws random numbers only while its case runs, which keeps the main phases of
+  // every seed as they were.
+  int small_tick_count = 0;
+  bit small_active = 1'b0;
+
+  always @(negedge clk) begin
+    small_tick_count <= (small_tick_count + 1) % FAST_TICK;
+    if (small_tick_count + 1 == FAST_TICK) small_time_us <= small_time_us + 1;
+    small_expire_ready <= small_active && ($urandom_range(99) < 70);
+  end
+
+  // Timers of the small wheel by slot: destination, position and epoch, and the deadline
+  typedef struct {
+    logic [26:0] tag;
+    int unsigned deadline;
+  } small_timer_t;
+
+  small_timer_t small_armed[int];
+  longint small_expiries = 0;
+
+  always @(posedge clk) begin
+    if (!small_rst) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (small_arm_valid[lane] && small_arm_ready[lane]) begin
+          small_timer_t timer;
+          timer.tag = {
+            small_arm_dest[lane*5+:5], small_arm_pos[lane*14+:14], small_arm_epoch[lane*8+:8]
+          };
+          timer.deadline = small_time_us + SMALL_RTO + 3 * small_arm_dest[lane*5+:5];
+          small_armed[int'(small_arm_slot[lane*14+:14])] = timer;
+        end
+      end
+      if (small_cancel_valid && small_cancel_ready) begin
+        small_armed.delete(int'(small_cancel_slot));
+      end
+      if (small_expire_valid && small_expire_ready) begin
+        int slot;
+        slot = int'(small_expire_slot);
+        small_expiries++;
+        if (!small_armed.exists(slot)) begin
+          fail($sformatf("reduced size: unexpected expiry of slot %0d", slot));
+        end else if (small_armed[slot].tag !=
+                     {small_expire_dest, small_expire_pos, small_expire_epoch}) begin
+          fail($sformatf(
+               "reduced size: slot %0d expired with tag %h, armed with %h",
+               slot,
+               {
+                 small_expire_dest, small_expire_pos, small_expire_epoch
+               },
+               small_armed[slot].tag
+               ));
+        end else begin
+          if (int'(small_time_us - small_armed[slot].deadline) < 0) begin
+            fail($sformatf(
+                 "reduced size: slot %0d fired at %0d before its deadline %0d",
+                 slot,
+                 small_time_us,
+                 small_armed[slot].deadline
+                 ));
+          end
+          small_armed.delete(slot);
+        end
+      end
+    end
+  end
+
+  task automatic reduced_slots();
+    int unsigned serial = 0;
+    int unsigned last_deadline;
+    @(negedge clk);
+    small_rst <= 1'b0;
+    small_active = 1'b1;
+    while (!small_ready) @(negedge clk);
+    for (int round = 0; round < SMALL_ROUNDS; round++) begin
+      int slots[LANES];
+      logic [LANES-1:0] accepted;
+      bit cancel_accepted;
+      // four different slots, none armed
+      for (int lane = 0; lane < LANES; lane++) begin
+        bit taken;
+        do begin
+          slots[lane] = $urandom_range(SMALL_SLOTS - 1);
+          taken = small_armed.exists(slots[lane]);
+          for (int other = 0; other < lane; other++) taken |= (slots[other] == slots[lane]);
+        end while (taken);
+      end
+      // Inputs change at the falling edge, and ready does not depend on valid.
+      for (int lane = 0; lane < LANES; lane++) begin
+        serial++;
+        small_arm_slot[lane*14+:14] = 14'(slots[lane]);
+        small_arm_dest[lane*5+:5]   = 5'((lane + round) % SMALL_DESTS);
+        small_arm_pos[lane*14+:14]  = serial[13:0];
+        small_arm_epoch[lane*8+:8]  = serial[21:14];
+      end
+      small_arm_valid = '1;
+      do begin
+        #1;
+        accepted = small_arm_valid & small_arm_ready;
+        @(negedge clk);
+        small_arm_valid = small_arm_valid & ~accepted;
+      end while (small_arm_valid != '0);
+      // Every other round cancels one of the four, well ahead of its deadline.
+      if (round % 2 == 1) begin
+        small_cancel_slot  = 14'(slots[(round/2)%LANES]);
+        small_cancel_valid = 1'b1;
+        do begin
+          #1;
+          cancel_accepted = small_cancel_ready;
+          @(negedge clk);
+        end while (!cancel_accepted);
+        small_cancel_valid = 1'b0;
+      end
+      repeat ($urandom_range(4 * FAST_TICK)) @(negedge clk);
+    end
+    last_deadline = small_time_us + SMALL_RTO + 3 * SMALL_DESTS;
+    while (small_armed.size() != 0 && int'(small_time_us - last_deadline) < SMALL_LATE) begin
+      @(negedge clk);
+    end
+    foreach (small_armed[slot]) begin
+      fail($sformatf("reduced size: slot %0d due %0d not fired", slot, small_armed[slot].deadline));
+    end
+    small_active = 1'b0;
+    $display("reduced size: %0d expiries in %0d rounds", small_expiries, SMALL_ROUNDS);
+  endtask
+
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
@@ -1219,6 +1415,8 @@ module tb_timer_wheel;
       random_traffic(2000, 10, 200, 100);
       wait_all("final random");
     end
+
+    reduced_slots();
 
     // the late pulse follows its expiry by three cycles
     repeat (4) @(negedge clk);
