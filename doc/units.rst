@@ -1567,6 +1567,9 @@ bru_top
 ``bru_top`` has the ports and parameters of the interface specification. It
 joins the units as follows:
 
+- an ingress ``m_dest_ready`` has a bit for each of the 32 destination codes,
+  and the splicer's ``s_link_dest_ready`` takes the first ``NUM_DESTS`` bits
+  of each link;
 - ``s_dest_ready`` of every scheduler is the OR of the four ingress
   ``m_dest_ready`` vectors;
 - a scheduler's ``s_dest_halted`` is ``m_dest_halted`` of the window tracker

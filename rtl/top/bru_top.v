@@ -105,6 +105,7 @@ module bru_top #(
   localparam RTO_W = 16;
   localparam ARP_FRAME_W = 512;
   localparam ARP_LENGTH_W = 7;
+  localparam DEST_CODES = 1 << BRU_DEST_W;
   localparam [BRU_LEN_W-1:0] FRAME_HEADER_BYTES = 14'd74;
 
   genvar unit;
@@ -171,6 +172,11 @@ module bru_top #(
   wire [BRU_TIME_W-1:0] time_us;
 
   // INGRESS TO SPLICER
+  // An ingress gives a ready bit for every destination code, and codes from NUM_DESTS up are
+  // never configured.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LINKS*DEST_CODES-1:0] link_code_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [LINKS*NUM_DESTS-1:0] link_dest_ready;
   wire [STREAMS-1:0] link_stream_ready;
   wire [STREAMS*BRU_DEST_W-1:0] link_stream_dest;
@@ -644,7 +650,7 @@ module bru_top #(
           .cfg_stream_quota(cfg_stream_quota),
           .m_stream_ready(link_stream_ready[unit*LINK_STREAMS+:LINK_STREAMS]),
           .m_stream_dest(link_stream_dest[unit*LINK_STREAMS*BRU_DEST_W+:LINK_STREAMS*BRU_DEST_W]),
-          .m_dest_ready(link_dest_ready[unit*NUM_DESTS+:NUM_DESTS]),
+          .m_dest_ready(link_code_ready[unit*DEST_CODES+:DEST_CODES]),
           .s_cut_valid(link_cut_valid[unit]),
           .s_cut_ready(link_cut_ready[unit]),
           .s_cut_stream(link_cut_stream),
@@ -667,6 +673,9 @@ module bru_top #(
           .m_err_quota_overrun(err_link_quota_overrun[unit]),
           .m_err_staging_full(err_link_staging_full[unit])
       );
+
+      assign link_dest_ready[unit*NUM_DESTS+:NUM_DESTS] =
+          link_code_ready[unit*DEST_CODES+:NUM_DESTS];
     end
   endgenerate
 
