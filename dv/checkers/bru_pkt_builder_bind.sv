@@ -1,5 +1,7 @@
 // Binds the packet builder checker into every bru_pkt_builder.
-bind bru_pkt_builder bru_pkt_builder_chk builder_chk (
+bind bru_pkt_builder bru_pkt_builder_chk #(
+    .NUM_DESTS(NUM_DESTS)
+) builder_chk (
     .clk(clk),
     .rst(rst),
     .s_new_data_valid(s_new_data_valid),

@@ -1,6 +1,6 @@
 // Binds the window tracker checker into every bru_window.
 bind bru_window bru_window_chk #(
-    .NUM_DESTS(32),
+    .NUM_DESTS(NUM_DESTS),
     .NUM_PORTS(4),
     .SLOTS    (16384),
     .COUNT_W  (13)
