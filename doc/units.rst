@@ -1511,6 +1511,10 @@ another lane, and a lane also waits for an older cancel of its slot. All ready
 outputs are low in reset and for ``NUM_SLOTS`` cycles after it, while the
 bucket RAM is cleared.
 
+The slot fields of the ports are 14 bits at every ``NUM_SLOTS``, as on the
+other units. The wheel keeps their low ``$clog2(NUM_SLOTS)`` bits and pads the
+expiry slot with zeros.
+
 bru_rtt
 -------
 
@@ -1563,6 +1567,9 @@ bru_top
 ``bru_top`` has the ports and parameters of the interface specification. It
 joins the units as follows:
 
+- an ingress ``m_dest_ready`` has a bit for each of the 32 destination codes,
+  and the splicer's ``s_link_dest_ready`` takes the first ``NUM_DESTS`` bits
+  of each link;
 - ``s_dest_ready`` of every scheduler is the OR of the four ingress
   ``m_dest_ready`` vectors;
 - a scheduler's ``s_dest_halted`` is ``m_dest_halted`` of the window tracker
