@@ -72,6 +72,9 @@ class bru_dram_model;
   // until the metadata of another frame is written there
   bit fail_payload_of[bit [39:0]];
   int fail_b_lat[bit [39:0]];  // cycles to each error response, default b_lat
+  // AWREADY and WREADY are held low in cycles [wr_hold_from, wr_hold_until)
+  longint wr_hold_from = -1;
+  longint wr_hold_until = -1;
 
   // STATE
   real bw_credit = 0;
@@ -98,6 +101,7 @@ class bru_dram_model;
   longint r_beats = 0;
   longint payload_fails = 0;  // error responses given to failing payloads
   longint payload_rewrites = 0;  // bursts into a failing slot after its first error
+  longint b_resps = 0;  // B responses the block took
 
   function new(virtual bru_axi_if vif, bru_cfg cfg);
     this.vif = vif;
@@ -249,6 +253,7 @@ class bru_dram_model;
       bw_credit -= 32;
       w_beats++;
     end
+    if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && b_cur != null) b_resps++;
     if (vif.bvalid === 1'b1 && vif.bready === 1'b1) b_cur = null;
     if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
       bru_dram_rd rd = new();
@@ -365,6 +370,10 @@ class bru_dram_model;
     if (in_reset) clear();
   endfunction
 
+  function bit write_held();
+    return bru_cycle() >= wr_hold_from && bru_cycle() < wr_hold_until;
+  endfunction
+
   function void drive();
     if (in_reset) begin
       vif.awready = 0;
@@ -377,8 +386,8 @@ class bru_dram_model;
     match_writes();
     bw_credit += bw_bytes;
     if (bw_credit > 64) bw_credit = 64;
-    vif.awready = bru_chance(aw_ready_ppm) && (aw_q.size() + b_q.size() < max_writes);
-    vif.wready  = bru_chance(w_ready_ppm) && bw_credit > 0 && wbuf_data.size() < 1024;
+    vif.awready = bru_chance(aw_ready_ppm) && (aw_q.size() + b_q.size() < max_writes) && !write_held();
+    vif.wready  = bru_chance(w_ready_ppm) && bw_credit > 0 && wbuf_data.size() < 1024 && !write_held();
     vif.arready = bru_chance(ar_ready_ppm) && rd_q.size() < max_reads;
     if (stray_b > 0 || stray_r > 0) begin
       drive_stray();

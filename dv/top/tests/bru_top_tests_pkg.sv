@@ -40,6 +40,7 @@ package bru_top_tests_pkg;
         "silent_standby", "sack_hole_failover", "backoff_limit": return 900000;
         "switch_pairing", "model_switch_before_epoch", "model_new_frame_across_failover": return 900000;
         "restart_halted", "failover_refill", "failover_unresolved_standby": return 900000;
+        "write_stall_reads": return 150000;
         default: return 300000;
       endcase
     endfunction
@@ -101,6 +102,7 @@ package bru_top_tests_pkg;
         "restart_halted": t_restart_halted();
         "failover_refill": t_failover_refill();
         "failover_unresolved_standby": t_failover_unresolved_standby();
+        "write_stall_reads": t_write_stall_reads();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
@@ -815,5 +817,6 @@ package bru_top_tests_pkg;
 `include "bru_top_retx_target_tests.svh"
 `include "bru_top_arp_tests.svh"
 `include "bru_top_failover_tests.svh"
+`include "bru_top_defect_tests.svh"
   endclass
 endpackage
