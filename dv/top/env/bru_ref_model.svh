@@ -10,6 +10,7 @@ class bru_exp;
   int              psizes                                         [$];
   bit              may_trunc;
   bit              dropped;  // stream disabled at the event start
+  bit              may_lose;  // cut in a session that has ended
   // delivery state
   bit              started;
   bit              done;

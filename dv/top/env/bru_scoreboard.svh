@@ -95,6 +95,8 @@ class bru_scoreboard extends bru_delivery_sink;
   bru_failover_hook hook;
   bru_server srv[32];  // current server of each destination
   bit excused[32];  // destination halted on purpose, its events need not arrive
+  bit log_cuts = 0;  // keep the epoch at the cut of every fragment, from its metadata
+  bit stale_first_ok = 0;  // first copies of an ended session may leave under its epoch
 
   // PORT STATE
   bit [15:0] ip_id_last[4];
@@ -150,6 +152,13 @@ class bru_scoreboard extends bru_delivery_sink;
   longint ack_during_read = 0;  // acks covering a frame whose slot had a read out
   longint failovers = 0;
   longint retx_bad = 0;
+  bit [7:0] session_epoch[32];  // epoch at the start of the current session
+  bit ended_valid[32];
+  bit [7:0] ended_epoch[32];  // epoch of the session ended last
+  longint ended_at[32];
+  longint tx_stale[32];  // first copies sent under the ended session's epoch
+  bit [7:0] cut_epoch[bit [71:0]];  // {stream, event, offset} to its epoch at the cut
+  bit [15:0] cut_pending[bit [71:0]];  // frames sent before their metadata was seen
 
   bru_slot_st slots[int];
   bru_rd_probe rd_probe[$];
@@ -196,6 +205,8 @@ class bru_scoreboard extends bru_delivery_sink;
     end
     foreach (cum_valid[d]) begin
       cum_valid[d] = 0;
+      ended_valid[d] = 0;
+      tx_stale[d] = 0;
       acks_stale[d] = 0;
       sacked[d].delete();
       unacked[d].delete();
@@ -220,11 +231,14 @@ class bru_scoreboard extends bru_delivery_sink;
     slots.delete();
     rd_probe.delete();
     rd_open.delete();
+    cut_epoch.delete();
+    cut_pending.delete();
   endfunction
 
   // A destination's session starts: the server's cumulative point is known
   function void start_session(int d);
     session[d]++;
+    session_epoch[d] = cfg.dests[d].epoch;
     cum_valid[d] = 1;
     cum[d] = cfg.dests[d].init_seq;
     sacked[d].delete();
@@ -283,6 +297,9 @@ class bru_scoreboard extends bru_delivery_sink;
   // A disabled destination releases its frames without acks
   function void end_session(int d);
     session[d]++;
+    ended_valid[d] = 1;
+    ended_epoch[d] = cfg.dests[d].epoch;
+    ended_at[d] = bru_cycle();
     cum_valid[d] = 0;
     sacked[d].delete();
     unacked[d].delete();
@@ -300,6 +317,7 @@ class bru_scoreboard extends bru_delivery_sink;
     bru_data_hdr h = new();
     string who = $sformatf("port %0d TX", port);
     int d;
+    bit stale;
     tx_frames[port]++;
     if (!p.parse(f)) begin
       bru_log::error($sformatf("%s: %s", who, p.error));
@@ -377,12 +395,15 @@ class bru_scoreboard extends bru_delivery_sink;
     if ((cfg.dests[d].standby_valid || cfg.dests[d].restart_armed) && hook != null &&
         h.epoch == 8'(cfg.dests[d].epoch + 1))
       hook.failover(d, h.base);
+    stale = stale_first_ok && ended_valid[d] && h.epoch == ended_epoch[d] &&
+        h.epoch != cfg.dests[d].epoch && !h.flags[BRU_FLAG_RETX];
+    if (log_cuts) check_cut_session(port, d, h);
     if (cfg.dests[d].port_moving && port == cfg.dests[d].port) cfg.dests[d].port_moving = 0;
     if (cfg.dests[d].port != port && !(cfg.dests[d].port_moving && cfg.dests[d].prev_port == port))
       bru_log::error($sformatf(
                      "%s: frame of destination %0d, which is on port %0d", who, d, cfg.dests[d].port
                      ));
-    if (h.epoch != cfg.dests[d].epoch)
+    if (h.epoch != cfg.dests[d].epoch && !stale)
       bru_log::error($sformatf(
                      "%s: %s under epoch %0d, the current epoch is %0d",
                      who,
@@ -420,7 +441,7 @@ class bru_scoreboard extends bru_delivery_sink;
         (h.seq - h.base) >= cfg.dests[d].window)
       bru_log::error($sformatf("%s: %s outside the window %0d", who, h.sprint(), cfg.dests[d].window
                      ));
-    if (cum_valid[d] && bru_seq_lt(cum[d], h.base))
+    if (!stale && cum_valid[d] && bru_seq_lt(cum[d], h.base))
       bru_log::error($sformatf("%s: base %0h beyond the acknowledged point %0h", who, h.base, cum[d]
                      ));
     if (check_time) begin
@@ -454,6 +475,11 @@ class bru_scoreboard extends bru_delivery_sink;
       t.length = h.length;
       t.bytes = f.size();
       tx_probe[port].push_back(t);
+    end
+    // a frame of the ended session has no place in the new one
+    if (stale) begin
+      tx_stale[d]++;
+      return;
     end
     track_retx(port, d, h, f);
     while (rel_log[d].size() != 0 && bru_seq_lt(rel_log[d][0].seq, h.base)) void'(rel_log[d].pop_front());
@@ -636,7 +662,7 @@ class bru_scoreboard extends bru_delivery_sink;
     for (int i = open_scan[s]; i < ref_model.order[s].size(); i++) begin
       bru_exp o = ref_model.order[s][i];
       if (o == e) break;
-      if (!o.started && o.dests.size() == 1 && o.dests[0] == d && !o.may_trunc)
+      if (!o.started && o.dests.size() == 1 && o.dests[0] == d && !o.may_trunc && !o.may_lose)
         bru_log::error(
             $sformatf(
             "%s: %s delivered before event %0d of the same stream", who, e.sprint(), o.event_no));
@@ -857,8 +883,11 @@ class bru_scoreboard extends bru_delivery_sink;
       st.event_no = m[BRU_META_EVENT_LSB+:32];
       st.offset = m[BRU_META_OFFSET_LSB+:32];
       slot_frames++;
+      if (log_cuts) note_cut(d, st);
       if (d < 32) begin
-        if (!cfg.dests[d].enable)
+        // the write of a frame cut just before the session ended may follow it
+        if (!cfg.dests[d].enable &&
+            !(ended_valid[d] && epoch == ended_epoch[d] && bru_cycle() - ended_at[d] < 2000))
           bru_log::error($sformatf("DRAM slot %0d holds a frame of disabled destination %0d", n, d
                          ));
         if (cum_valid[d] && (seq - cum[d]) >= cfg.dests[d].window && !bru_seq_lt(seq, cum[d]))
@@ -876,6 +905,55 @@ class bru_scoreboard extends bru_delivery_sink;
                          ));
       end else bru_log::error($sformatf("DRAM slot %0d metadata destination %0d", n, d));
     end
+  endfunction
+
+  // SESSIONS
+  // The epoch at the cut of each fragment comes from its metadata word. A
+  // frame sent under an epoch of the current session must have been cut in
+  // that session, so its cut epoch lies between the session's first epoch
+  // and the epoch it is sent under.
+  function bit [71:0] cut_key(int stream, bit [31:0] event_no, bit [31:0] offset);
+    return {8'(stream), event_no, offset};
+  endfunction
+
+  function void cut_check(int d, bit [7:0] sent, bit [7:0] start, bit [7:0] cut, string what);
+    if (8'(cut - start) > 8'(sent - start))
+      bru_log::error($sformatf(
+                     "%s: cut under epoch %0d, before the session of epoch %0d started, and sent under epoch %0d",
+                     what, cut, start, sent));
+  endfunction
+
+  function void check_cut_session(int port, int d, bru_data_hdr h);
+    bit [71:0] key = cut_key(h.stream, h.event_no, h.offset);
+    string what = $sformatf("port %0d TX: %s", port, h.sprint());
+    if (cut_epoch.exists(key)) cut_check(d, h.epoch, session_epoch[d], cut_epoch[key], what);
+    else cut_pending[key] = {h.epoch, session_epoch[d]};
+  endfunction
+
+  function void note_cut(int d, bru_slot_st st);
+    bit [71:0] key = cut_key(st.stream, st.event_no, st.offset);
+    cut_epoch[key] = st.epoch;
+    if (cut_pending.exists(key)) begin
+      cut_check(d, cut_pending[key][15:8], cut_pending[key][7:0], st.epoch,
+                $sformatf("dest %0d stream %0d event %0d offset %0d", d, st.stream, st.event_no,
+                          st.offset));
+      cut_pending.delete(key);
+    end
+  endfunction
+
+  // Events with a fragment cut in the ended session of destination d that
+  // have not arrived may be lost with it; returns how many
+  function int lose_ended_session(int d);
+    int n = 0;
+    foreach (cut_epoch[key]) begin
+      bru_exp e;
+      if (!ended_valid[d] || cut_epoch[key] != ended_epoch[d]) continue;
+      e = ref_model.lookup(int'(key[71:64]), key[63:32]);
+      if (e == null || e.done || e.may_lose || !has_value(e.dests, d)) continue;
+      e.may_lose = 1;
+      n++;
+    end
+    return n;
   endfunction
 
   function void try_complete(int n, bru_slot_st st);
@@ -1009,7 +1087,8 @@ class bru_scoreboard extends bru_delivery_sink;
     foreach (ref_model.order[s])
     foreach (ref_model.order[s][i]) begin
       bru_exp e = ref_model.order[s][i];
-      if (e.ev.complete && !e.dropped && !e.done && !(e.may_trunc && !e.started) && !excused_exp(e))
+      if (e.ev.complete && !e.dropped && !e.done && !(e.may_trunc && !e.started) && !e.may_lose &&
+          !excused_exp(e))
         return 0;
     end
     return 1;
@@ -1023,6 +1102,7 @@ class bru_scoreboard extends bru_delivery_sink;
       if (e.dropped || e.done) continue;
       if (e.ev.aborted) continue;
       if (e.may_trunc && !e.started) continue;
+      if (e.may_lose) continue;
       if (excused_exp(e)) continue;
       missing++;
       if (missing <= 5)

@@ -44,6 +44,9 @@ class bru_server;
   int ack_delay_max = 0;
   int ack_loss_ppm = 0;
   int window_check = 1;
+  // a frame of the destination's previous epoch continues that session
+  // until a frame of a newer epoch arrives
+  bit prev_epoch_ok = 0;
 
   // STATE
   bit active = 0;
@@ -194,15 +197,16 @@ class bru_server;
     // The first frame of a newer epoch sets the cumulative point
     if (!epoch_seen || h.epoch != epoch) begin
       bit [7:0] ahead = h.epoch - epoch;
+      bit prev = prev_epoch_ok && h.epoch == 8'(cfg.dests[dest].epoch - 1);
       if (epoch_seen && ahead[7]) begin
         old_epoch++;
         return;
       end
-      if (h.epoch != cfg.dests[dest].epoch)
+      if (h.epoch != cfg.dests[dest].epoch && !prev)
         bru_log::error(
             $sformatf(
             "server %0d: epoch %0d, session epoch %0d", dest, h.epoch, cfg.dests[dest].epoch));
-      else if (!epoch_seen && session_checked && h.base != cfg.dests[dest].init_seq)
+      else if (!epoch_seen && session_checked && !prev && h.base != cfg.dests[dest].init_seq)
         bru_log::error($sformatf(
                        "server %0d: first frame of the session has base %0h, START_SEQ %0h",
                        dest,

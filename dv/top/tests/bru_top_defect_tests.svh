@@ -125,3 +125,103 @@
       if (in_stall == 0)
         bru_log::error("write_stall_reads: no resend fell due during the write stall, the test did not reach its case");
     endtask
+
+    // FIRST COPIES QUEUED ACROSS THE END OF A SESSION
+    // Four 1,400-byte events are cut while the MAC holds tready low, so
+    // their first copies wait in the new-frame queue. The session ends
+    // (ENABLE clear, drained to DISABLED) and a new one starts at once under
+    // the next epoch with the same START_SEQ. No frame cut in the ended
+    // session may leave under the new epoch. The block may drop such a frame
+    // or send it under its old epoch, which the server takes as the old
+    // session until the new epoch reaches it. Events cut in the ended
+    // session may be lost with it; events still in staging wait for the new
+    // session, and everything cut there arrives once and in order.
+    task t_stale_session_frames();
+      bit ok;
+      int st;
+      int ep;
+      int lost;
+      int queued;
+      bit [31:0] raw;
+      bit [31:0] base;
+      bit [31:0] next;
+      bit [63:0] frames;
+      bit [7:0] old_epoch;
+      longint t0;
+      longint cut_old = 0;
+      used.delete();
+      used.push_back(0);
+      env.cfg.dests[0].enable = 1;
+      env.cfg.dests[0].port = 0;
+      set_rto(0, 20, 400);
+      env.cfg.dests[0].loss_backoff = 0;
+      env.cfg.dests[0].loss_dead = 0;
+      // window, slot quota and region at their reset values
+      env.cfg.dests[0].window = 512;
+      env.cfg.dests[0].quota = 512;
+      env.cfg.streams[0].enable = 1;
+      env.cfg.streams[0].dest = 0;
+      env.attach_servers();
+      // the server learns the new session from its epoch
+      env.servers[0].keep_state = 1;
+      env.servers[0].prev_epoch_ok = 1;
+      env.sb.log_cuts = 1;
+      env.sb.stale_first_ok = 1;
+      env.sb.time_slack_us = 10;
+      env.src[0].idle_ppm = 0;
+      start_block();
+      old_epoch = env.cfg.dests[0].epoch;
+      stream_events(0, 1400, 1400, 4);
+      t0 = bru_cycle();
+      repeat (300) @(posedge env.ctl.clk);
+      env.mac[0].tx_ready_ppm = 0;
+      repeat (400) @(posedge env.ctl.clk);
+
+      // end of the session, written as CTRL alone so that the model ends it
+      // once the block has taken the commit
+      env.regs.wr(BRU_DEST_CTRL, env.regs.dest_ctrl(env.cfg.dests[0]) & ~BRU_DEST_CTRL_ENABLE_MASK);
+      env.regs.commit_ok(BRU_COMMIT_KIND_DEST, 0);
+      env.cfg.dests[0].enable = 0;
+      env.sb.end_session(0);
+      wait_state(0, BRU_DEST_STATE_DISABLED, 20000, ok);
+      need(ok, "stale_session_frames: destination 0 did not drain to DISABLED");
+      if (fail_reason != "") return;
+      foreach (env.sb.cut_epoch[key]) if (env.sb.cut_epoch[key] == old_epoch) cut_old++;
+      queued = int'(cut_old) - int'(env.sb.dest_tx[0]);
+      lost = env.sb.lose_ended_session(0);
+
+      // new session, next epoch, same START_SEQ
+      env.enable_dest(0);
+      env.regs.dest_status(0, st, ep, raw);
+      expect_eq("stale_session_frames: state after the new enable", st, BRU_DEST_STATE_ACTIVE);
+      expect_eq("stale_session_frames: epoch after the new enable", ep, 8'(old_epoch + 1));
+      $display("stale_session_frames: session of epoch %0d ended with %0d frames cut, %0d of them still queued; epoch %0d enabled at cycle %0d, %0d cycles into the tready stall",
+               old_epoch, cut_old, queued, ep, bru_cycle(), bru_cycle() - t0 - 300);
+      need(bru_cycle() < t0 + 4300, "stale_session_frames: the new session started after tready returned");
+      need(queued > 0, "stale_session_frames: no first copy of the ended session was still queued, the test did not reach its case");
+      while (bru_cycle() < t0 + 4300) @(posedge env.ctl.clk);
+      env.mac[0].tx_ready_ppm = 1000000;
+
+      repeat (2000) @(posedge env.ctl.clk);
+      stream_events(0, 0, 4000, 8);
+      wait_sources_or_fail(100000);
+      if (fail_reason != "") return;
+      lost += env.sb.lose_ended_session(0);
+      env.wait_settled(100000, ok);
+      need(ok, $sformatf("stale_session_frames: traffic did not settle (%0d frames unacknowledged)",
+                         env.sb.unacked_total()));
+      if (fail_reason != "") return;
+
+      $display("stale_session_frames: %0d frames of the ended session left under its epoch after it ended, %0d events lost with it; the server saw %0d frames of an older epoch",
+               env.sb.tx_stale[0], lost, env.servers[0].old_epoch);
+      env.regs.rd(BRU_DEST_SEQ_BASE, base);
+      env.regs.rd(BRU_DEST_SEQ_NEXT, next);
+      env.regs.stat_dest(0, BRU_STAT_DEST_FRAMES_LO_OFFSET, frames);
+      expect_eq("stale_session_frames: SEQ_NEXT against the server", next, env.servers[0].cum);
+      expect_eq("stale_session_frames: SEQ_BASE", base, next);
+      expect_eq("stale_session_frames: server epoch", env.servers[0].epoch, 8'(old_epoch + 1));
+      expect_eq("stale_session_frames: FRAMES against the frames cut in both sessions", frames,
+                env.sb.cut_epoch.size());
+      check_link_counters();
+      check_port_counters();
+    endtask

@@ -41,6 +41,7 @@ package bru_top_tests_pkg;
         "switch_pairing", "model_switch_before_epoch", "model_new_frame_across_failover": return 900000;
         "restart_halted", "failover_refill", "failover_unresolved_standby": return 900000;
         "write_stall_reads": return 150000;
+        "stale_session_frames": return 200000;
         default: return 300000;
       endcase
     endfunction
@@ -103,6 +104,7 @@ package bru_top_tests_pkg;
         "failover_refill": t_failover_refill();
         "failover_unresolved_standby": t_failover_unresolved_standby();
         "write_stall_reads": t_write_stall_reads();
+        "stale_session_frames": t_stale_session_frames();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
