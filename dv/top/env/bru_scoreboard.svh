@@ -917,10 +917,13 @@ class bru_scoreboard extends bru_delivery_sink;
   endfunction
 
   function void cut_check(int d, bit [7:0] sent, bit [7:0] start, bit [7:0] cut, string what);
-    if (8'(cut - start) > 8'(sent - start))
+    if (8'(cut - start) > 8'(sent - start) && 8'(cut - start) <= 8'(cfg.dests[d].epoch - start))
+      bru_log::error($sformatf("%s: cut under epoch %0d and sent under the older epoch %0d", what,
+                               cut, sent));
+    else if (8'(cut - start) > 8'(sent - start))
       bru_log::error($sformatf(
-                     "%s: cut under epoch %0d, before the session of epoch %0d started, and sent under epoch %0d",
-                     what, cut, start, sent));
+                     "%s: a frame of the ended session of epoch %0d sent under epoch %0d of the session started after it",
+                     what, cut, sent));
   endfunction
 
   function void check_cut_session(int port, int d, bru_data_hdr h);

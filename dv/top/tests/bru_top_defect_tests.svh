@@ -225,3 +225,79 @@
       check_link_counters();
       check_port_counters();
     endtask
+
+    // HALT WITH AND WITHOUT A COPY
+    // With 64 cycles per us, a fixed 10 us timeout, RETRY_LIMIT 1 and no
+    // standby, one 200-byte event is sent and every transmission is lost.
+    // With every DRAM access answered OKAY the frame has its copy, so the
+    // destination halts by the dead report at the retry limit with NOCOPY
+    // clear. With every write answered with an error the write is given up,
+    // and the first expiry finds the frame without a copy and halts the
+    // destination with NOCOPY set, without a resend and without a read.
+    task nocopy_run(bit lose_copy);
+      string tag = lose_copy ? "nocopy_lost_copy" : "nocopy_dead_report";
+      bit ok;
+      int st;
+      int ep;
+      bit [31:0] raw;
+      bit [31:0] v;
+      bit [63:0] c;
+      single_dest(10, 1);
+      env.cfg.dests[0].standby_valid = 0;
+      env.cfg.dests[0].loss_backoff = 0;
+      env.cfg.dests[0].loss_dead = 0;
+      env.net[0].loss_ppm = 1000000;
+      if (lose_copy) env.dram.wr_err_ppm = 1000000;
+      env.sb.probe = 1;
+      env.reset(20);
+      fast_tick(63);
+      env.bring_up();
+      env.regs.wr(BRU_GLOBAL_INT_MASK, 32'(1) << BRU_GLOBAL_INT_STATUS_HALTED_LSB);
+      stream_events(0, 200, 200, 1);
+      wait_state(0, BRU_DEST_STATE_HALTED, 40000, ok);
+      need(ok, $sformatf("%s: destination 0 did not halt", tag));
+      if (!ok) return;
+      // the halted destination keeps its timers, and nothing more may leave
+      repeat (40 * env.sb.cycles_per_us) @(posedge env.ctl.clk);
+      env.regs.dest_status(0, st, ep, raw);
+      $display("%s: destination 0 STATUS %08h, %0d transmissions, %0d DRAM reads, %0d write error responses",
+               tag, raw, env.sb.dest_tx[0], env.dram.reads, env.dram.wr_errors);
+      if (raw[BRU_DEST_STATUS_NOCOPY_LSB] != lose_copy)
+        bru_log::error($sformatf(
+            "%s: destination 0 STATUS reads %08h, HALTED with NOCOPY %0d; %s, so NOCOPY must read %0d",
+            tag, raw, raw[BRU_DEST_STATUS_NOCOPY_LSB],
+            lose_copy ? "its frame's write was given up" : "it halted at the retry limit and its frame has a DRAM copy",
+            lose_copy));
+      expect_eq($sformatf("%s: state", tag), st, BRU_DEST_STATE_HALTED);
+      expect_eq($sformatf("%s: epoch", tag), ep, env.cfg.dests[0].epoch);
+      expect_eq($sformatf("%s: transmissions of the frame", tag), env.sb.dest_tx[0], lose_copy ? 1 : 2);
+      expect_eq($sformatf("%s: DRAM reads", tag), env.dram.reads, lose_copy ? 0 : 1);
+      env.regs.rd64(BRU_STAT_GLOBAL_DEAD_REPORTS_LO, c);
+      expect_eq($sformatf("%s: DEAD_REPORTS", tag), c, lose_copy ? 0 : 1);
+      env.regs.rd64(BRU_STAT_GLOBAL_HALTS_LO, c);
+      expect_eq($sformatf("%s: HALTS", tag), c, lose_copy ? 0 : 1);
+      env.regs.rd64(BRU_STAT_GLOBAL_DRAM_WRITE_FAIL_LO, c);
+      expect_eq($sformatf("%s: DRAM_WRITE_FAIL", tag), c, lose_copy ? 1 : 0);
+      env.regs.rd64(BRU_STAT_GLOBAL_DRAM_WRITE_RETRY_LO, c);
+      expect_eq($sformatf("%s: DRAM_WRITE_RETRY", tag), c, lose_copy ? 3 : 0);
+      env.regs.rd(BRU_GLOBAL_ERR_STATUS, v);
+      expect_eq($sformatf("%s: ERR_STATUS.WRITE_FAIL", tag), v[BRU_GLOBAL_ERR_STATUS_WRITE_FAIL_LSB], lose_copy);
+      expect_eq($sformatf("%s: ERR_STATUS.READ_FAIL", tag), v[BRU_GLOBAL_ERR_STATUS_READ_FAIL_LSB], 0);
+      env.regs.rd(BRU_GLOBAL_INT_STATUS, v);
+      expect_eq($sformatf("%s: INT_STATUS.HALTED", tag), v[BRU_GLOBAL_INT_STATUS_HALTED_LSB], 1);
+      expect_eq($sformatf("%s: INT_STATUS.FAILOVER", tag), v[BRU_GLOBAL_INT_STATUS_FAILOVER_LSB], !lose_copy);
+      expect_eq($sformatf("%s: irq with HALTED unmasked", tag), env.irq_level(), 1);
+      // the halted destination is drained, its event excused
+      env.sb.excused[0] = 1;
+      env.disable_dest(0);
+      settle(50000, tag);
+    endtask
+
+    task t_nocopy_dead_report();
+      nocopy_run(0);
+    endtask
+
+    task t_nocopy_lost_copy();
+      nocopy_run(1);
+    endtask
+

@@ -42,6 +42,7 @@ package bru_top_tests_pkg;
         "restart_halted", "failover_refill", "failover_unresolved_standby": return 900000;
         "write_stall_reads": return 150000;
         "stale_session_frames": return 200000;
+        "nocopy_dead_report", "nocopy_lost_copy": return 100000;
         default: return 300000;
       endcase
     endfunction
@@ -105,6 +106,8 @@ package bru_top_tests_pkg;
         "failover_unresolved_standby": t_failover_unresolved_standby();
         "write_stall_reads": t_write_stall_reads();
         "stale_session_frames": t_stale_session_frames();
+        "nocopy_dead_report": t_nocopy_dead_report();
+        "nocopy_lost_copy": t_nocopy_lost_copy();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
