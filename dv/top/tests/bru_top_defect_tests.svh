@@ -301,3 +301,126 @@
       nocopy_run(1);
     endtask
 
+    // STAGING HELD BY A DISABLED STREAM
+    // Stream 0 of link 0 takes the whole staging RAM under the quota rule
+    // (QUOTA 65,024 + 512) while its destination is disabled, so nothing is
+    // cut, and it fills up to its XOFF. Then stream 0 is disabled, which
+    // truncates its open event and keeps its closed events in staging, and
+    // stream 1 of the link is committed with the same quota and sends eight
+    // events while honouring XOFF. Either the commit is refused (QUOTA_SUM)
+    // and stream 1 sends nothing, or it is accepted and staging must hold
+    // both streams: STAGING_FULL stays clear and TRUNCATED counts only the
+    // event of stream 0 open at its disable. Once destination 0 is enabled
+    // every closed event of both streams arrives once.
+    task t_staging_quota_disabled();
+      int quota = 65024;
+      int size = 8128;
+      int reason;
+      int high = 0;
+      bit accepted;
+      bit open_event;
+      bit ok;
+      bit [31:0] v;
+      bit [63:0] c;
+      longint t0;
+      longint sent0;
+      bru_exp cut_short = null;
+      used.delete();
+      used.push_back(0);
+      env.cfg.dests[0].port = 0;
+      env.cfg.streams[0].enable = 1;
+      env.cfg.streams[0].dest = 0;
+      env.cfg.streams[0].quota_bytes = quota;
+      env.cfg.streams[1].dest = 0;
+      env.cfg.streams[1].quota_bytes = quota;
+      env.attach_servers();
+      env.reset(20);
+      // port 0, the row of destination 0 left disabled, stream 0
+      env.regs.wait_fill_done();
+      env.regs.config_global();
+      env.regs.config_port(0);
+      env.sb.port_enabled[0] = 1;
+      env.regs.config_dest(0);
+      env.regs.config_stream(0);
+      env.regs.set_traffic(1);
+      repeat (env.ref_model.settle + 100) @(posedge env.ctl.clk);
+
+      stream_events(0, size, size, 8);
+      t0 = bru_cycle();
+      while (high < 200 && bru_cycle() - t0 < 40000) begin
+        @(posedge env.ctl.clk);
+        if (env.link_vif[0].xoff[0] === 1'b1) high++;
+        else high = 0;
+      end
+      need(high >= 200, "staging_quota_disabled: stream 0 never reached its XOFF");
+      if (fail_reason != "") return;
+      open_event = env.src[0].cur[0] != null && env.src[0].pos[0] > 0;
+      if (open_event) cut_short = env.ref_model.order[0][$];
+      $display("staging_quota_disabled: stream 0 in XOFF after %0d bytes, %0s", env.src[0].bytes_sent,
+               open_event ? $sformatf("event %0d open at byte %0d", cut_short.event_no, env.src[0].pos[0]) :
+               "no event open");
+
+      // disabling stream 0 truncates its open event, whose rest the front end drops
+      env.cfg.streams[0].enable = 0;
+      env.regs.config_stream(0);
+      if (env.src[0].cur[0] != null) begin
+        env.src[0].cur[0].aborted = 1;
+        env.src[0].cur[0] = null;
+        env.src[0].pos[0] = 0;
+      end
+      env.src[0].gen[0].count = 0;
+      if (open_event) cut_short.may_trunc = 1;
+
+      // stream 1 with the same quota, the only enabled stream of the link
+      env.cfg.streams[1].enable = 1;
+      env.regs.wr(BRU_STREAM_QUOTA + BRU_STREAM_STRIDE, 32'(quota));
+      env.regs.wr(BRU_STREAM_CTRL + BRU_STREAM_STRIDE, BRU_STREAM_CTRL_ENABLE_MASK);
+      env.ref_model.note_stream(1, 1, 0);
+      env.regs.commit(BRU_COMMIT_KIND_STREAM, 1, reason);
+      accepted = reason == 0;
+      if (!accepted) begin
+        expect_eq("staging_quota_disabled: refusal reason of the stream 1 commit", reason,
+                  BRU_REFUSE_QUOTA_SUM);
+        env.cfg.streams[1].enable = 0;
+        env.ref_model.note_stream(1, 0, 0);
+      end
+      $display("staging_quota_disabled: the commit of stream 1 was %s", accepted ? "accepted" :
+               $sformatf("refused with reason %0d", reason));
+      repeat (env.ref_model.settle + 100) @(posedge env.ctl.clk);
+      sent0 = env.src[0].bytes_sent;
+      if (accepted) stream_events(1, size, size, 8);
+      t0 = bru_cycle();
+      while (env.src[0].busy() && bru_cycle() - t0 < 20000) @(posedge env.ctl.clk);
+      repeat (200) @(posedge env.ctl.clk);
+      env.regs.rd(BRU_GLOBAL_ERR_STATUS, v);
+      env.regs.stat_link(0, BRU_STAT_LINK_TRUNCATED_LO_OFFSET, c);
+      $display("staging_quota_disabled: %0d bytes of stream 1 sent, ERR_STATUS %02h, link 0 TRUNCATED %0d",
+               env.src[0].bytes_sent - sent0, v, c);
+      if (v[BRU_GLOBAL_ERR_STATUS_STAGING_FULL_LSB])
+        bru_log::error("staging_quota_disabled: ERR_STATUS.STAGING_FULL set while stream 1, committed beside the staged events of disabled stream 0, honoured XOFF");
+      if (v[BRU_GLOBAL_ERR_STATUS_QUOTA_OVERRUN_LSB])
+        bru_log::error("staging_quota_disabled: ERR_STATUS.QUOTA_OVERRUN set, every stream honoured XOFF");
+      if (c != longint'(open_event))
+        bru_log::error($sformatf(
+            "staging_quota_disabled: link 0 TRUNCATED %0d, expected %0d (the event of stream 0 open at its disable)",
+            c, open_event));
+
+      // destination 0 takes the staged events
+      env.enable_dest(0);
+      wait_sources_or_fail(200000);
+      settle(200000, "staging_quota_disabled");
+      env.regs.rd(BRU_GLOBAL_ERR_STATUS, v);
+      expect_eq("staging_quota_disabled: ERR_STATUS.STAGING_FULL at the end",
+                v[BRU_GLOBAL_ERR_STATUS_STAGING_FULL_LSB], 0);
+      env.regs.stat_link(0, BRU_STAT_LINK_TRUNCATED_LO_OFFSET, c);
+      expect_eq("staging_quota_disabled: link 0 TRUNCATED at the end", c, open_event);
+      env.regs.stat_link(0, BRU_STAT_LINK_EVENTS_LO_OFFSET, c);
+      expect_eq("staging_quota_disabled: link 0 EVENTS", c, 8 + (accepted ? 8 : 0));
+      env.regs.stat_link(0, BRU_STAT_LINK_DISABLED_BEATS_LO_OFFSET, c);
+      expect_eq("staging_quota_disabled: link 0 DISABLED_BEATS", c, 0);
+      if (open_event && !(cut_short.done && cut_short.truncated))
+        bru_log::error($sformatf("staging_quota_disabled: event %0d of stream 0, truncated by the disable, did not arrive as a truncated event",
+                                 cut_short.event_no));
+      if (!accepted && env.ref_model.order[1].size() != 0)
+        bru_log::error("staging_quota_disabled: stream 1 sent events although its commit was refused");
+    endtask

@@ -43,6 +43,7 @@ package bru_top_tests_pkg;
         "write_stall_reads": return 150000;
         "stale_session_frames": return 200000;
         "nocopy_dead_report", "nocopy_lost_copy": return 100000;
+        "staging_quota_disabled": return 200000;
         default: return 300000;
       endcase
     endfunction
@@ -108,6 +109,7 @@ package bru_top_tests_pkg;
         "stale_session_frames": t_stale_session_frames();
         "nocopy_dead_report": t_nocopy_dead_report();
         "nocopy_lost_copy": t_nocopy_lost_copy();
+        "staging_quota_disabled": t_staging_quota_disabled();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
