@@ -739,6 +739,11 @@ below are at 32 destinations.
      - out
      - 32
      - destination halted, because a needed frame has no copy or by a halt
+   * - ``m_dest_nocopy``
+     - out
+     - 32
+     - destination halted because a needed frame has no copy
+       (``STATUS.NOCOPY``), cleared with the halt by a restart take or a drain
    * - ``m_stat_ack``, ``m_stat_ack_ignored``, ``m_stat_expire_dropped``
      - out
      - 1 each

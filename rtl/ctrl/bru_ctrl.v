@@ -545,16 +545,16 @@ module bru_ctrl #(
 
   // GLOBAL REGISTERS
   // The loss monitor reports only the halts it requests. The tracker halts a destination itself
-  // when a needed frame has no copy, so INT_STATUS.HALTED also follows each rise of its halted
+  // when a needed frame has no copy, so INT_STATUS.HALTED also follows each rise of its no-copy
   // bits.
-  reg [NUM_DESTS-1:0] dest_halted_reg;
-  wire halt_entered = |(s_dest_nocopy & ~dest_halted_reg);
+  reg [NUM_DESTS-1:0] dest_nocopy_reg;
+  wire halt_entered = |(s_dest_nocopy & ~dest_nocopy_reg);
 
   always @(posedge clk) begin
     if (rst) begin
-      dest_halted_reg <= {NUM_DESTS{1'b0}};
+      dest_nocopy_reg <= {NUM_DESTS{1'b0}};
     end else begin
-      dest_halted_reg <= s_dest_nocopy;
+      dest_nocopy_reg <= s_dest_nocopy;
     end
   end
 

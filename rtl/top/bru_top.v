@@ -329,6 +329,7 @@ module bru_top #(
   wire [NUM_DESTS*BRU_SEQ_W-1:0] dest_base;
   wire [NUM_DESTS*BRU_EPOCH_W-1:0] dest_epoch;
   wire [NUM_DESTS-1:0] dest_halted;
+  wire [NUM_DESTS-1:0] dest_nocopy;
   wire stat_ack;
   wire stat_ack_ignored;
   wire stat_expire_dropped;
@@ -522,7 +523,7 @@ module bru_top #(
       .s_dest_base(dest_base),
       .s_dest_next(dest_next),
       .s_dest_resolved(dest_resolved),
-      .s_dest_nocopy(dest_halted),
+      .s_dest_nocopy(dest_nocopy),
       .s_failover_valid(failover_valid),
       .s_failover_dest(failover_dest),
       .s_restart_taken_valid(restart_taken_valid),
@@ -977,6 +978,7 @@ module bru_top #(
       .m_dest_base(dest_base),
       .m_dest_epoch(dest_epoch),
       .m_dest_halted(dest_halted),
+      .m_dest_nocopy(dest_nocopy),
       .m_dest_state(dest_state),
       .m_dest_next(dest_next),
       .m_stat_ack(stat_ack),

@@ -80,6 +80,7 @@ module bru_window (
     m_dest_base,
     m_dest_epoch,
     m_dest_halted,
+    m_dest_nocopy,
     m_dest_state,
     m_dest_next,
     m_stat_ack,
@@ -205,6 +206,7 @@ module bru_window (
   output wire [NUM_DESTS*BRU_SEQ_W-1:0] m_dest_base;
   output wire [NUM_DESTS*BRU_EPOCH_W-1:0] m_dest_epoch;
   output wire [NUM_DESTS-1:0] m_dest_halted;
+  output wire [NUM_DESTS-1:0] m_dest_nocopy;
   output wire [NUM_DESTS*STATE_W-1:0] m_dest_state;
   output wire [NUM_DESTS*BRU_SEQ_W-1:0] m_dest_next;
   // STATISTICS
@@ -242,6 +244,7 @@ module bru_window (
   wire [NUM_DESTS*BRU_EPOCH_W-1:0] dest_epoch;
   wire [NUM_DESTS*GEN_W-1:0] dest_gen;
   wire [NUM_DESTS-1:0] dest_halted;
+  wire [NUM_DESTS-1:0] dest_nocopy;
   wire [NUM_DESTS-1:0] dest_replaying;
   wire [NUM_DESTS-1:0] dest_busy;
   wire [NUM_DESTS-1:0] dest_dead_pending;
@@ -366,6 +369,7 @@ module bru_window (
       reg [BRU_EPOCH_W-1:0] epoch_reg;
       reg [GEN_W-1:0] gen_reg;
       reg halted_reg;
+      reg nocopy_reg;  // halted by a needed frame without a copy
       reg replaying_reg;
       reg restarting_reg;
       reg standby_reg;
@@ -405,6 +409,7 @@ module bru_window (
           epoch_reg        <= {BRU_EPOCH_W{1'b0}};
           gen_reg          <= {GEN_W{1'b0}};
           halted_reg       <= 1'b0;
+          nocopy_reg       <= 1'b0;
           replaying_reg    <= 1'b0;
           restarting_reg   <= 1'b0;
           standby_reg      <= 1'b0;
@@ -422,6 +427,9 @@ module bru_window (
           end
           if ((updated && update_halt) || halt_taken) begin
             halted_reg <= 1'b1;
+          end
+          if (updated && update_halt) begin
+            nocopy_reg <= 1'b1;
           end
 
           // ack ownership
@@ -444,6 +452,7 @@ module bru_window (
             dead_pending_reg <= 1'b0;
             if (s_replay_restart) begin
               halted_reg  <= 1'b0;
+              nocopy_reg  <= 1'b0;
               standby_reg <= 1'b0;
             end
           end else begin
@@ -477,6 +486,7 @@ module bru_window (
             epoch_reg        <= cfg_dest_epoch;
             gen_reg          <= gen_reg + GEN_ONE;
             halted_reg       <= 1'b0;
+            nocopy_reg       <= 1'b0;
             replaying_reg    <= 1'b0;
             restarting_reg   <= 1'b0;
             standby_reg      <= 1'b0;
@@ -493,6 +503,7 @@ module bru_window (
             count_reg     <= COUNT_ZERO;
             due_count_reg <= COUNT_ZERO;
             halted_reg    <= 1'b0;
+            nocopy_reg    <= 1'b0;
           end
         end
       end
@@ -509,6 +520,7 @@ module bru_window (
       assign dest_epoch[d*BRU_EPOCH_W+:BRU_EPOCH_W] = epoch_reg;
       assign dest_gen[d*GEN_W+:GEN_W] = gen_reg;
       assign dest_halted[d] = halted_reg;
+      assign dest_nocopy[d] = nocopy_reg;
       assign dest_replaying[d] = replaying_reg;
       assign dest_standby[d] = standby_reg;
       assign dest_busy[d] = busy_reg;
@@ -560,6 +572,7 @@ module bru_window (
   assign m_dest_next   = dest_next;
   assign m_dest_epoch  = dest_epoch;
   assign m_dest_halted = dest_halted;
+  assign m_dest_nocopy = dest_nocopy;
   assign m_dest_state  = state_code;
 
   // DEAD REPORTS

@@ -200,8 +200,9 @@ failing tests that CI reports as known.
 - A read given up after its pop halts the destination only when the frame
   has expired before (retry count above zero). A replay pop carries a
   cleared retry count, so a read given up during a replay still leaves the
-  destination without a halt and `base` held. `STATUS.NOCOPY` also reads 1
-  for a destination halted by a dead report.
+  destination without a halt and `base` held. `INT_STATUS.HALTED` is raised
+  again when a destination already halted by a dead report needs a frame
+  without a copy and its `STATUS.NOCOPY` rises.
 - The fairness bound holds for the frame sizes of the target. At 64-byte
   payloads a grant can be made while another destination's cut is in flight,
   and the unit test measures 227 bytes against a frame of 162 (it checks two
