@@ -50,6 +50,13 @@ module bru_window_chk #(
     input logic [                  7:0] s_halt_epoch,
     input logic [      NUM_DESTS*8-1:0] dest_epoch,
     input logic [        NUM_DESTS-1:0] dest_halted,
+    input logic [        NUM_DESTS-1:0] dest_nocopy,
+    input logic                         update_valid,
+    input logic [                  4:0] update_dest,
+    input logic                         update_halt,
+    input logic                         replay_accept_valid,
+    input logic [                  4:0] replay_accept_dest,
+    input logic                         s_replay_restart,
     // read output
     input logic                         m_read_valid,
     input logic                         m_read_ready,
@@ -171,6 +178,26 @@ module bru_window_chk #(
       s_halt_dest
   )])
   else $error("bru_window_chk: halt of the current epoch not applied");
+
+  // NOCOPY CAUSE
+  // Only the frame state sets a no-copy bit, never a halt from the loss monitor, and a restart
+  // take clears it.
+  for (genvar d = 0; d < NUM_DESTS; d++) begin : nocopy_cause
+    nocopy_only_halted :
+    assert property (@(posedge clk) disable iff (rst) dest_nocopy[d] |-> dest_halted[d])
+    else $error("bru_window_chk: destination %0d has a no-copy bit without a halt", d);
+
+    nocopy_from_frame_state :
+    assert property (@(posedge clk) disable iff (rst) !dest_nocopy[d] ##1 dest_nocopy[d] |-> $past(
+        update_valid && update_halt && update_dest == 5'(d)
+    ))
+    else $error("bru_window_chk: destination %0d no-copy bit set without a frame-state halt", d);
+
+    nocopy_cleared_by_restart :
+    assert property (@(posedge clk) disable iff (rst)
+        replay_accept_valid && s_replay_restart && replay_accept_dest == 5'(d) |=> !dest_nocopy[d])
+    else $error("bru_window_chk: destination %0d no-copy bit kept over a restart take", d);
+  end
 
   reset_no_read :
   assert property (@(posedge clk) clocked && $past(rst) |-> !m_read_valid && m_release_valid == '0)

@@ -106,6 +106,7 @@ module tb_window;
   logic [NUM_DESTS*32-1:0] m_dest_base;
   logic [ NUM_DESTS*8-1:0] m_dest_epoch;
   logic [   NUM_DESTS-1:0] m_dest_halted;
+  logic [   NUM_DESTS-1:0] m_dest_nocopy;
   logic [ NUM_DESTS*3-1:0] m_dest_state;
   logic [NUM_DESTS*32-1:0] m_dest_next;
   logic                    m_stat_ack;
@@ -197,6 +198,7 @@ module tb_window;
       .m_dest_base          (m_dest_base),
       .m_dest_epoch         (m_dest_epoch),
       .m_dest_halted        (m_dest_halted),
+      .m_dest_nocopy        (m_dest_nocopy),
       .m_dest_state         (m_dest_state),
       .m_dest_next          (m_dest_next),
       .m_stat_ack           (m_stat_ack),
@@ -236,6 +238,7 @@ module tb_window;
     bit          draining;
     bit          cleared;
     bit          halted;
+    bit          nocopy;            // halted by a needed frame without a copy
     bit          standby;           // a replay was taken in this session
     bit          replay_open;       // the replay mark may still run (DEAD allowed)
     longint      drain_time;
@@ -523,6 +526,7 @@ module tb_window;
       dst[d].draining = 0;
       dst[d].cleared = 0;
       dst[d].halted = 0;
+      dst[d].nocopy = 0;
       dst[d].standby = 0;
       dst[d].replay_open = 0;
       dst[d].epoch = epoch;
@@ -595,6 +599,7 @@ module tb_window;
       drains_done++;
       dst[d].draining = 0;
       dst[d].halted = 0;
+      dst[d].nocopy = 0;
       dst[d].base = dst[d].next;
       safe_next[d] = dst[d].next;
     endfunction
@@ -686,6 +691,7 @@ module tb_window;
         dest_dropped_expected[d]++;
       end else if (ent[d][o].state == FS_NOCOPY) begin
         dst[d].halted = 1;
+        dst[d].nocopy = 1;
         dst[d].halt_time = cycle;
       end else if (ent[d][o].retries >= dst[d].retry_limit) begin
         dst[d].dead_events++;
@@ -706,6 +712,7 @@ module tb_window;
         if (ent[d][o].due || ent[d][o].retries != 0) begin
           ent[d][o].due = 0;
           dst[d].halted = 1;
+          dst[d].nocopy = 1;
           dst[d].halt_time = cycle;
         end
       end
@@ -722,6 +729,7 @@ module tb_window;
       end
       if (restart) begin
         dst[d].halted  = 0;
+        dst[d].nocopy  = 0;
         dst[d].standby = 0;
         dst[d].restarts++;
       end else begin
@@ -742,6 +750,7 @@ module tb_window;
         end
         if (ent[d][o].seq == s && ent[d][o].state == FS_NOCOPY) begin
           dst[d].halted = 1;
+          dst[d].nocopy = 1;
           dst[d].halt_time = cycle;
         end
       end
@@ -818,6 +827,8 @@ module tb_window;
         logic [2:0] state = state_of(d);
         if (m_dest_next[d*32+:32] != dst[d].next)
           fail($sformatf("dest %0d next %h, expected %h", d, m_dest_next[d*32+:32], dst[d].next));
+        if (m_dest_nocopy[d] && !dst[d].nocopy)
+          fail($sformatf("dest %0d no-copy without a frame that has no copy", d));
         if (dst[d].draining) begin
           if (state == ST_DISABLED) model_drain_done(d);
           else if (state != ST_DRAINING)
@@ -1241,6 +1252,10 @@ module tb_window;
         if (m_dest_halted[d] != dst[d].halted)
           fail($sformatf(
                "%s: dest %0d halted %0d, expected %0d", where, d, m_dest_halted[d], dst[d].halted));
+        if (m_dest_nocopy[d] != dst[d].nocopy)
+          fail($sformatf(
+               "%s: dest %0d no-copy %0d, expected %0d", where, d, m_dest_nocopy[d], dst[d].nocopy
+               ));
         if (m_dest_room[d] != (dst[d].cleared && !dst[d].halted && ((dst[d].next - dst[d].base) < 32'(dst[d].limit)))) begin
           fail($sformatf("%s: dest %0d room %0d", where, d, m_dest_room[d]));
         end
@@ -1442,6 +1457,7 @@ module tb_window;
     if (selected(only, "restart_halted")) test.case_restart_halted();
     if (selected(only, "restart_nocopy")) test.case_restart_nocopy();
     if (selected(only, "restart_meets_halt")) test.case_restart_meets_halt();
+    if (selected(only, "nocopy_cause")) test.case_nocopy_cause();
     if (selected(only, "random_traffic")) test.random_traffic(seed);
 
     if (errors == 0) $display("TEST window PASS");

@@ -1148,3 +1148,76 @@ task automatic case_restart_meets_halt();
   settle("restart_meets_halt", 100);
   report_case("restart_meets_halt", errors_at_start);
 endtask
+
+// NO-COPY CAUSE
+// A halt from a dead report leaves the no-copy bit clear while every needed frame has its copy.
+// A frame without a copy sets it once it is needed, here by its expiry while the destination is
+// halted. A restart take clears it and the mark sets it again at that frame. The drain of a
+// session end and a reset clear it.
+task automatic case_nocopy_cause();
+  int errors_at_start = errors;
+  int d = 20;
+  logic [7:0] epoch;
+  do_reset(4);
+  start_session(d, 1, 4096, 6, 64, 32'd1200, 1);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 6);
+  wait_cycles(RECORD_SETTLE + 10);
+  epoch = dst[d].epoch;
+
+  // halt from a dead report at the retry limit
+  s_pump_room[1] = 1;
+  expire_frame(d, 32'd1201);
+  wait_cycles(40);
+  expire_frame(d, 32'd1201);
+  for (int w = 0; w < 100 && dst[d].dead_reports == 0; w++) step();
+  if (dst[d].dead_reports == 0) fail("no dead report at the retry limit");
+  halt(d, epoch);
+  wait_cycles(5);
+  if (state_of(d) != ST_HALTED || m_dest_nocopy[d])
+    fail($sformatf("state %0d no-copy %0d after a dead report halt", state_of(d),
+                   m_dest_nocopy[d]));
+  check_quiet("nocopy_cause dead report halt");
+
+  // a frame without a copy, needed once it expires
+  nocopy(d, pos_of(d, 32'd1203), ent[d][offset_of(d, 32'd1203)].slot);
+  wait_cycles(20);
+  if (m_dest_nocopy[d]) fail("no-copy set before the frame was needed");
+  expire_frame(d, 32'd1203);
+  wait_cycles(30);
+  if (state_of(d) != ST_HALTED || !m_dest_nocopy[d])
+    fail($sformatf("state %0d no-copy %0d after the expiry of a frame without a copy",
+                   state_of(d), m_dest_nocopy[d]));
+
+  // restart, then the mark meets the frame again
+  replay(d, 1);
+  step();
+  if (m_dest_nocopy[d] || state_of(d) != ST_DEAD)
+    fail($sformatf("state %0d no-copy %0d after the restart take", state_of(d),
+                   m_dest_nocopy[d]));
+  wait_cycles(100);
+  if (state_of(d) != ST_HALTED || !m_dest_nocopy[d])
+    fail($sformatf("state %0d no-copy %0d after the restart mark", state_of(d),
+                   m_dest_nocopy[d]));
+  check_quiet("nocopy_cause restart mark");
+
+  // session end
+  stop_session(d);
+  if (state_of(d) != ST_DISABLED || m_dest_nocopy[d])
+    fail($sformatf("state %0d no-copy %0d after the drain", state_of(d), m_dest_nocopy[d]));
+
+  // reset
+  start_session(d, 1, 4096, 6, 64, 32'd50, 1);
+  fill(d, 4);
+  wait_cycles(RECORD_SETTLE + 10);
+  nocopy(d, pos_of(d, 32'd51), ent[d][offset_of(d, 32'd51)].slot);
+  wait_cycles(20);
+  expire_frame(d, 32'd51);
+  wait_cycles(30);
+  if (!m_dest_nocopy[d]) fail("no-copy not set by the expiry of a frame without a copy");
+  do_reset(4);
+  if (m_dest_nocopy != '0 || m_dest_halted != '0) fail("no-copy or halt kept over a reset");
+  settle("nocopy_cause", 40);
+  report_case("nocopy_cause", errors_at_start);
+endtask
