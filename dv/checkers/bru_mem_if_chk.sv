@@ -114,9 +114,19 @@ module bru_mem_if_chk #(
   else $error("RREADY low outside reset");
 
   // ARBITRATION
+  // AR is raised beside AW only once AW has waited 256 cycles for AWREADY.
+  localparam int WRITE_STALL_CYCLES = 256;
+  int unsigned aw_waited;
+
+  always_ff @(posedge clk) begin
+    if (rst || !m_axi_awvalid || m_axi_awready) aw_waited <= 0;
+    else if (aw_waited < WRITE_STALL_CYCLES) aw_waited <= aw_waited + 1;
+  end
+
   one_address_granted :
-  assert property (@(posedge clk) disable iff (rst) !(m_axi_awvalid && m_axi_arvalid))
-  else $error("AWVALID and ARVALID granted together");
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && m_axi_arvalid |->
+      aw_waited == WRITE_STALL_CYCLES)
+  else $error("AWVALID and ARVALID granted together after %0d cycles of AW", aw_waited);
 
   // BREADY is held low only while the no-copy queue is full, so every give-up has room.
   write_response_ready :

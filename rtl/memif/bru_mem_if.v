@@ -214,6 +214,8 @@ module bru_mem_if #(
   wire [           WBUF_FRAMES-1:0] write_pending;
   wire [WBUF_FRAMES*BRU_SLOT_W-1:0] write_pending_slots;
   wire                              write_entering;
+  wire                              entering_known;
+  wire [            BRU_SLOT_W-1:0] entering_slot;
   wire                              write_entered;
 
   bru_mem_if_write_buffer #(
@@ -252,6 +254,8 @@ module bru_mem_if #(
       .write_pending      (write_pending),
       .write_pending_slots(write_pending_slots),
       .write_entering     (write_entering),
+      .entering_known     (entering_known),
+      .entering_slot      (entering_slot),
       .write_entered      (write_entered)
   );
 
@@ -459,6 +463,8 @@ module bru_mem_if #(
       .write_pending      (write_pending),
       .write_pending_slots(write_pending_slots),
       .write_entering     (write_entering),
+      .entering_known     (entering_known),
+      .entering_slot      (entering_slot),
       .write_entered      (write_entered),
       .write_ended        (done_valid),
       .write_ended_slot   (result_slot),

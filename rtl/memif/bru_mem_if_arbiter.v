@@ -24,6 +24,10 @@ module bru_mem_if_arbiter (
   localparam [DEFICIT_W-1:0] DEFICIT_ZERO = 0;
   localparam TURN_WRITE = 1'b0;
   localparam TURN_READ = 1'b1;
+  localparam WAIT_W = 9;
+  // Twice the longest burst of 128 beats, so a write address that only waits for an address
+  // budget of one beat a cycle never reaches it.
+  localparam [WAIT_W-1:0] WRITE_STALL_CYCLES = 256;
 
   // PORTS
   input wire clk;
@@ -69,7 +73,6 @@ module bru_mem_if_arbiter (
 
   wire granted = write_grant_reg || read_grant_reg;
   wire finished = (write_grant_reg && write_accepted) || (read_grant_reg && read_accepted);
-  wire decide = !granted || finished;
   wire write_covered = write_deficit_reg >= write_bytes;
   wire read_covered = read_deficit_reg >= read_bytes;
   wire [DEFICIT_W-1:0] write_left = write_deficit_reg - write_bytes;
@@ -78,6 +81,24 @@ module bru_mem_if_arbiter (
   wire [DEFICIT_W-1:0] read_topped = read_deficit_reg + read_quantum;
   wire write_active = write_valid || write_busy;
   wire read_active = read_valid || read_busy;
+
+  // STALLED WRITE ADDRESS
+  // AWVALID must stay up until AWREADY, however long the subordinate holds it. A write grant
+  // that has waited WRITE_STALL_CYCLES no longer holds reads back: reads are granted beside
+  // it, one burst at a time and without charge, until its handshake.
+  reg [WAIT_W-1:0] write_wait_reg;
+
+  wire write_stalled = write_wait_reg == WRITE_STALL_CYCLES;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_wait_reg <= {WAIT_W{1'b0}};
+    end else if (!write_grant_reg || write_accepted) begin
+      write_wait_reg <= {WAIT_W{1'b0}};
+    end else if (!write_stalled) begin
+      write_wait_reg <= write_wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
   // Only a granted valid may meet its ready, and a new decision waits for the cycle after a
   // handshake, because the burst at the head of each queue changes with it.
@@ -89,9 +110,17 @@ module bru_mem_if_arbiter (
       write_deficit_reg <= DEFICIT_ZERO;
       read_deficit_reg  <= read_quantum;
     end else if (finished) begin
-      write_grant_reg <= 1'b0;
-      read_grant_reg  <= 1'b0;
-    end else if (decide) begin
+      if (write_accepted) begin
+        write_grant_reg <= 1'b0;
+      end
+      if (read_accepted) begin
+        read_grant_reg <= 1'b0;
+      end
+    end else if (write_stalled) begin
+      if (read_valid && !read_grant_reg) begin
+        read_grant_reg <= 1'b1;
+      end
+    end else if (!granted) begin
       case ({
         write_active, read_active
       })

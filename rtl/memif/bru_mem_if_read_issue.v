@@ -37,6 +37,8 @@ module bru_mem_if_read_issue #(
     write_pending,
     write_pending_slots,
     write_entering,
+    entering_known,
+    entering_slot,
     write_entered,
     write_ended,
     write_ended_slot,
@@ -154,6 +156,8 @@ module bru_mem_if_read_issue #(
   input wire [WBUF_FRAMES-1:0] write_pending;
   input wire [WBUF_FRAMES*BRU_SLOT_W-1:0] write_pending_slots;
   input wire write_entering;
+  input wire entering_known;  // the entering frame's slot is on entering_slot
+  input wire [BRU_SLOT_W-1:0] entering_slot;
   input wire write_entered;
   input wire write_ended;  // a write-buffer frame ended, OKAY or given up
   input wire [BRU_SLOT_W-1:0] write_ended_slot;
@@ -296,7 +300,8 @@ module bru_mem_if_read_issue #(
   // WRITES AHEAD OF A READ
   // A read taken while a frame is entering the write buffer cannot know that frame's slot
   // yet, so it is flagged until the frame's metadata word is taken. From then on the frame's
-  // record is visible to the slot compare below.
+  // record is visible to the slot compare below. While the metadata word is offered and not
+  // taken, the flag holds only a read of that word's slot.
   reg [CONTEXTS-1:0] entry_wait_reg;
   integer flag;
 
@@ -396,19 +401,23 @@ module bru_mem_if_read_issue #(
   // PARKED READS
   // A read that still has a write ahead of it leaves the staged place for the park queue, so
   // reads of other slots go past it. Parked reads are checked again only after a frame has
-  // ended or been recorded, once each. One round more than the queue holds covers a read
-  // checked before the event and parked after it.
+  // ended, been recorded or shown its slot, once each. One round more than the queue holds
+  // covers a read checked before the event and parked after it.
   reg [CONTEXT_COUNT_W-1:0] park_rounds_reg;
   reg park_turn_reg;  // a parked read goes before a new one
+  reg entering_known_last_reg;
 
   wire park_ready = park_valid && park_rounds_reg != {CONTEXT_COUNT_W{1'b0}};
+  wire entering_shown = entering_known && !entering_known_last_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       park_rounds_reg <= {CONTEXT_COUNT_W{1'b0}};
-      park_turn_reg   <= 1'b0;
+      park_turn_reg <= 1'b0;
+      entering_known_last_reg <= 1'b0;
     end else begin
-      if (write_entered || write_ended) begin
+      entering_known_last_reg <= entering_known;
+      if (write_entered || write_ended || entering_shown) begin
         park_rounds_reg <= park_count + ROUNDS_ONE;
       end else if (load_park) begin
         park_rounds_reg <= park_rounds_reg - ROUNDS_ONE;
@@ -471,7 +480,8 @@ module bru_mem_if_read_issue #(
   wire loaded_third = loaded_beats > loaded_page + PAGE_BEATS;
 
   always @* begin
-    write_hit = entry_wait_reg[staged_context_reg];
+    write_hit = entry_wait_reg[staged_context_reg] &&
+        !(entering_known && entering_slot != staged_slot);
     for (record = 0; record < WBUF_FRAMES; record = record + 1) begin
       if (write_pending[record] && write_pending_slots[record*BRU_SLOT_W+:BRU_SLOT_W] == staged_slot)
       begin

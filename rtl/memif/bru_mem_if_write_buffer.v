@@ -35,6 +35,8 @@ module bru_mem_if_write_buffer #(
     write_pending,
     write_pending_slots,
     write_entering,
+    entering_known,
+    entering_slot,
     write_entered
 );
 
@@ -109,6 +111,8 @@ module bru_mem_if_write_buffer #(
   output wire [FRAMES-1:0] write_pending;
   output wire [FRAMES*BRU_SLOT_W-1:0] write_pending_slots;
   output wire write_entering;  // a frame is taken in part, its slot not yet recorded
+  output wire entering_known;  // its metadata word is offered, with the slot below
+  output wire [BRU_SLOT_W-1:0] entering_slot;
   output wire write_entered;  // that frame's metadata word is taken
 
   // FRAME INTAKE
@@ -406,10 +410,31 @@ module bru_mem_if_write_buffer #(
   // WRITES IN PROGRESS
   // A read of a slot waits while a record of that slot has not ended. The slot of a frame
   // is known only from its metadata word, which comes last, so a frame with payload words
-  // taken or a metadata word offered is reported as entering until that word is taken.
+  // taken or a metadata word offered is reported as entering until that word is taken. A
+  // metadata word can wait for a record as long as the write channel stalls, so its slot is
+  // shown from the cycle after it is first offered, and only reads of that slot keep waiting.
+  reg entering_known_reg;
+  reg [BRU_SLOT_W-1:0] entering_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entering_known_reg <= 1'b0;
+    end else begin
+      entering_known_reg <= s_frame_desc_valid && !desc_accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_frame_desc_valid) begin
+      entering_slot_reg <= desc_slot;
+    end
+  end
+
   assign write_pending       = record_live_reg & ~record_done_reg;
   assign write_pending_slots = record_slot_reg;
   assign write_entering      = frame_open || s_frame_desc_valid;
+  assign entering_known      = entering_known_reg;
+  assign entering_slot       = entering_slot_reg;
   assign write_entered       = desc_accept;
 
   assign m_wbuf_room         = room_reg && !rst;

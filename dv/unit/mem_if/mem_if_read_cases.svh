@@ -428,6 +428,129 @@ task automatic case_read_while_entering();
   $display("CASE read_while_entering %s", (failure == "") ? "PASS" : "FAIL");
 endtask
 
+// The write channel stops (AWREADY, WREADY or both held low) with frames waiting in the buffer.
+// Reads of slots whose writes have ended must still be issued and delivered on the other
+// ports, and a read of a slot with a write open or entering must wait for that write. The
+// kinds of round are:
+//   0  AW and W held, every record in use, a frame's metadata word offered
+//   1  AW held, every record in use, a frame's metadata word offered
+//   2  W held, every record in use, a frame's metadata word offered
+//   3  AW and W held, a few frames waiting, none entering
+task automatic case_read_during_write_stall();
+  int waited_before = reads_waited_write;
+  int errors_before = read_errors_seen;
+  int expected_errors_before = read_errors_expected;
+  int rounds = 8;
+  int longest = 0;
+  phase_name = "read during write stall";
+  p_err = 0;
+  p_read_err = 0;
+  p_gap = 0;
+  fill_slots(20000, 1, 280);
+  latency_low = 1;
+  latency_high = 200;
+  read_latency_low = 2;
+  read_latency_high = 213;
+  for (int round = 0; round < rounds; round++) begin
+    int kind = round % 4;
+    int held = (kind == 3) ? 4 : WBUF_FRAMES - 1;
+    int port = $urandom_range(3);
+    int slot = -1;
+    int id;
+    int others[$];
+    int waited;
+    phase_name = $sformatf("read during write stall, kind %0d", kind);
+
+    // frames that cannot be written take their records
+    p_awready = (kind == 2) ? 100 : 0;
+    p_wready = (kind == 1) ? 100 : 0;
+    payload_low = 1;
+    payload_high = 8;
+    start_limit = held;
+    p_start = 100;
+    while (SLOTS_USED - slot_pool.size() != held || source_state != 0) @(posedge clk);
+    p_start = 0;
+    start_limit = SLOTS_USED;
+    repeat (20) @(posedge clk);
+
+    if (kind == 3) begin
+      // a slot whose write is waiting on AW
+      foreach (write_open[open_slot]) if (write_open[open_slot] && slot < 0) slot = open_slot;
+    end else begin
+      // a frame over a slot with an older copy enters, its metadata word waiting for a record
+      slot = pick_free_stored();
+      if (slot >= 0) begin
+        directed_slot = slot;
+        p_start = 100;
+        while (directed_slot >= 0) @(posedge clk);
+        p_start = 0;
+        while (!(s_frame_desc_valid && !s_frame_desc_ready)) @(posedge clk);
+      end
+    end
+    if (slot < 0) begin
+      fail("no slot to read behind the stalled write");
+      break;
+    end
+    id = next_read_id;
+    directed_read(slot, port);
+
+    // reads of written slots on the other ports go past it
+    for (int other_port = 0; other_port < 4; other_port++) begin
+      int other;
+      if (other_port == port) continue;
+      other = pick_readable();
+      if (other < 0) break;
+      others.push_back(other);
+      directed_read(other, other_port);
+    end
+    waited = 0;
+    while (waited < 3000) begin
+      bit open = 1'b0;
+      foreach (others[index]) if (read_of_slot.exists(others[index])) open = 1'b1;
+      if (!open) break;
+      @(posedge clk);
+      waited++;
+    end
+    if (waited > longest) longest = waited;
+    foreach (others[index]) begin
+      if (read_of_slot.exists(others[index])) begin
+        fail($sformatf("read of written slot %0d held while the write channel is stopped",
+                       others[index]));
+      end
+    end
+    repeat (300) @(posedge clk);
+    if (kind != 3 && !(s_frame_desc_valid && !s_frame_desc_ready)) begin
+      fail("the metadata word was taken while every record was in use");
+    end
+    if (!read_of_slot.exists(slot) || rd_attempts[id] != 0) begin
+      fail($sformatf("read of slot %0d issued while its write was held", slot));
+    end
+
+    // the write channel runs again
+    p_awready = 100;
+    p_wready  = 100;
+    settle(100000);
+    if (rd_attempts[id] != 1 || rd_failed[id] != 0) begin
+      fail($sformatf("slot %0d read %0d times before its new frame came back", slot,
+                     rd_attempts[id]));
+    end
+  end
+  $display("read during write stall: other reads delivered within %0d cycles", longest);
+  payload_low  = 0;
+  payload_high = 280;
+  latency_low  = 2;
+  latency_high = 20;
+  if (read_errors_seen - errors_before != read_errors_expected - expected_errors_before) begin
+    fail($sformatf("%0d read errors with no failure planned", read_errors_seen - errors_before));
+  end
+  if (reads_waited_write - waited_before != rounds) begin
+    fail($sformatf("%0d of %0d reads were taken while their write was open",
+                   reads_waited_write - waited_before, rounds));
+  end
+  check_counts();
+  $display("CASE read_during_write_stall %s", (failure == "") ? "PASS" : "FAIL");
+endtask
+
 // The metadata burst of a frame is written OKAY and its payload bursts fail four times, so
 // the write is given up. A read of the slot taken while the write was still open, and another
 // taken after the give-up, both end as no copy without an AR and without a read error.

@@ -947,6 +947,9 @@ module tb_mem_if;
     end else if (only_case == "read_while_entering") begin
       do_reset(2, 14);
       case_read_while_entering();
+    end else if (only_case == "read_during_write_stall") begin
+      do_reset(2, 14);
+      case_read_during_write_stall();
     end else if (only_case == "read_after_give_up") begin
       do_reset(2, 14);
       case_read_after_give_up();
@@ -1058,6 +1061,7 @@ module tb_mem_if;
       case_read_errors();
       case_read_after_write();
       case_read_while_entering();
+      case_read_during_write_stall();
       case_read_after_give_up();
       case_full_load();
       case_retx_rate();
