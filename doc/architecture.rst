@@ -273,7 +273,9 @@ request (sequence number, destination and slot) is never sent. A read error
 is retried. A write or read that keeps failing marks the entry as having no
 copy, sets a sticky error and raises an interrupt, and the destination halts
 if that frame is needed again. AW and AR issue take turns by deficit round
-robin on byte quanta, so neither direction starves.
+robin on byte quanta, so neither direction starves, and a write address that
+the DRAM has held back for 256 cycles lets reads go beside it (see Reads
+behind writes below).
 
 Each port's retransmit queue holds 512 payload words (16 KB) and four frames,
 and the pump pops for a port while its queue has a free entry and 280 free
@@ -361,16 +363,32 @@ slot that began before it:
   record takes part in the compare. This covers every pop of the frame
   because the splicer offers the metadata word no later than the record
   (both leave its output stage together).
-- A staged read that meets a record or still has its flag goes to a park
-  queue of 16 contexts, and the next read is staged behind it. Each event
-  that can end a wait (a metadata word taken, a frame ended) lets every
-  parked read be staged once more, in turns with new reads.
+- The metadata word is taken only when a record is free, and records are
+  freed by write responses, so the word can wait as long as the write
+  channel stalls. From the cycle after the word is first offered, the write
+  buffer shows its slot, and a flagged read of any other slot no longer
+  waits.
+- A staged read that meets a record or still has its flag for the shown
+  slot goes to a park queue of 16 contexts, and the next read is staged
+  behind it. Each event that can end a wait (a slot shown, a metadata word
+  taken, a frame ended) lets every parked read be staged once more, in turns
+  with new reads.
 
 A parked read waits as long as its write takes and no longer, and reads of
-other slots pass it. A read taken during any frame's payload still waits for
-that frame's metadata word, because the slot is not known before it. That
-adds up to one frame's entry time, 44 cycles for a 1,400-byte frame and 281
-for a jumbo frame, to the retransmission path.
+other slots pass it. A read taken during a frame's payload still waits until
+that frame's metadata word is offered, because the slot is not known before
+it. The splicer reserves the room of a frame before its first word, so that
+wait is the frame's entry time (44 cycles for a 1,400-byte frame and 281 for
+a jumbo frame) and never depends on the write channel.
+
+The address arbiter holds a write grant until AWREADY, because AWVALID must
+not drop before its handshake. A write address that has waited 256 cycles,
+twice the longest burst, is taken as stalled, and reads are then granted
+beside it, one burst at a time and without charge to their deficit, until it
+is taken. A read therefore waits for a stalled write channel for at most 256
+cycles, and not at all once the stall has lasted that long. An address budget
+shared at one beat per cycle never holds a write address that long, so the
+byte split of the quanta is kept.
 
 A write that is given up also ends the wait, but the slot then holds no
 valid frame. The burst with the metadata word may have been written with OKAY
@@ -407,6 +425,15 @@ fails its payload bursts four times, with one read of the slot taken while
 the write is open and one after the give-up. Both must end as no copy without
 an AR and without a read error. Before the map was added, the first read was
 issued and the checker stopped the test.
+
+The ``read_during_write_stall`` case holds AWREADY, WREADY or both low, with
+every record in use and a frame's metadata word offered over a slot that
+holds an older frame, or with a few frames waiting on AW. Reads of written
+slots on the other ports must be delivered within 3,000 cycles (748 at most
+in seeds 1 to 3), while a read of the entering or waiting slot must not be
+issued until the channel runs again and must then return the new frame on
+its first attempt. The checker also asserts that ARVALID is high beside
+AWVALID only after AWVALID has waited 256 cycles.
 
 Window tracker and frame state
 ------------------------------

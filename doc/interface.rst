@@ -801,7 +801,9 @@ write of it that began before the retransmission was decided has not yet
 completed with OKAY. A read waits for that write instead, and reads of other
 slots do not wait behind it. A write that is given up (see DRAM errors) ends
 the wait as well, and the block never reads a slot whose latest write was
-given up.
+given up. A write burst address that has waited 256 cycles for
+``m_axi_awready`` no longer holds reads back, and ARs are then issued beside
+it until it is taken.
 
 The returned metadata word must match the request in ``SEQ``, ``DEST`` and
 ``SLOT``. A frame that does not match is never sent and is handled as a read

@@ -619,8 +619,12 @@ in the cycle after each accepted read. ``s_read_ready`` is the room of the
 read's port, so a read without room waits.
 
 A read waits before its first AR while the write buffer holds a write of the
-same slot that has not ended. Reads then queue behind it, which lasts no
-longer than that write and its retries. A write that was given up has ended,
+same slot that has not ended, or while a frame that was entering when the
+read was taken has not shown its slot or shows the read's slot. The slot is
+shown from the cycle after the frame's metadata word is offered, so a read
+of another slot never waits for a record to be freed. A waiting read is
+parked and reads of other slots pass it, and the wait lasts no longer than
+that write and its retries. A write that was given up has ended,
 but its slot holds no valid frame. A map of one bit per slot records whether
 the slot's latest write was given up, and a read that finds its bit set ends
 at once without an AR, as a read given up: ``m_read_drop_valid`` pulses,
@@ -628,7 +632,10 @@ its entry is reported on ``m_nocopy_*`` and ``m_err_read`` stays low.
 
 AW and AR issue take turns by deficit round robin with the two quanta. A grant
 is held until its handshake, and a new decision is made in the cycle after,
-so one burst address leaves at most every two cycles. A direction has work
+so a direction issues one burst address at most every two cycles. A write
+grant that has waited 256 cycles for ``m_axi_awready`` is taken as stalled:
+reads are then granted beside it, one burst at a time and without charge,
+until its handshake. A direction has work
 from the intake of its frame until its last burst address is taken. While
 only one direction has work it issues without charge, and the other direction
 gets the next turn with a full quantum as soon as it has work, so a read that

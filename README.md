@@ -225,8 +225,9 @@ failing tests that CI reports as known.
   HALTED destination before any restart commit still swaps the standby into
   the server fields. The specification states both.
 - Every read taken while a frame's payload is entering the write buffer waits
-  for that frame's metadata word (up to 44 cycles at 1,400 bytes, 281 at the
-  jumbo size), because the slot is not known earlier.
+  until that frame's metadata word is offered (up to 44 cycles at 1,400 bytes,
+  281 at the jumbo size), because the slot is not known earlier. The wait does
+  not depend on the write channel.
 - The splicer offers a cut to an ingress only from the second cycle its
   stream is on the port, so cuts queued back to back leave at most every
   other cycle (266 M/s against the 149 M frames/s of four ports of 64-byte
