@@ -20,6 +20,7 @@ module bru_window (
     m_reserve_rsp_seq,
     m_reserve_rsp_epoch,
     m_reserve_rsp_pos,
+    m_reserve_rsp_session,
     s_record_valid,
     s_record_ready,
     s_record_dest,
@@ -79,6 +80,7 @@ module bru_window (
     m_dest_room,
     m_dest_base,
     m_dest_epoch,
+    m_dest_session,
     m_dest_halted,
     m_dest_state,
     m_dest_next,
@@ -108,7 +110,7 @@ module bru_window (
   localparam LOG2_W = 4;
   localparam COUNT_W = 13;  // frames in a window, up to 4,096
   localparam STATE_W = BRU_DEST_STATE_W;
-  localparam [GEN_W-1:0] GEN_ONE = 1;
+  localparam [BRU_SESSION_W-1:0] SESSION_ONE = 1;
   localparam [BRU_EPOCH_W-1:0] EPOCH_ONE = 1;
   localparam [BRU_SEQ_W-1:0] SEQ_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ZERO = 0;
@@ -135,6 +137,7 @@ module bru_window (
   output reg [BRU_SEQ_W-1:0] m_reserve_rsp_seq;
   output reg [BRU_EPOCH_W-1:0] m_reserve_rsp_epoch;
   output reg [BRU_POS_W-1:0] m_reserve_rsp_pos;
+  output reg [BRU_SESSION_W-1:0] m_reserve_rsp_session;
   // RECORD
   input wire s_record_valid;
   output wire s_record_ready;
@@ -204,6 +207,7 @@ module bru_window (
   output reg [NUM_DESTS-1:0] m_dest_room;
   output wire [NUM_DESTS*BRU_SEQ_W-1:0] m_dest_base;
   output wire [NUM_DESTS*BRU_EPOCH_W-1:0] m_dest_epoch;
+  output wire [NUM_DESTS*BRU_SESSION_W-1:0] m_dest_session;
   output wire [NUM_DESTS-1:0] m_dest_halted;
   output wire [NUM_DESTS*STATE_W-1:0] m_dest_state;
   output wire [NUM_DESTS*BRU_SEQ_W-1:0] m_dest_next;
@@ -241,6 +245,7 @@ module bru_window (
   wire [NUM_DESTS*COUNT_W-1:0] dest_count;
   wire [NUM_DESTS*BRU_EPOCH_W-1:0] dest_epoch;
   wire [NUM_DESTS*GEN_W-1:0] dest_gen;
+  wire [NUM_DESTS*BRU_SESSION_W-1:0] dest_session;
   wire [NUM_DESTS-1:0] dest_halted;
   wire [NUM_DESTS-1:0] dest_replaying;
   wire [NUM_DESTS-1:0] dest_busy;
@@ -307,6 +312,7 @@ module bru_window (
     m_reserve_rsp_seq <= reserve_next;
     m_reserve_rsp_epoch <= dest_epoch[s_reserve_dest*BRU_EPOCH_W+:BRU_EPOCH_W];
     m_reserve_rsp_pos   <= (reserve_region & ~reserve_mask) | (reserve_next[BRU_POS_W-1:0] & reserve_mask);
+    m_reserve_rsp_session <= dest_session[s_reserve_dest*BRU_SESSION_W+:BRU_SESSION_W];
   end
 
   // UNIT EVENTS
@@ -364,7 +370,7 @@ module bru_window (
       reg [COUNT_W-1:0] count_reg;
       reg [COUNT_W-1:0] due_count_reg;
       reg [BRU_EPOCH_W-1:0] epoch_reg;
-      reg [GEN_W-1:0] gen_reg;
+      reg [BRU_SESSION_W-1:0] session_reg;
       reg halted_reg;
       reg replaying_reg;
       reg restarting_reg;
@@ -403,7 +409,7 @@ module bru_window (
           count_reg        <= COUNT_ZERO;
           due_count_reg    <= COUNT_ZERO;
           epoch_reg        <= {BRU_EPOCH_W{1'b0}};
-          gen_reg          <= {GEN_W{1'b0}};
+          session_reg      <= {BRU_SESSION_W{1'b0}};
           halted_reg       <= 1'b0;
           replaying_reg    <= 1'b0;
           restarting_reg   <= 1'b0;
@@ -475,7 +481,7 @@ module bru_window (
             count_reg        <= COUNT_ZERO;
             due_count_reg    <= COUNT_ZERO;
             epoch_reg        <= cfg_dest_epoch;
-            gen_reg          <= gen_reg + GEN_ONE;
+            session_reg      <= session_reg + SESSION_ONE;
             halted_reg       <= 1'b0;
             replaying_reg    <= 1'b0;
             restarting_reg   <= 1'b0;
@@ -507,7 +513,8 @@ module bru_window (
       assign dest_next[d*BRU_SEQ_W+:BRU_SEQ_W] = next_reg;
       assign dest_count[d*COUNT_W+:COUNT_W] = count_reg;
       assign dest_epoch[d*BRU_EPOCH_W+:BRU_EPOCH_W] = epoch_reg;
-      assign dest_gen[d*GEN_W+:GEN_W] = gen_reg;
+      assign dest_gen[d*GEN_W+:GEN_W] = session_reg[GEN_W-1:0];
+      assign dest_session[d*BRU_SESSION_W+:BRU_SESSION_W] = session_reg;
       assign dest_halted[d] = halted_reg;
       assign dest_replaying[d] = replaying_reg;
       assign dest_standby[d] = standby_reg;
@@ -556,11 +563,12 @@ module bru_window (
   // the top level holds it.
   assign dest_pop_hold = ~dest_enable | dest_halted | dest_replaying | dest_clearing | hold_reg;
 
-  assign m_dest_base   = dest_base;
-  assign m_dest_next   = dest_next;
-  assign m_dest_epoch  = dest_epoch;
+  assign m_dest_base = dest_base;
+  assign m_dest_next = dest_next;
+  assign m_dest_epoch = dest_epoch;
+  assign m_dest_session = dest_session;
   assign m_dest_halted = dest_halted;
-  assign m_dest_state  = state_code;
+  assign m_dest_state = state_code;
 
   // DEAD REPORTS
   // Reports wait while the destination's replay mark runs.
