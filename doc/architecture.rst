@@ -222,7 +222,7 @@ and to the shared pool. A slot holds references while it is in use.
    * - first copy
      - when the splicer records the new frame
      - when the builder has sent the first copy and the wheel has accepted
-       its arm
+       its arm, or when the builder discards it
    * - read
      - at each retransmission pop
      - when the builder has sent or discarded the frame and the wheel has
@@ -1019,6 +1019,19 @@ being sent, one per cycle, and only a later retransmission waits for the
 drain, so discards never idle the port (``make test-builder``, discard phase).
 Every sent frame drops its slot reference after its last beat, which follows
 the acceptance of its arm.
+
+A first copy waits in the new-frame queue with the session number of its
+destination at its cut. The window tracker counts the number up at each
+session start and hands it to the splicer with the sequence number, and the
+builder reads the current number in the issue cycle together with the epoch.
+A first copy whose number differs is discarded, because its session has ended
+and the epoch and address entries now belong to a later session. Its words
+are taken from the queue without reaching the MAC, one per cycle, once the
+new frame in progress has taken its own, and no new frame starts before they
+are gone. Its queue credit is returned as for a sent frame, its slot reference
+is dropped and no arm is sent. A failover or restart changes the epoch but
+not the session number, so a first copy queued across it is still sent
+(``make test-builder``, ended session phase).
 
 The transport header carries type, flags, destination, epoch, stream, retry
 count, sequence number, ``base``, event number, fragment offset, payload

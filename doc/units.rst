@@ -411,9 +411,9 @@ Parameter ``DESTS`` (32), the destinations of the stream choice, which
      - 1, 1, 5
      - sequence number request
    * - ``s_reserve_rsp_valid``, ``s_reserve_rsp_ok``, ``s_reserve_rsp_seq``,
-       ``s_reserve_rsp_epoch``, ``s_reserve_rsp_pos``
+       ``s_reserve_rsp_epoch``, ``s_reserve_rsp_pos``, ``s_reserve_rsp_session``
      - in
-     - 1, 1, 32, 8, 14
+     - 1, 1, 32, 8, 14, 8
      - sequence number response, in request order
    * - ``m_record_valid``, ``m_record_ready``, ``m_record_dest``,
        ``m_record_seq``, ``m_record_slot``, ``m_record_length``
@@ -437,6 +437,10 @@ Parameter ``DESTS`` (32), the destinations of the stream choice, which
      - out
      - 2
      - port queue of the frame, held from its first word to its descriptor
+   * - ``m_frame_session``
+     - out
+     - 8
+     - session number of the frame's cut, held with its descriptor
 
 At the top level the data and descriptor outputs each pass through a
 ``bru_axis_fork``, whose outputs go to the write buffer and to the queue of
@@ -664,9 +668,9 @@ below are at 32 destinations.
      - 1, 1, 5
      - sequence number request (splicer side above)
    * - ``m_reserve_rsp_valid``, ``m_reserve_rsp_ok``, ``m_reserve_rsp_seq``,
-       ``m_reserve_rsp_epoch``, ``m_reserve_rsp_pos``
+       ``m_reserve_rsp_epoch``, ``m_reserve_rsp_pos``, ``m_reserve_rsp_session``
      - out
-     - 1, 1, 32, 8, 14
+     - 1, 1, 32, 8, 14, 8
      - sequence number response
    * - ``s_record_valid``, ``s_record_ready``, ``s_record_dest``,
        ``s_record_seq``, ``s_record_slot``, ``s_record_length``
@@ -731,10 +735,11 @@ below are at 32 destinations.
      - out
      - 32
      - window has room for another frame
-   * - ``m_dest_base``, ``m_dest_epoch``
+   * - ``m_dest_base``, ``m_dest_epoch``, ``m_dest_session``
      - out
-     - 32 x 32, 32 x 8
-     - current ``base`` and epoch per destination
+     - 32 x 32, 32 x 8, 32 x 8
+     - current ``base``, epoch and session number per destination; the
+       session number counts the session starts and wraps
    * - ``m_dest_halted``
      - out
      - 32
@@ -904,9 +909,9 @@ the new-frame queue inside the builder.
      - a MAC and the IP address it belongs to (``bru_arp``), written into
        every entry of the destination that holds that IP address; the only
        source of the Ethernet destination address
-   * - ``s_dest_base``, ``s_dest_epoch``
+   * - ``s_dest_base``, ``s_dest_epoch``, ``s_dest_session``
      - in
-     - ``NUM_DESTS`` x 32, ``NUM_DESTS`` x 8
+     - ``NUM_DESTS`` x 32, ``NUM_DESTS`` x 8, ``NUM_DESTS`` x 8
      - from the window tracker
    * - ``s_time_us``
      - in
@@ -917,10 +922,12 @@ the new-frame queue inside the builder.
      - in, out, in, in
      - 1, 1, 256, 1
      - new-frame payload for this port; word counts come from the descriptor
-   * - ``s_new_desc_valid``, ``s_new_desc_ready``, ``s_new_desc``
-     - in, out, in
-     - 1, 1, 256
-     - new-frame descriptors for this port
+   * - ``s_new_desc_valid``, ``s_new_desc_ready``, ``s_new_desc``,
+       ``s_new_session``
+     - in, out, in, in
+     - 1, 1, 256, 8
+     - new-frame descriptors for this port, with the session number of the
+       frame's cut
    * - ``s_retx_desc_valid``, ``s_retx_desc_ready``, ``s_retx_desc``
      - in, out, in
      - 1, 1, 256

@@ -43,6 +43,10 @@ module bru_pkt_builder_chk (
     input logic         drain_active,
     input logic         drain_start,
     input logic         discard_drop_pending,
+    input logic         skip_start,
+    input logic         skip_active,
+    input logic         skip_pop,
+    input logic         new_words_open,
     input logic         job_start,
     input logic         job_discard,
     input logic         job_active,
@@ -308,6 +312,25 @@ module bru_pkt_builder_chk (
   a_drain_after_retx_words :
   assert property (@(posedge clk) disable iff (rst) drain_pop |-> !retx_words_open)
   else $error("bru_pkt_builder_chk: drain took a word of the retransmission in progress");
+
+  a_drain_retx_only :
+  assert property (@(posedge clk) disable iff (rst) drain_start |-> job_discard && job_retx_next)
+  else $error("bru_pkt_builder_chk: new frame sent to the retransmit drain");
+
+  // NEW-FRAME SKIP
+  // A discarded new frame's words are taken after those of the new frame in progress, and no
+  // new frame starts before they are gone.
+  a_skip_new_only :
+  assert property (@(posedge clk) disable iff (rst) skip_start |-> job_discard && !job_retx_next)
+  else $error("bru_pkt_builder_chk: retransmission taken as a skipped new frame");
+
+  a_skip_after_new_words :
+  assert property (@(posedge clk) disable iff (rst) (skip_start || skip_pop) |-> !new_words_open)
+  else $error("bru_pkt_builder_chk: skip took a word of the new frame in progress");
+
+  a_no_new_start_in_skip :
+  assert property (@(posedge clk) disable iff (rst) job_start && !job_retx_next |-> !skip_active)
+  else $error("bru_pkt_builder_chk: new frame started while a skipped frame had words left");
 
   a_discard_drop_bound :
   assert property (@(posedge clk) disable iff (rst)

@@ -267,7 +267,7 @@ module bru_pkt_builder_engine (
 
   // DISCARD DRAIN
   // A retransmission of an old epoch is taken at once and its words are drained beside the
-  // frames that go on being sent, one word per cycle. The words of every discarded frame are
+  // frames that go on being sent, one word per cycle. The words of every discarded resend are
   // already in the retransmit queue, so the read reference is dropped when the frame is taken.
   // Drained words follow those of a retransmission already started, and a later
   // retransmission starts only once they are all gone.
@@ -288,12 +288,42 @@ module bru_pkt_builder_engine (
   wire retx_words_open = job_active_reg && job_data && job_retx_reg && words_left_reg != WORDS_ZERO;
   wire drain_busy = drain_words_reg != DRAIN_ZERO;
   wire drain_pop = drain_busy && !retx_words_open && s_retx_valid;
-  wire start_drain = !rst && s_job_valid && s_job_discard && !discard_drop_valid_reg &&
-      drain_words_reg < DRAIN_LIMIT;
+  wire start_drain = !rst && s_job_valid && s_job_discard && s_job_retx &&
+      !discard_drop_valid_reg && drain_words_reg < DRAIN_LIMIT;
   // the drop of a discard waits while a sent frame drops
   wire discard_drop = discard_drop_valid_reg && !frame_sent;
   wire [DRAIN_W-1:0] drain_added = start_drain ?
       {{(DRAIN_W - WORDS_W) {1'b0}}, s_job_words} : DRAIN_ZERO;
+
+  // NEW-FRAME SKIP
+  // A discarded new frame has its words at the head of the new-frame queue once the frame in
+  // progress has taken all of its own. They are popped one per cycle without reaching the MAC,
+  // and no new frame starts until they are gone. The queue credit is returned as for a sent
+  // frame, and the slot reference is dropped when the skip starts.
+  reg [WORDS_W-1:0] skip_words_reg;
+  reg [CREDIT_W-1:0] skip_credit_reg;
+
+  wire new_words_open = job_active_reg && job_data && !job_retx_reg && words_left_reg != WORDS_ZERO;
+  wire skip_busy = skip_words_reg != WORDS_ZERO;
+  wire skip_pop = skip_busy && s_new_valid;
+  wire start_skip = !rst && s_job_valid && s_job_discard && !s_job_retx &&
+      !discard_drop_valid_reg && !skip_busy && !new_words_open;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      skip_words_reg <= WORDS_ZERO;
+    end else if (start_skip) begin
+      skip_words_reg <= s_job_words;
+    end else if (skip_pop) begin
+      skip_words_reg <= skip_words_reg - WORDS_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_skip) begin
+      skip_credit_reg <= s_job_words + CREDIT_ONE;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -301,7 +331,7 @@ module bru_pkt_builder_engine (
       discard_drop_valid_reg <= 1'b0;
     end else begin
       drain_words_reg <= drain_words_reg + drain_added - (drain_pop ? DRAIN_ONE : DRAIN_ZERO);
-      if (start_drain) begin
+      if (start_drain || start_skip) begin
         discard_drop_valid_reg <= 1'b1;
       end else if (discard_drop) begin
         discard_drop_valid_reg <= 1'b0;
@@ -310,7 +340,7 @@ module bru_pkt_builder_engine (
   end
 
   always @(posedge clk) begin
-    if (start_drain) begin
+    if (start_drain || start_skip) begin
       discard_slot_reg <= s_job_slot;
       discard_dest_reg <= s_job_dest;
     end
@@ -322,9 +352,9 @@ module bru_pkt_builder_engine (
   wire engine_free = !job_active_reg || job_end;
   wire start_control = !rst && engine_free && control_ready;
   wire start_job = !rst && engine_free && !control_ready && s_job_valid && !s_job_discard &&
-      !(s_job_retx && drain_busy);
+      !(s_job_retx && drain_busy) && !(!s_job_retx && skip_busy);
 
-  assign s_job_ready = start_job || start_drain;
+  assign s_job_ready = start_job || start_drain || start_skip;
   assign m_launch_allowed = !job_active_reg || !job_data || beats_left_reg <= LAUNCH_BEATS;
 
   // PAYLOAD WORDS
@@ -338,7 +368,7 @@ module bru_pkt_builder_engine (
   wire pop = want_word && source_valid;
   wire load = pop;
 
-  assign s_new_ready  = pop && !job_retx_reg;
+  assign s_new_ready  = (pop && !job_retx_reg) || skip_pop;
   assign s_retx_ready = (pop && job_retx_reg) || drain_pop;
 
   always @(posedge clk) begin
@@ -422,24 +452,30 @@ module bru_pkt_builder_engine (
 
   // QUEUE CREDIT
   // A new frame is returned to the scheduler when its last word leaves the queue, or when it
-  // starts if it has no payload.
+  // starts if it has no payload. A skip never overlaps the words of a new frame being sent, so
+  // at most one credit is due in a cycle.
   reg queue_credit_valid_reg;
   reg [CREDIT_W-1:0] queue_credit_words_reg;
   wire credit_last_word = pop && !job_retx_reg && words_left_reg == WORDS_ONE;
   wire credit_empty = start_job && !s_job_retx && s_job_words == WORDS_ZERO;
+  wire credit_skip_last = skip_pop && skip_words_reg == WORDS_ONE;
+  wire credit_skip_empty = start_skip && s_job_words == WORDS_ZERO;
 
   always @(posedge clk) begin
     if (rst) begin
       queue_credit_valid_reg <= 1'b0;
     end else begin
-      queue_credit_valid_reg <= credit_last_word || credit_empty;
+      queue_credit_valid_reg <= credit_last_word || credit_empty || credit_skip_last ||
+          credit_skip_empty;
     end
   end
 
   always @(posedge clk) begin
     if (credit_last_word) begin
       queue_credit_words_reg <= credit_words_reg;
-    end else if (credit_empty) begin
+    end else if (credit_skip_last) begin
+      queue_credit_words_reg <= skip_credit_reg;
+    end else if (credit_empty || credit_skip_empty) begin
       queue_credit_words_reg <= CREDIT_ONE;
     end
   end

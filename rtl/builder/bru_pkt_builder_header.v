@@ -19,10 +19,12 @@ module bru_pkt_builder_header (
     s_mac_update_mac,
     s_dest_base,
     s_dest_epoch,
+    s_dest_session,
     s_time_us,
     s_new_desc_valid,
     s_new_desc_ready,
     s_new_desc,
+    s_new_session,
     s_retx_desc_valid,
     s_retx_desc_ready,
     s_retx_desc,
@@ -138,10 +140,12 @@ module bru_pkt_builder_header (
   input wire [MAC_ADDRESS_W-1:0] s_mac_update_mac;
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] s_dest_base;
   input wire [NUM_DESTS*BRU_EPOCH_W-1:0] s_dest_epoch;
+  input wire [NUM_DESTS*BRU_SESSION_W-1:0] s_dest_session;
   input wire [BRU_TIME_W-1:0] s_time_us;
   input wire s_new_desc_valid;
   output wire s_new_desc_ready;
   input wire [BRU_DATA_W-1:0] s_new_desc;
+  input wire [BRU_SESSION_W-1:0] s_new_session;
   input wire s_retx_desc_valid;
   output wire s_retx_desc_ready;
   input wire [BRU_DATA_W-1:0] s_retx_desc;
@@ -219,22 +223,24 @@ module bru_pkt_builder_header (
   endfunction
 
   // NEW DESCRIPTOR QUEUE
+  // A new frame keeps the session number of its destination at the cut beside its descriptor.
   wire new_valid;
   wire new_ready;
+  wire [BRU_SESSION_W-1:0] new_session;
   wire [DESC_W-1:0] new_desc;
 
   bru_pkt_builder_inlet #(
-      .WIDTH(DESC_W),
+      .WIDTH(BRU_SESSION_W + DESC_W),
       .DEPTH(QUEUE_FRAMES)
   ) new_descs (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_new_desc_valid),
       .s_ready(s_new_desc_ready),
-      .s_data (pack(s_new_desc)),
+      .s_data ({s_new_session, pack(s_new_desc)}),
       .m_valid(new_valid),
       .m_ready(new_ready),
-      .m_data (new_desc)
+      .m_data ({new_session, new_desc})
   );
 
   // FRAME CHOICE
@@ -282,17 +288,20 @@ module bru_pkt_builder_header (
   assign m_charge_valid = issue && take_retx && s_retx_credit;
   assign m_charge_length = desc_length;
 
-  // EPOCH AT ISSUE
-  wire [BRU_EPOCH_W-1:0] epoch_row[0:NUM_DESTS-1];
+  // EPOCH AND SESSION AT ISSUE
+  wire [  BRU_EPOCH_W-1:0] epoch_row  [0:NUM_DESTS-1];
+  wire [BRU_SESSION_W-1:0] session_row[0:NUM_DESTS-1];
 
   genvar dest;
   generate
     for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin : epoch_rows_split
-      assign epoch_row[dest] = s_dest_epoch[dest*BRU_EPOCH_W+:BRU_EPOCH_W];
+      assign epoch_row[dest]   = s_dest_epoch[dest*BRU_EPOCH_W+:BRU_EPOCH_W];
+      assign session_row[dest] = s_dest_session[dest*BRU_SESSION_W+:BRU_SESSION_W];
     end
   endgenerate
 
   wire [BRU_EPOCH_W-1:0] issue_epoch = epoch_row[desc_dest[DEST_INDEX_W-1:0]];
+  wire [BRU_SESSION_W-1:0] issue_session = session_row[desc_dest[DEST_INDEX_W-1:0]];
 
   // ADDRESS ENTRIES
   // A frame takes the entry of its epoch's low bit. A row write loads the server address into
@@ -443,7 +452,10 @@ module bru_pkt_builder_header (
   reg [IP_ADDRESS_W-1:0] chosen_ip_reg;
   reg [UDP_PORT_W-1:0] chosen_udp_reg;
   reg [MAC_ADDRESS_W-1:0] chosen_mac_reg;
+  reg [BRU_SESSION_W-1:0] chosen_session_reg;  // the new frame's session at its cut
+  reg [BRU_SESSION_W-1:0] chosen_send_session_reg;  // the destination's session at issue
   reg chosen_stale_reg;
+  reg chosen_ended_reg;
   wire static_udp_valid;
   wire static_ip_valid;
   wire [FIELD_W-1:0] static_udp_sum;
@@ -458,11 +470,17 @@ module bru_pkt_builder_header (
 
   // A retransmission popped under an older epoch is launched without waiting for the end of
   // the frame on the wire, so its discard passes while that frame is still being sent.
+  // A new frame whose session has ended since its cut is discarded as well. The window has
+  // released its entry, and the epoch and address entries at issue belong to a later session.
+  // The session number tells this from a failover or restart, which changes the epoch but keeps
+  // the window, so a first copy queued across it is still sent.
   always @(posedge clk) begin
     if (rst) begin
       chosen_stale_reg <= 1'b0;
+      chosen_ended_reg <= 1'b0;
     end else if (chosen_lookup_reg) begin
       chosen_stale_reg <= chosen_retx_reg && chosen_epoch_reg != chosen_send_epoch_reg;
+      chosen_ended_reg <= !chosen_retx_reg && chosen_session_reg != chosen_send_session_reg;
     end
   end
 
@@ -488,24 +506,26 @@ module bru_pkt_builder_header (
 
   always @(posedge clk) begin
     if (issue) begin
-      chosen_retx_reg       <= take_retx;
-      chosen_seq_reg        <= desc_seq;
-      chosen_epoch_reg      <= desc_epoch;
-      chosen_send_epoch_reg <= issue_epoch;
-      chosen_dest_reg       <= desc_dest;
-      chosen_stream_reg     <= desc_stream;
-      chosen_flags_reg      <= desc_flags;
-      chosen_length_reg     <= desc_length;
-      chosen_csum_reg       <= desc_csum;
-      chosen_event_reg      <= desc_event;
-      chosen_offset_reg     <= desc_offset;
-      chosen_slot_reg       <= desc_slot;
-      chosen_pos_reg        <= desc_pos;
-      chosen_retries_reg    <= desc_retries;
-      chosen_ip_length_reg  <= desc_length_wide + IP_OVERHEAD;
-      chosen_udp_length_reg <= desc_length_wide + UDP_OVERHEAD;
-      chosen_tail_beats_reg <= tail_round[BRU_LEN_W-1:LANE_W];
-      chosen_words_reg      <= word_round[BRU_LEN_W-1:BRU_DATA_BYTES_LOG2];
+      chosen_retx_reg         <= take_retx;
+      chosen_seq_reg          <= desc_seq;
+      chosen_epoch_reg        <= desc_epoch;
+      chosen_send_epoch_reg   <= issue_epoch;
+      chosen_session_reg      <= new_session;
+      chosen_send_session_reg <= issue_session;
+      chosen_dest_reg         <= desc_dest;
+      chosen_stream_reg       <= desc_stream;
+      chosen_flags_reg        <= desc_flags;
+      chosen_length_reg       <= desc_length;
+      chosen_csum_reg         <= desc_csum;
+      chosen_event_reg        <= desc_event;
+      chosen_offset_reg       <= desc_offset;
+      chosen_slot_reg         <= desc_slot;
+      chosen_pos_reg          <= desc_pos;
+      chosen_retries_reg      <= desc_retries;
+      chosen_ip_length_reg    <= desc_length_wide + IP_OVERHEAD;
+      chosen_udp_length_reg   <= desc_length_wide + UDP_OVERHEAD;
+      chosen_tail_beats_reg   <= tail_round[BRU_LEN_W-1:LANE_W];
+      chosen_words_reg        <= word_round[BRU_LEN_W-1:BRU_DATA_BYTES_LOG2];
     end
     // The last beat holds the two header bytes carried into the tail plus the payload bytes
     // past the last whole beat; one or two bytes means the carry alone.
@@ -601,6 +621,7 @@ module bru_pkt_builder_header (
   reg insert_done_reg;
   reg insert_discard_reg;
   reg insert_retx_reg;
+  reg insert_ended_reg;
   reg [BRU_SEQ_W-1:0] insert_seq_reg;
   reg [BRU_EPOCH_W-1:0] insert_desc_epoch_reg;
   reg [BRU_DEST_W-1:0] insert_dest_reg;
@@ -638,8 +659,9 @@ module bru_pkt_builder_header (
   // A retransmission whose frame was acknowledged while its read was in flight is dropped too.
   wire [BRU_SEQ_W-1:0] insert_distance = insert_seq_reg - insert_base_reg;
   wire take_job = m_job_ready && m_job_valid;
-  wire discard = insert_retx_reg &&
-      (insert_desc_epoch_reg != insert_epoch_reg || insert_distance[BRU_SEQ_W-1]);
+  wire discard = insert_retx_reg ?
+      (insert_desc_epoch_reg != insert_epoch_reg || insert_distance[BRU_SEQ_W-1]) :
+      insert_ended_reg;
 
   assign launch = chosen_ready_reg && !insert_valid_reg && (s_launch_allowed || chosen_stale_reg);
 
@@ -678,6 +700,7 @@ module bru_pkt_builder_header (
   always @(posedge clk) begin
     if (launch) begin
       insert_retx_reg       <= chosen_retx_reg;
+      insert_ended_reg      <= chosen_ended_reg;
       insert_seq_reg        <= chosen_seq_reg;
       insert_desc_epoch_reg <= chosen_epoch_reg;
       insert_dest_reg       <= chosen_dest_reg;

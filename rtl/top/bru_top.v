@@ -228,6 +228,7 @@ module bru_top #(
   wire [BRU_SEQ_W-1:0] reserve_rsp_seq;
   wire [BRU_EPOCH_W-1:0] reserve_rsp_epoch;
   wire [BRU_POS_W-1:0] reserve_rsp_pos;
+  wire [BRU_SESSION_W-1:0] reserve_rsp_session;
   wire record_valid;
   wire record_ready;
   wire [BRU_DEST_W-1:0] record_dest;
@@ -252,6 +253,7 @@ module bru_top #(
   wire frame_desc_ready;
   wire [BRU_DATA_W-1:0] frame_desc;
   wire [BRU_PORT_W-1:0] frame_port;
+  wire [BRU_SESSION_W-1:0] frame_session;
   wire wbuf_data_valid;
   wire wbuf_data_ready;
   wire [BRU_DATA_W:0] wbuf_data;
@@ -328,6 +330,7 @@ module bru_top #(
   wire [NUM_DESTS-1:0] dest_window_room;
   wire [NUM_DESTS*BRU_SEQ_W-1:0] dest_base;
   wire [NUM_DESTS*BRU_EPOCH_W-1:0] dest_epoch;
+  wire [NUM_DESTS*BRU_SESSION_W-1:0] dest_session;
   wire [NUM_DESTS-1:0] dest_halted;
   wire stat_ack;
   wire stat_ack_ignored;
@@ -720,6 +723,7 @@ module bru_top #(
       .s_reserve_rsp_seq(reserve_rsp_seq),
       .s_reserve_rsp_epoch(reserve_rsp_epoch),
       .s_reserve_rsp_pos(reserve_rsp_pos),
+      .s_reserve_rsp_session(reserve_rsp_session),
       .m_record_valid(record_valid),
       .m_record_ready(record_ready),
       .m_record_dest(record_dest),
@@ -734,7 +738,8 @@ module bru_top #(
       .m_frame_desc_valid(frame_desc_valid),
       .m_frame_desc_ready(frame_desc_ready),
       .m_frame_desc(frame_desc),
-      .m_frame_port(frame_port)
+      .m_frame_port(frame_port),
+      .m_frame_session(frame_session)
   );
 
   // FRAME FORK
@@ -916,6 +921,7 @@ module bru_top #(
       .m_reserve_rsp_seq(reserve_rsp_seq),
       .m_reserve_rsp_epoch(reserve_rsp_epoch),
       .m_reserve_rsp_pos(reserve_rsp_pos),
+      .m_reserve_rsp_session(reserve_rsp_session),
       .s_record_valid(record_valid),
       .s_record_ready(record_ready),
       .s_record_dest(record_dest),
@@ -976,6 +982,7 @@ module bru_top #(
       .m_dest_room(dest_window_room),
       .m_dest_base(dest_base),
       .m_dest_epoch(dest_epoch),
+      .m_dest_session(dest_session),
       .m_dest_halted(dest_halted),
       .m_dest_state(dest_state),
       .m_dest_next(dest_next),
@@ -1174,6 +1181,7 @@ module bru_top #(
           .s_mac_update_mac(mac_update_mac),
           .s_dest_base(dest_base),
           .s_dest_epoch(dest_epoch),
+          .s_dest_session(dest_session),
           .s_time_us(time_us),
           .s_new_data_valid(queue_data_valid && frame_port == unit),
           .s_new_data_ready(new_data_ready[unit]),
@@ -1182,6 +1190,7 @@ module bru_top #(
           .s_new_desc_valid(queue_desc_valid && frame_port == unit),
           .s_new_desc_ready(new_desc_ready[unit]),
           .s_new_desc(queue_desc),
+          .s_new_session(frame_session),
           .s_retx_desc_valid(retx_desc_valid[unit]),
           .s_retx_desc_ready(retx_desc_ready[unit]),
           .s_retx_desc(retx_desc[unit*BRU_DATA_W+:BRU_DATA_W]),

@@ -100,6 +100,7 @@ module tb_builder;
   logic [47:0] s_mac_update_mac = 0;
   logic [NUM_DESTS*32-1:0] s_dest_base = '0;
   logic [NUM_DESTS*8-1:0] s_dest_epoch = '0;
+  logic [NUM_DESTS*8-1:0] s_dest_session = '0;
   logic [31:0] s_time_us = 0;
   logic s_new_data_valid = 0;
   logic s_new_data_ready;
@@ -108,6 +109,7 @@ module tb_builder;
   logic s_new_desc_valid = 0;
   logic s_new_desc_ready;
   logic [255:0] s_new_desc = '0;
+  logic [7:0] s_new_session = '0;
   logic s_retx_desc_valid = 0;
   logic s_retx_desc_ready;
   logic [255:0] s_retx_desc = '0;
@@ -172,6 +174,7 @@ module tb_builder;
       .s_mac_update_mac      (s_mac_update_mac),
       .s_dest_base           (s_dest_base),
       .s_dest_epoch          (s_dest_epoch),
+      .s_dest_session        (s_dest_session),
       .s_time_us             (s_time_us),
       .s_new_data_valid      (s_new_data_valid),
       .s_new_data_ready      (s_new_data_ready),
@@ -180,6 +183,7 @@ module tb_builder;
       .s_new_desc_valid      (s_new_desc_valid),
       .s_new_desc_ready      (s_new_desc_ready),
       .s_new_desc            (s_new_desc),
+      .s_new_session         (s_new_session),
       .s_retx_desc_valid     (s_retx_desc_valid),
       .s_retx_desc_ready     (s_retx_desc_ready),
       .s_retx_desc           (s_retx_desc),
@@ -236,9 +240,11 @@ module tb_builder;
   logic [15:0] row_udp[NUM_DESTS];
   logic [31:0] base_now[NUM_DESTS];
   logic [7:0] epoch_now[NUM_DESTS];
+  logic [7:0] session_now[NUM_DESTS];
   change_t time_history[$];
   change_t base_history[NUM_DESTS][$];
   change_t epoch_history[NUM_DESTS][$];
+  change_t session_history[NUM_DESTS][$];
   // Two address entries per destination, selected by the low bit of the epoch a frame is sent
   // under. A row write driven at edge n is used by frames issued from edge n + 2 and a MAC
   // update from edge n + 3 (the unit's timing), so their histories start there. MACs keep
@@ -250,6 +256,7 @@ module tb_builder;
   row_write_t row_writes[$];
   mac_write_t mac_writes[$];
   int epoch_bumps[$];
+  int session_starts[$];
   sent_t sent_log[$];
   logic [7:0] last_epoch_sent[NUM_DESTS];
   bit epoch_seen[NUM_DESTS];
@@ -270,6 +277,7 @@ module tb_builder;
   int time_period = 7;
   int base_change_per_mille = 0;
   int epoch_change_per_10k = 0;
+  int session_change_per_10k = 0;  // a new session with the epoch one above
   int stale_percent = 0;
   int mac_change_per_mille = 0;
   int retx_queue_limit = 4;
@@ -312,6 +320,7 @@ module tb_builder;
   int frames_retx = 0;
   int frames_ctl = 0;
   int discards = 0;
+  int ended_drops = 0;  // new frames discarded because their session had ended
   int mac_changes = 0;
   int queued_checks = 0;
   bit measure_discard = 0;
@@ -360,14 +369,16 @@ module tb_builder;
 
   // True when, at one edge e in [from, to], the destination's epoch was `epoch` and the entry of
   // its low bit held `ip` and `mac_low`, and time and base had the given values together at one
-  // edge in [e, to]. Epoch and entry are read together at issue, base and time at launch.
+  // edge in [e, to]. Epoch and entry are read together at issue, base and time at launch. A new
+  // frame (`session` not negative) must also find its own session at e.
   function automatic bit sampled_paired(int dest, longint from, longint to, logic [7:0] epoch,
                                         logic [31:0] ip, logic [31:0] mac_low, logic [31:0] time_us,
-                                        logic [31:0] base);
+                                        logic [31:0] base, int session);
     longint points[$];
     int parity = epoch[0];
     points.push_back(from);
     add_points(points, epoch_history[dest], from, to);
+    add_points(points, session_history[dest], from, to);
     add_points(points, ip_history[dest][parity], from, to);
     add_points(points, mac_history[dest][parity], from, to);
     foreach (points[p]) begin
@@ -380,6 +391,7 @@ module tb_builder;
               mac_history[dest][parity], points[p]
           ) != mac_low)
         continue;
+      if (session >= 0 && value_at(session_history[dest], points[p]) [7:0] != 8'(session)) continue;
       later.push_back(points[p]);
       add_points(later, time_history, points[p], to);
       add_points(later, base_history[dest], points[p], to);
@@ -411,6 +423,19 @@ module tb_builder;
     if (value_at(epoch_history[dest], from) [7:0] != epoch) return 1;
     for (int i = epoch_history[dest].size() - 1; i >= 0 && epoch_history[dest][i].cycle > from; i--)
     if (epoch_history[dest][i].cycle <= to && epoch_history[dest][i].value[7:0] != epoch) return 1;
+    return 0;
+  endfunction
+
+  // True when the destination's session differed from `session` at some edge in [from, to].
+  function automatic bit session_differed(int dest, longint from, longint to, logic [7:0] session);
+    if (value_at(session_history[dest], from) [7:0] != session) return 1;
+    for (
+        int i = session_history[dest].size() - 1;
+        i >= 0 && session_history[dest][i].cycle > from;
+        i--
+    )
+    if (session_history[dest][i].cycle <= to && session_history[dest][i].value[7:0] != session)
+      return 1;
     return 0;
   endfunction
 
@@ -628,11 +653,20 @@ module tb_builder;
       server_ip = get32(frame, 30);
       if (mac[47:32] != {8'h02, 8'(f.dest)}) fail($sformatf("frame %0d server MAC %h", f.id, mac));
       if (!sampled_paired(
-              f.dest, f.offer_cycle, arm.cycle, epoch, server_ip, mac[31:0], time_us, base
+              f.dest,
+              f.offer_cycle,
+              arm.cycle,
+              epoch,
+              server_ip,
+              mac[31:0],
+              time_us,
+              base,
+              retx ? -1 : int'(f.session)
           ))
         fail($sformatf(
-             "frame %0d epoch %0d with IP %h MAC %h, time %0d base %h not seen in [%0d, %0d]",
+             "frame %0d session %0d epoch %0d with IP %h MAC %h, time %0d base %h not seen in [%0d, %0d]",
              f.id,
+             f.session,
              epoch,
              server_ip,
              mac,
@@ -878,7 +912,7 @@ module tb_builder;
     end
 
     // read drops: every data frame after its arm and last beat, and every discarded
-    // retransmission, found by slot
+    // retransmission or new frame, found by slot
     if (m_read_drop_valid) begin
       int index = -1;
       builder_frame f;
@@ -889,6 +923,16 @@ module tb_builder;
         if (cycle <= f.arm_cycle || cycle <= f.end_cycle)
           fail($sformatf("read drop of new frame %0d before its arm or its last beat", f.id));
       end else begin
+        foreach (new_expected[i])
+        if (index < 0 && new_expected[i].slot == m_read_drop_slot) index = i;
+      end
+      if (index >= 0 && f == null) begin
+        f = new_expected[index];
+        new_expected.delete(index);
+        if (!session_differed(f.dest, f.offer_cycle, cycle, f.session))
+          fail($sformatf("new frame %0d of the current session %0d discarded", f.id, f.session));
+        ended_drops++;
+      end else if (index < 0) begin
         foreach (retx_entries[i])
         if (index < 0 && retx_entries[i].slot == m_read_drop_slot) index = i;
         if (index < 0) begin
@@ -928,6 +972,7 @@ module tb_builder;
   task automatic drive(bit rst_next);
     logic new_data_valid, new_desc_valid, retx_desc_valid, retx_data_valid, ctl_valid;
     logic [255:0] new_data, new_desc, retx_desc, retx_data;
+    logic [7:0] new_session;
     logic new_last, retx_last, ctl_last;
     logic [63:0] ctl_data;
     logic [7:0] ctl_keep;
@@ -942,6 +987,7 @@ module tb_builder;
     new_data = s_new_data;
     new_last = s_new_data_last;
     new_desc = s_new_desc;
+    new_session = s_new_session;
     retx_desc_valid = 0;
     retx_data_valid = 0;
     retx_desc = s_retx_desc;
@@ -957,6 +1003,7 @@ module tb_builder;
       if (new_current == null && gen_new.size() > 0 &&
           (!credit_mode || (free_words >= gen_new[0].words() + 1 && free_frames > 0))) begin
         new_current = gen_new.pop_front();
+        new_current.session = session_now[new_current.dest];
         new_word_index = 0;
         free_words -= new_current.words() + 1;
         free_frames--;
@@ -969,6 +1016,7 @@ module tb_builder;
         end else begin
           new_desc_valid = desc_held || !chance(new_gap_percent);
           new_desc = new_current.meta();
+          new_session = new_current.session;
         end
       end
 
@@ -1021,6 +1069,7 @@ module tb_builder;
     s_new_data_last <= new_last;
     s_new_desc_valid <= new_desc_valid;
     s_new_desc <= new_desc;
+    s_new_session <= new_session;
     s_retx_desc_valid <= retx_desc_valid;
     s_retx_desc <= retx_desc;
     s_retx_data_valid <= retx_data_valid;
@@ -1047,6 +1096,7 @@ module tb_builder;
   task automatic drive_environment();
     logic [NUM_DESTS*32-1:0] base_vector = s_dest_base;
     logic [NUM_DESTS*8-1:0] epoch_vector = s_dest_epoch;
+    logic [NUM_DESTS*8-1:0] session_vector = s_dest_session;
     logic [31:0] time_next = s_time_us;
     change_t change;
     change.cycle = cycle + 1;
@@ -1074,9 +1124,24 @@ module tb_builder;
       change.value = {24'd0, epoch_now[dest]};
       epoch_history[dest].push_back(change);
     end
+    // A session start changes the session and the epoch in the same cycle, like the window.
+    if (rand_range(0, 9999) < session_change_per_10k)
+      session_starts.push_back(rand_range(0, NUM_DESTS - 1));
+    if (session_starts.size() > 0) begin
+      int dest = session_starts.pop_front();
+      session_now[dest] = session_now[dest] + 8'd1;
+      session_vector[8*dest+:8] = session_now[dest];
+      change.value = {24'd0, session_now[dest]};
+      session_history[dest].push_back(change);
+      epoch_now[dest] = epoch_now[dest] + 8'd1;
+      epoch_vector[8*dest+:8] = epoch_now[dest];
+      change.value = {24'd0, epoch_now[dest]};
+      epoch_history[dest].push_back(change);
+    end
     s_time_us <= time_next;
     s_dest_base <= base_vector;
     s_dest_epoch <= epoch_vector;
+    s_dest_session <= session_vector;
 
     // Row writes, at most one per cycle: the SERVER address goes to the entry of the row's
     // parity and, unless the write restarts the destination, a valid STANDBY to the other.
@@ -1192,6 +1257,7 @@ module tb_builder;
     time_period = 7;
     base_change_per_mille = 0;
     epoch_change_per_10k = 0;
+    session_change_per_10k = 0;
     stale_percent = 0;
     mac_change_per_mille = 0;
   endtask
@@ -1400,7 +1466,9 @@ module tb_builder;
   endfunction
 
   task automatic settle();
-    while (row_writes.size() > 0 || mac_writes.size() > 0 || epoch_bumps.size() > 0) @(posedge clk);
+    while (row_writes.size() > 0 || mac_writes.size() > 0 || epoch_bumps.size() > 0 ||
+           session_starts.size() > 0)
+      @(posedge clk);
     wait_cycles(4);
   endtask
 
@@ -1646,6 +1714,63 @@ module tb_builder;
     if (high_cycles != 300) fail($sformatf("queued bit high %0d of 300 cycles", high_cycles));
   endtask
 
+  // ENDED SESSION
+  // Four 1,400-byte frames of one destination wait behind a stalled MAC when its session ends
+  // and the next one starts with the epoch one above. The frames already issued leave under the
+  // old epoch, the others are discarded with their slot references, and the two frames of the
+  // new session leave under the new epoch. A failover (address phase) keeps its queued frames.
+  task automatic session_phase();
+    localparam int SESSION_DEST = 10;
+    logic [7:0] epoch;
+    longint since, start_at;
+    int old_count = 0, new_count = 0, drops_before = ended_drops;
+    phase = "frames of an ended session";
+    calm();
+    epoch = epoch_now[SESSION_DEST];
+    mac_ready_percent = 0;
+    since = cycle;
+    send_to(SESSION_DEST, 4);
+    wait_cycles(400);
+    session_starts.push_back(SESSION_DEST);
+    settle();
+    start_at = session_history[SESSION_DEST][$].cycle;
+    send_to(SESSION_DEST, 2);
+    wait_cycles(50);
+    mac_ready_percent = 100;
+    drain();
+    foreach (sent_log[i]) begin
+      if (sent_log[i].dest != SESSION_DEST || sent_log[i].offer_cycle < since) continue;
+      if (sent_log[i].offer_cycle < start_at) begin
+        if (sent_log[i].epoch != epoch)
+          fail($sformatf(
+               "frame of the ended session sent under epoch %0d, its session had %0d",
+               sent_log[i].epoch,
+               epoch
+               ));
+        old_count++;
+      end else begin
+        if (sent_log[i].epoch != epoch + 8'd1)
+          fail($sformatf(
+               "frame of the new session sent under epoch %0d, expected %0d",
+               sent_log[i].epoch,
+               epoch + 8'd1
+               ));
+        new_count++;
+      end
+    end
+    $display("INFO %s: %0d frames of the ended session sent, %0d discarded, %0d of the new session",
+             phase, old_count, ended_drops - drops_before, new_count);
+    // the frame on the wire and the one chosen behind it were issued before the change
+    if (old_count < 1 || old_count > 2)
+      fail($sformatf("%0d frames of the ended session sent, 1 or 2 expected", old_count));
+    if (old_count + ended_drops - drops_before != 4)
+      fail($sformatf(
+           "%0d of 4 frames of the ended session sent or discarded",
+           old_count + ended_drops - drops_before
+           ));
+    if (new_count != 2) fail($sformatf("%0d of 2 frames of the new session sent", new_count));
+  endtask
+
   // SEQUENCE
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -1660,13 +1785,17 @@ module tb_builder;
       row_udp[d] = 16'(rand_range(1024, 65535));
       base_now[d] = rand32();
       epoch_now[d] = 8'(rand32());
+      session_now[d] = 8'(rand32());
       change.cycle = 0;
       change.value = base_now[d];
       base_history[d].push_back(change);
       change.value = {24'd0, epoch_now[d]};
       epoch_history[d].push_back(change);
+      change.value = {24'd0, session_now[d]};
+      session_history[d].push_back(change);
       s_dest_base[32*d+:32] = base_now[d];
       s_dest_epoch[8*d+:8] = epoch_now[d];
+      s_dest_session[8*d+:8] = session_now[d];
       entry_ip_now[d][0] = 0;
       entry_ip_now[d][1] = 0;
     end
@@ -1712,6 +1841,7 @@ module tb_builder;
 
     address_phase();
     queued_phase();
+    session_phase();
 
     // Frames of up to 1,500 bytes keep the new-frame queue ahead of the wire, so every cycle
     // from the first to the last beat must carry a beat.
@@ -1750,6 +1880,7 @@ module tb_builder;
     time_period = 11;
     base_change_per_mille = 50;
     epoch_change_per_10k = 40;
+    session_change_per_10k = 10;
     stale_percent = 30;
     mac_change_per_mille = 30;
     for (int i = 0; i < 6; i++) begin
@@ -1781,14 +1912,16 @@ module tb_builder;
 
     phase = "end";
     pcap.close();
-    $display("INFO frames: %0d new, %0d retransmitted, %0d control, %0d discarded, %0d in pcap",
-             frames_new, frames_retx, frames_ctl, discards, pcap.frames);
+    $display(
+        "INFO frames: %0d new, %0d retransmitted, %0d control, %0d discarded, %0d new of ended sessions discarded, %0d in pcap",
+        frames_new, frames_retx, frames_ctl, discards, ended_drops, pcap.frames);
     $display("INFO latency: descriptor taken to first beat at least %0d cycles", latency_min);
     $display("INFO control: at most %0d data frames started after a waiting control frame",
              max_overtake);
     $display("INFO server MAC updates %0d, queued checks %0d", mac_changes, queued_checks);
     if (mac_changes == 0) fail("no server MAC update under traffic");
     if (discards == 0) fail("no old-epoch retransmission was discarded");
+    if (ended_drops == 0) fail("no new frame of an ended session was discarded");
     if (first_cycle_checks != 2)
       fail($sformatf("%0d of 2 resets were followed by a first-cycle offer", first_cycle_checks));
     pcap_status =
