@@ -110,7 +110,7 @@ none of these five is part of CI.
 | `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy and run against its test; two (m12, m31) are waived on comment lines of the table with their reasons |
 | `make model` | rumur on `model/bru_messages.m` and `model/bru_pipeline.m` |
 | `make synth-units`, `make synth` | ASAP7 synthesis and timing before placement, per unit and for `bru_top` |
-| `make pnr` | ASAP7 place and route of the units of `syn/pnr_plan.txt`, one at a time, checked for routed nets, router DRC and setup and hold slack at the slow and fast corners |
+| `make pnr` | ASAP7 place and route of all 13 units, nine of them at reduced sizes (`syn/pnr_plan.txt`, sizes in syn/README.rst), one at a time, checked for routed nets, router DRC and setup and hold slack at the slow and fast corners |
 | `make gate` | the synthesized netlist of a reduced `bru_top` in one top-level test (Verilator) and in a reset from X (Icarus) |
 
 ## Measured results
@@ -140,7 +140,7 @@ tests on the same RTL.
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
 | unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps, the scheduler with 276.3 ps (its weight sums now a pipelined adder tree, 262.9 ps short before), the RTT estimator with 384.8 ps and the loss monitor with 870.3 ps; see syn/README.rst | `make synth-units` |
 | whole block, slow corner, before placement | 1,876 ps period | 194.6 ps of setup slack, no failing end point, 5.9 ps hold, with `bru_slot_alloc` stopped by the 50-minute limit and left out, on a tree with the earlier scheduler, loss monitor and memory interface; a third run on the present scheduler was stopped after 2 h 12 min with 4 of 22 unit runs done | `make synth` |
-| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | not finished: a second run of `bru_rtt` was in detailed routing at the time of this record (701 violations after the router's second pass); after global routing 63.8 ps setup and 35.4 ps hold slack, worst of both corners | `make pnr` |
+| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units and none has passed; 12 of them have never been laid out; a run of `bru_rtt` was in detailed routing at the time of this record (701 violations after the router's second pass, 63.8 ps setup and 35.4 ps hold slack after global routing, worst of both corners) | `make pnr` |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
 | line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 5,985 lines, 99.6% of 7,178 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
@@ -260,13 +260,24 @@ failing tests that CI reports as known.
   further seeds of the retransmit target runs, about two hours of CPU time,
   run outside it (`make test-figures`). The last `.ci/run` took 34 minutes on
   8 cores, with a layout run at low priority beside it.
-- No unit has finished place and route. `bru_rtt` passed placement, clock
-  tree synthesis and global routing twice with the same figures (63.8 ps
-  setup and 35.4 ps hold slack, worst of both corners, no overflow). The
-  first run was stopped in its second detailed routing pass, and the second
-  had 701 violations after its second pass and was still routing when this
-  record was made. `bru_loss_monitor`, `bru_arp` and `bru_rx_parser` were not
-  laid out (syn/README.rst).
+- The layout check is missed. `make pnr` holds all 13 units (sizes in
+  syn/README.rst), and no unit has passed it. `bru_loss_monitor`, `bru_arp`,
+  `bru_timer_wheel`, `bru_slot_alloc`, `bru_rx_parser`, `bru_pkt_builder`,
+  `bru_window`, `bru_egress_sched`, `bru_ctrl`, `bru_splicer`, `bru_ingress`
+  and `bru_mem_if` have never been placed or routed, among them every unit
+  with RAM macros and the units with the least slack before placement.
+  `bru_rtt` passed placement, clock tree synthesis and global routing twice
+  with the same figures (63.8 ps setup and 35.4 ps hold slack, worst of both
+  corners, no overflow). The first run was stopped in its second detailed
+  routing pass, and the second had 701 violations after its second pass and
+  was still routing when this record was made.
+- Four units stay above the layout limit of 40,000 cells even at the smallest
+  size that their parameters give, because most of their logic is set by the
+  fixed numbers of links, ports and streams: `bru_ctrl` (61,511 cells),
+  `bru_splicer` (68,991), `bru_ingress` (71,508) and `bru_mem_if` (80,462).
+  They are in the plan at that size. The flow needed about 18 GB for 60,000
+  cells, so their layout may not fit on a shared machine, and it has not been
+  tried.
 - `make gate`: the reduced `bru_top` (4 destinations, 1,024 slots) was
   synthesized, but in the reset from X in Icarus `m_axi_arvalid` becomes
   unknown 1,046 cycles after reset, with every control output known before.
