@@ -140,7 +140,7 @@ tests on the same RTL.
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
 | unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps, the scheduler with 276.3 ps (its weight sums now a pipelined adder tree, 262.9 ps short before), the RTT estimator with 384.8 ps and the loss monitor with 870.3 ps; see syn/README.rst | `make synth-units` |
 | whole block, slow corner, before placement | 1,876 ps period | 194.6 ps of setup slack, no failing end point, 5.9 ps hold, with `bru_slot_alloc` stopped by the 50-minute limit and left out, on a tree with the earlier scheduler, loss monitor and memory interface; a third run on the present scheduler was stopped after 2 h 12 min with 4 of 22 unit runs done | `make synth` |
-| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units and none has passed; 12 of them have never been laid out; a run of `bru_rtt` was in detailed routing at the time of this record (701 violations after the router's second pass, 63.8 ps setup and 35.4 ps hold slack after global routing, worst of both corners) | `make pnr` |
+| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC, 0 unrouted nets, 0 router DRC violations); the other 12 have never been laid out | `make pnr` |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
 | line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 5,985 lines, 99.6% of 7,178 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
@@ -164,6 +164,12 @@ failing tests that CI reports as known.
   `retx_target_10g` misses it, and `ack_during_readahead` cannot reach its
   case. A read given up during a failover replay also still leaves its
   destination without a halt (below), which the read-ahead's design fixes.
+- `staging_quota_disabled` fails: the link's sum of `QUOTA` + 512 counts
+  enabled streams only, so after a stream holding staged events is disabled,
+  another stream of the link can be committed with its share and the staging
+  RAM fills (`STAGING_FULL` set, eight events of the new stream truncated).
+  A rule that also charges streams still holding staged data is not in this
+  RTL.
 - `retx_due_run`: four consecutive frames of one destination lost every
   40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
   misses 2 µs by the wire time of the resends due before it (216 resends,
@@ -263,16 +269,11 @@ failing tests that CI reports as known.
   run outside it (`make test-figures`). The last `.ci/run` took 34 minutes on
   8 cores, with a layout run at low priority beside it.
 - The layout check is missed. `make pnr` holds all 13 units (sizes in
-  syn/README.rst), and no unit has passed it. `bru_loss_monitor`, `bru_arp`,
+  syn/README.rst), and only `bru_rtt` has passed it. `bru_loss_monitor`, `bru_arp`,
   `bru_timer_wheel`, `bru_slot_alloc`, `bru_rx_parser`, `bru_pkt_builder`,
   `bru_window`, `bru_egress_sched`, `bru_ctrl`, `bru_splicer`, `bru_ingress`
   and `bru_mem_if` have never been placed or routed, among them every unit
   with RAM macros and the units with the least slack before placement.
-  `bru_rtt` passed placement, clock tree synthesis and global routing twice
-  with the same figures (63.8 ps setup and 35.4 ps hold slack, worst of both
-  corners, no overflow). The first run was stopped in its second detailed
-  routing pass, and the second had 701 violations after its second pass and
-  was still routing when this record was made.
 - Four units stay above the layout limit of 40,000 cells even at the smallest
   size that their parameters give, because most of their logic is set by the
   fixed numbers of links, ports and streams: `bru_ctrl` (61,511 cells),
