@@ -28,7 +28,10 @@ module bru_ctrl_chk #(
     input logic                          cfg_dest_enable,
     input logic                          cfg_dest_restart,
     // internal state
-    input logic [                  91:0] link_sums,
+    input logic [                  63:0] stream_enables,
+    input logic [                  63:0] stream_held,
+    input logic [             64*17-1:0] stream_charges,
+    input logic                          share_sample,
     input logic                          swap_write,
     input logic                          register_write,
     input logic [STAT_SLOTS*DELTA_W-1:0] stat_deltas,
@@ -36,8 +39,9 @@ module bru_ctrl_chk #(
 );
 
   localparam int RESPONSE_CYCLES = 16;
-  localparam int SUM_W = 23;
   localparam int LINKS = 4;
+  localparam int LINK_STREAMS = 16;
+  localparam int QUOTA_W = 17;
   localparam longint STAGING_BYTES = STAGING_PAGES * 256;
 
   // clocked keeps the first edge, which has no past, out of the checks.
@@ -160,18 +164,35 @@ module bru_ctrl_chk #(
   else $error("bru_ctrl_chk: failover swap without its row write");
 
   // STAGING RULE
-  // The kept per-link sums of quota plus 512 never pass the staging size.
-  logic sums_fit;
+  // Over the streams of a link that are enabled or hold staged words, the charges plus 512
+  // never pass the staging size.
+  logic   sums_fit;
+  longint link_sum;
+  int     stream;
   always_comb begin
     sums_fit = 1'b1;
     for (int link = 0; link < LINKS; link++) begin
-      if (longint'(link_sums[link*SUM_W+:SUM_W]) > STAGING_BYTES) sums_fit = 1'b0;
+      link_sum = 0;
+      for (int member = 0; member < LINK_STREAMS; member++) begin
+        stream = link * LINK_STREAMS + member;
+        if (stream_enables[stream] || stream_held[stream]) begin
+          link_sum += longint'(stream_charges[stream*QUOTA_W+:QUOTA_W]) + 512;
+        end
+      end
+      if (link_sum > STAGING_BYTES) sums_fit = 1'b0;
     end
   end
 
   staging_sums :
   assert property (@(posedge clk) disable iff (rst) sums_fit)
-  else $error("bru_ctrl_chk: an accepted stream commit broke the staging rule");
+  else $error("bru_ctrl_chk: the charged streams of a link pass the staging size");
+
+  // A beat taken by the ingress in the cycle of a stream row write shows as held two cycles
+  // later, so the held flags must not be sampled for a commit before then.
+  share_after_row :
+  assert property (@(posedge clk) disable iff (rst) cfg_stream_we |-> !share_sample ##1
+                   !share_sample)
+  else $error("bru_ctrl_chk: held flags sampled within two cycles of a stream row write");
 
   // COUNTER ACCUMULATORS
   // A flop accumulator that wrapped before its flush would lose counts.

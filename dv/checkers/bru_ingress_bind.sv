@@ -6,6 +6,7 @@ bind bru_ingress bru_ingress_chk #(
     .rst                (rst),
     .s_link_tready      (s_link_tready),
     .m_xoff             (m_xoff),
+    .m_stream_held      (m_stream_held),
     .m_stream_ready     (m_stream_ready),
     .m_stream_dest      (m_stream_dest),
     .m_dest_ready       (m_dest_ready),
@@ -33,5 +34,7 @@ bind bru_ingress bru_ingress_chk #(
     .close_stream       (close_stream),
     .refuse_valid       (refuse_valid),
     .refuse_stream      (refuse_stream),
-    .refused_taken      (refused_taken)
+    .refused_taken      (refused_taken),
+    .beat_write         (intake.beat_write),
+    .beat_stream        (intake.stream)
 );

@@ -6,6 +6,7 @@ module bru_ingress_chk #(
     input logic                                          rst,
     input logic                                          s_link_tready,
     input logic [                                  15:0] m_xoff,
+    input logic [                                  15:0] m_stream_held,
     input logic [                                  15:0] m_stream_ready,
     input logic [                                  79:0] m_stream_dest,
     input logic [                                  31:0] m_dest_ready,
@@ -33,7 +34,9 @@ module bru_ingress_chk #(
     input logic [                                   3:0] close_stream,
     input logic                                          refuse_valid,
     input logic [                                   3:0] refuse_stream,
-    input logic [                                  15:0] refused_taken
+    input logic [                                  15:0] refused_taken,
+    input logic                                          beat_write,
+    input logic [                                   3:0] beat_stream
 );
 
   localparam int STREAMS = 16;
@@ -191,6 +194,37 @@ module bru_ingress_chk #(
   assert property (@(posedge clk) disable iff (rst) occupancy_total <= RAM_WORDS)
   else
     $error("bru_ingress_chk: %0d staging words held, the RAM has %0d", occupancy_total, RAM_WORDS);
+
+  // HELD STREAMS
+  // Control counts a stream in the staging rule while this flag is high, so the flag must
+  // cover every staged word and every write from the cycle after it is decided.
+  logic [STREAMS-1:0] written_last;
+  always_ff @(posedge clk) begin
+    written_last <= '0;
+    if (beat_write) written_last[beat_stream] <= 1'b1;
+  end
+
+  logic [STREAMS-1:0] occupied;
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      occupied[stream] = occupancy_words[stream*OCC_W+:OCC_W] != '0;
+    end
+  end
+
+  held_covers_words :
+  assert property (@(posedge clk) disable iff (rst) clocked |->
+                   m_stream_held == (occupied | written_last))
+  else
+    $error(
+        "bru_ingress_chk: held flags %h, staged words %h, writes of the last cycle %h",
+        m_stream_held,
+        occupied,
+        written_last
+    );
+
+  held_reset :
+  assert property (@(posedge clk) rst |=> m_stream_held == '0)
+  else $error("bru_ingress_chk: a stream held right after reset");
 
   // EVENT QUEUE
   // The queue takes a refused event beside a close of another stream, so a stream with

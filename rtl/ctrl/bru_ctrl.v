@@ -80,6 +80,7 @@ module bru_ctrl #(
     cfg_dest_server_parity,
     m_dest_port_pending,
     s_dest_busy,
+    s_stream_held,
     m_tick,
     m_time_us,
     s_fill_done,
@@ -264,6 +265,7 @@ module bru_ctrl #(
   output wire cfg_dest_server_parity;
   output wire [NUM_DESTS-1:0] m_dest_port_pending;
   input wire [NUM_DESTS-1:0] s_dest_busy;
+  input wire [BRU_STREAM_COUNT-1:0] s_stream_held;
   output wire m_tick;
   output wire [BRU_TIME_W-1:0] m_time_us;
   input wire s_fill_done;
@@ -635,12 +637,6 @@ module bru_ctrl #(
   wire swap_valid;
   wire [DEST_INDEX_W-1:0] swap_index;
   wire [BANKS*WORD_W-1:0] swap_data;
-  wire active_stream_read_valid;
-  wire [STREAM_ROW_W-1:0] active_stream_read_index;
-  wire [BRU_STREAM_QUOTA_BYTES_WIDTH:0] active_stream_read_data;
-  wire active_stream_write_valid;
-  wire [STREAM_ROW_W-1:0] active_stream_write_index;
-  wire [BRU_STREAM_QUOTA_BYTES_WIDTH:0] active_stream_write_data;
   wire active_dest_read_valid;
   wire [DEST_INDEX_W-1:0] active_dest_read_index;
   wire [DEST_WORDS*WORD_W-1:0] active_dest_read_data;
@@ -675,12 +671,6 @@ module bru_ctrl #(
       .swap_valid               (swap_valid),
       .swap_index               (swap_index),
       .swap_data                (swap_data),
-      .active_stream_read_valid (active_stream_read_valid),
-      .active_stream_read_index (active_stream_read_index),
-      .active_stream_read_data  (active_stream_read_data),
-      .active_stream_write_valid(active_stream_write_valid),
-      .active_stream_write_index(active_stream_write_index),
-      .active_stream_write_data (active_stream_write_data),
       .active_dest_read_valid   (active_dest_read_valid),
       .active_dest_read_index   (active_dest_read_index),
       .active_dest_read_data    (active_dest_read_data),
@@ -716,12 +706,6 @@ module bru_ctrl #(
       .swap_valid               (swap_valid),
       .swap_index               (swap_index),
       .swap_data                (swap_data),
-      .active_stream_read_valid (active_stream_read_valid),
-      .active_stream_read_index (active_stream_read_index),
-      .active_stream_read_data  (active_stream_read_data),
-      .active_stream_write_valid(active_stream_write_valid),
-      .active_stream_write_index(active_stream_write_index),
-      .active_stream_write_data (active_stream_write_data),
       .active_dest_read_valid   (active_dest_read_valid),
       .active_dest_read_index   (active_dest_read_index),
       .active_dest_read_data    (active_dest_read_data),
@@ -731,6 +715,7 @@ module bru_ctrl #(
       .s_dest_state             (s_dest_state),
       .s_dest_epoch             (s_dest_epoch),
       .s_dest_busy              (s_dest_busy),
+      .s_stream_held            (s_stream_held),
       .s_failover_valid         (s_failover_valid),
       .s_failover_dest          (s_failover_dest),
       .s_restart_taken_valid    (s_restart_taken_valid),

@@ -25,12 +25,6 @@ module bru_ctrl_commit #(
     swap_valid,
     swap_index,
     swap_data,
-    active_stream_read_valid,
-    active_stream_read_index,
-    active_stream_read_data,
-    active_stream_write_valid,
-    active_stream_write_index,
-    active_stream_write_data,
     active_dest_read_valid,
     active_dest_read_index,
     active_dest_read_data,
@@ -40,6 +34,7 @@ module bru_ctrl_commit #(
     s_dest_state,
     s_dest_epoch,
     s_dest_busy,
+    s_stream_held,
     s_failover_valid,
     s_failover_dest,
     s_restart_taken_valid,
@@ -108,7 +103,6 @@ module bru_ctrl_commit #(
   localparam STREAM_INDEX_W = 6;
   localparam STREAM_WORDS = (BRU_STREAM_QUOTA_OFFSET >> 2) + 1;
   localparam LINK_W = 2;
-  localparam LINKS = 4;
   localparam DEST_WORDS = (BRU_DEST_INTAKE_OFFSET >> 2) + 1;
   localparam DEST_ROW_W = DEST_WORDS * WORD_W;
   localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
@@ -118,9 +112,13 @@ module bru_ctrl_commit #(
   localparam IP_W = 32;
   localparam SHARE_W = BRU_PORT_CTRL_RETX_SHARE_WIDTH;
   localparam QUOTA_W = BRU_STREAM_QUOTA_BYTES_WIDTH;
-  localparam ACTIVE_STREAM_W = QUOTA_W + 1;  // {quota, enable}
-  localparam ACTIVE_ENABLE_BIT = 0;
-  localparam ACTIVE_QUOTA_LSB = 1;
+  localparam STREAMS = 64;
+  localparam LINK_STREAMS = 16;
+  localparam MEMBER_W = 4;
+  localparam PAIRS = LINK_STREAMS / 2;
+  localparam PAIR_W = QUOTA_W + 1;
+  localparam HALF_W = QUOTA_W + 3;
+  localparam COUNT_W = 5;  // streams counted in a link sum
   localparam SUM_W = QUOTA_W + 6;  // sixteen streams of quota plus 512
   localparam LOG2_W = BRU_DEST_REGION_LOG2_WIDTH;
   localparam SIZE_W = 16;  // region size up to 2^15
@@ -130,8 +128,10 @@ module bru_ctrl_commit #(
   localparam BYTES_W = BRU_GLOBAL_SKID_BYTES_WIDTH;
   localparam NEED_W = BYTES_W + 2;  // payload, part words, skid and hysteresis
   localparam [NEED_W-1:0] PART_WORDS = 16;  // part-cut first word and part-filled last word
-  localparam [SUM_W-1:0] SUM_ZERO = 0;
-  localparam [SUM_W-1:0] STREAM_OVERHEAD = 512;  // head and tail pages of a stream
+  localparam [QUOTA_W-1:0] QUOTA_ZERO = 0;
+  localparam [QUOTA_W-1:0] CHARGE_RESET = BRU_STREAM_CTRL_ENABLE_RESET ?
+      BRU_STREAM_QUOTA_BYTES_RESET : QUOTA_ZERO;
+  localparam STREAM_OVERHEAD_LOG2 = 9;  // 512 bytes for the head and tail pages of a stream
   localparam [SUM_W-1:0] STAGING_BYTES = STAGING_PAGES * 256;
   localparam [SIZE_W:0] FRAME_STATE_LIMIT = FRAME_STATE_ENTRIES;
   localparam [LOG2_W-1:0] REGION_LOG2_MIN = 6;
@@ -171,9 +171,9 @@ module bru_ctrl_commit #(
   localparam [STEP_W-1:0] STEP_PORT_CHECK = 5'd1;
   localparam [STEP_W-1:0] STEP_PORT_APPLY = 5'd2;
   localparam [STEP_W-1:0] STEP_STREAM_READ = 5'd3;
-  localparam [STEP_W-1:0] STEP_STREAM_CONTRIBUTION = 5'd4;
-  localparam [STEP_W-1:0] STEP_STREAM_REMOVE = 5'd5;
-  localparam [STEP_W-1:0] STEP_STREAM_ADD = 5'd6;
+  localparam [STEP_W-1:0] STEP_STREAM_SHARES = 5'd4;
+  localparam [STEP_W-1:0] STEP_STREAM_CHARGE = 5'd5;
+  localparam [STEP_W-1:0] STEP_STREAM_SUM = 5'd6;
   localparam [STEP_W-1:0] STEP_STREAM_COMPARE = 5'd7;
   localparam [STEP_W-1:0] STEP_STREAM_APPLY = 5'd8;
   localparam [STEP_W-1:0] STEP_DEST_READ = 5'd9;
@@ -211,12 +211,6 @@ module bru_ctrl_commit #(
   output wire swap_valid;
   output wire [DEST_INDEX_W-1:0] swap_index;
   output wire [BANKS*WORD_W-1:0] swap_data;
-  output wire active_stream_read_valid;
-  output wire [STREAM_INDEX_W-1:0] active_stream_read_index;
-  input wire [ACTIVE_STREAM_W-1:0] active_stream_read_data;
-  output wire active_stream_write_valid;
-  output wire [STREAM_INDEX_W-1:0] active_stream_write_index;
-  output wire [ACTIVE_STREAM_W-1:0] active_stream_write_data;
   output wire active_dest_read_valid;
   output wire [DEST_INDEX_W-1:0] active_dest_read_index;
   input wire [DEST_ROW_W-1:0] active_dest_read_data;
@@ -226,6 +220,7 @@ module bru_ctrl_commit #(
   input wire [NUM_DESTS*STATE_W-1:0] s_dest_state;
   input wire [NUM_DESTS*BRU_EPOCH_W-1:0] s_dest_epoch;
   input wire [NUM_DESTS-1:0] s_dest_busy;
+  input wire [STREAMS-1:0] s_stream_held;  // staged words or a staging write on the way
   input wire s_failover_valid;
   input wire [BRU_DEST_W-1:0] s_failover_dest;
   input wire s_restart_taken_valid;
@@ -488,21 +483,39 @@ module bru_ctrl_commit #(
   end
 
   // STREAM CHECK
-  // The sum of quota plus 512 over the enabled streams of each link is kept
-  // here, so a commit changes it by the old and new share of one stream.
+  // Every stream that is enabled or still holds staged words counts its charge plus 512 in
+  // its link's sum. The charge is the QUOTA in force while the stream is empty (zero while
+  // disabled) and only rises while it holds words, so it never drops below what the stream
+  // holds. The sum is formed anew for each commit from the charges of the link.
   wire [WORD_W-1:0] stream_ctrl = stream_read_data[STREAM_CTRL_WORD*WORD_W+:WORD_W];
   wire stream_enable = stream_ctrl[BRU_STREAM_CTRL_ENABLE_LSB];
   wire [BRU_DEST_W-1:0] stream_dest = stream_ctrl[BRU_STREAM_CTRL_DEST_LSB+:BRU_DEST_W];
   wire [QUOTA_W-1:0] stream_quota =
       stream_read_data[STREAM_QUOTA_WORD*WORD_W+BRU_STREAM_QUOTA_BYTES_LSB+:QUOTA_W];
-  wire old_stream_enable = active_stream_read_data[ACTIVE_ENABLE_BIT];
-  wire [QUOTA_W-1:0] old_stream_quota = active_stream_read_data[ACTIVE_QUOTA_LSB+:QUOTA_W];
+  wire [STREAM_INDEX_W-1:0] stream_index = index_reg[STREAM_INDEX_W-1:0];
   wire [LINK_W-1:0] link = index_reg[STREAM_INDEX_W-1:STREAM_INDEX_W-LINK_W];
+  wire [MEMBER_W-1:0] own_member = index_reg[MEMBER_W-1:0];
 
-  reg [LINKS*SUM_W-1:0] link_sum_reg;
-  reg [SUM_W-1:0] old_share_reg;
-  reg [SUM_W-1:0] new_share_reg;
-  reg [SUM_W-1:0] partial_sum_reg;
+  // The held flags are sampled in the shares step, two cycles or more after the row write of
+  // the commit before. A beat that the ingress took in the cycle of that row write, before the
+  // row disabled its stream, already shows as held then.
+  wire share_sample = step_reg == STEP_STREAM_SHARES;
+
+  reg [STREAMS-1:0] active_enable_reg;
+  reg [STREAMS*QUOTA_W-1:0] active_quota_reg;
+  reg [STREAMS*QUOTA_W-1:0] charge_reg;
+  reg [STREAMS-1:0] held_reg;
+  wire [STREAMS-1:0] counted = active_enable_reg | held_reg;
+
+  reg [PAIRS*PAIR_W-1:0] pair_sum_reg;
+  reg [COUNT_W-1:0] other_count_reg;
+  reg [HALF_W-1:0] low_half_reg;
+  reg [HALF_W-1:0] high_half_reg;
+  reg own_held_reg;
+  reg own_enable_reg;
+  reg [QUOTA_W-1:0] own_charge_reg;
+  reg [QUOTA_W-1:0] new_charge_reg;
+  reg new_counted_reg;
   reg [SUM_W-1:0] candidate_sum_reg;
   reg stream_dest_bad_reg;
   reg stream_over_reg;
@@ -515,18 +528,74 @@ module bru_ctrl_commit #(
   reg [QUOTA_W-1:0] stream_quota_reg;
 
   always @(posedge clk) begin
-    if (step_reg == STEP_STREAM_CONTRIBUTION) begin
-      old_share_reg <= old_stream_enable ? {{(SUM_W - QUOTA_W) {1'b0}}, old_stream_quota} +
-          STREAM_OVERHEAD : SUM_ZERO;
-      new_share_reg <= stream_enable ? {{(SUM_W - QUOTA_W) {1'b0}}, stream_quota} +
-          STREAM_OVERHEAD : SUM_ZERO;
+    if (rst) begin
+      held_reg <= {STREAMS{1'b0}};
+    end else begin
+      held_reg <= s_stream_held;
+    end
+  end
+
+  // shares of the other streams of the link
+  reg [LINK_STREAMS*QUOTA_W-1:0] other_charges;
+  reg [COUNT_W-1:0] other_count;
+  reg [PAIRS*PAIR_W-1:0] pair_sums;
+  reg other;
+  integer member;
+  integer pair;
+
+  always @* begin
+    other_count = {COUNT_W{1'b0}};
+    for (member = 0; member < LINK_STREAMS; member = member + 1) begin
+      other = counted[{link, member[MEMBER_W-1:0]}] && member[MEMBER_W-1:0] != own_member;
+      other_charges[member*QUOTA_W+:QUOTA_W] = other ?
+          charge_reg[{link, member[MEMBER_W-1:0]}*QUOTA_W+:QUOTA_W] : QUOTA_ZERO;
+      other_count = other_count + {{(COUNT_W - 1) {1'b0}}, other};
+    end
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      pair_sums[pair*PAIR_W+:PAIR_W] = {1'b0, other_charges[2*pair*QUOTA_W+:QUOTA_W]} +
+          {1'b0, other_charges[(2*pair+1)*QUOTA_W+:QUOTA_W]};
+    end
+  end
+
+  // new charge of the committed stream
+  wire [QUOTA_W-1:0] new_effective = stream_enable_reg ? stream_quota_reg : QUOTA_ZERO;
+  wire charge_kept = own_held_reg && own_charge_reg > new_effective;
+  wire [COUNT_W-1:0] count_total = other_count_reg + {{(COUNT_W - 1) {1'b0}}, new_counted_reg};
+  wire [QUOTA_W-1:0] new_share = new_counted_reg ? new_charge_reg : QUOTA_ZERO;
+
+  function [HALF_W-1:0] half_sum;
+    input [4*PAIR_W-1:0] pairs;
+    begin
+      half_sum = {2'b00, pairs[0*PAIR_W+:PAIR_W]} + {2'b00, pairs[1*PAIR_W+:PAIR_W]} +
+          {2'b00, pairs[2*PAIR_W+:PAIR_W]} + {2'b00, pairs[3*PAIR_W+:PAIR_W]};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (share_sample) begin
+      pair_sum_reg <= pair_sums;
+      other_count_reg <= other_count;
+      own_held_reg <= held_reg[stream_index];
+      own_enable_reg <= active_enable_reg[stream_index];
+      own_charge_reg <= charge_reg[stream_index*QUOTA_W+:QUOTA_W];
       stream_dest_bad_reg <= {1'b0, stream_dest} >= DEST_FIELD_LIMIT;
       stream_enable_reg <= stream_enable;
       stream_dest_reg <= stream_dest;
       stream_quota_reg <= stream_quota;
     end
-    partial_sum_reg <= link_sum_reg[link*SUM_W+:SUM_W] - old_share_reg;
-    candidate_sum_reg <= partial_sum_reg + new_share_reg;
+
+    low_half_reg <= half_sum(pair_sum_reg[0+:4*PAIR_W]);
+    high_half_reg <= half_sum(pair_sum_reg[4*PAIR_W+:4*PAIR_W]);
+
+    // A stream that is being disabled keeps 512 bytes in the sum, because a beat the ingress
+    // takes before the row reaches it can still stage a word or two.
+    new_charge_reg <= charge_kept ? own_charge_reg : new_effective;
+    new_counted_reg <= stream_enable_reg || own_held_reg || own_enable_reg;
+
+    candidate_sum_reg <= {{(SUM_W - HALF_W) {1'b0}}, low_half_reg} +
+        {{(SUM_W - HALF_W) {1'b0}}, high_half_reg} + {{(SUM_W - QUOTA_W) {1'b0}}, new_share} +
+        {{(SUM_W - COUNT_W - STREAM_OVERHEAD_LOG2) {1'b0}}, count_total,
+         {STREAM_OVERHEAD_LOG2{1'b0}}};
     stream_over_reg <= candidate_sum_reg > STAGING_BYTES;
     stream_short_reg  <= stream_enable_reg &&
         {{(NEED_W - QUOTA_W) {1'b0}}, stream_quota_reg} < quota_need_reg;
@@ -659,10 +728,10 @@ module bru_ctrl_commit #(
         end
       end
       STEP_PORT_CHECK: step_next = STEP_PORT_APPLY;
-      STEP_STREAM_READ: step_next = STEP_STREAM_CONTRIBUTION;
-      STEP_STREAM_CONTRIBUTION: step_next = STEP_STREAM_REMOVE;
-      STEP_STREAM_REMOVE: step_next = STEP_STREAM_ADD;
-      STEP_STREAM_ADD: step_next = STEP_STREAM_COMPARE;
+      STEP_STREAM_READ: step_next = STEP_STREAM_SHARES;
+      STEP_STREAM_SHARES: step_next = STEP_STREAM_CHARGE;
+      STEP_STREAM_CHARGE: step_next = STEP_STREAM_SUM;
+      STEP_STREAM_SUM: step_next = STEP_STREAM_COMPARE;
       STEP_STREAM_COMPARE: step_next = STEP_STREAM_APPLY;
       STEP_DEST_READ: begin
         if (quad_reg == QUAD_LAST) begin
@@ -706,19 +775,12 @@ module bru_ctrl_commit #(
   // ROW READS
   assign stream_read_valid = step_reg == STEP_STREAM_READ;
   assign stream_read_index = index_reg[STREAM_INDEX_W-1:0];
-  assign active_stream_read_valid = step_reg == STEP_STREAM_READ;
-  assign active_stream_read_index = index_reg[STREAM_INDEX_W-1:0];
   assign dest_read_valid = step_reg == STEP_DEST_READ || step_reg == STEP_SWAP_READ;
   assign dest_read_index = index_reg[DEST_INDEX_W-1:0];
   assign dest_read_quad = quad_reg;
   assign active_dest_read_valid = (step_reg == STEP_DEST_READ && quad_reg == QUAD_ZERO) ||
       step_reg == STEP_MOVE_READ || step_reg == STEP_SWAP_READ;
   assign active_dest_read_index = index_reg[DEST_INDEX_W-1:0];
-
-  // ACTIVE ROW WRITES
-  assign active_stream_write_valid = stream_accept;
-  assign active_stream_write_index = index_reg[STREAM_INDEX_W-1:0];
-  assign active_stream_write_data = {stream_quota_reg, stream_enable_reg};
 
   // FAILOVER SWAP
   // The standby address in use becomes the server address in the active and the
@@ -904,14 +966,31 @@ module bru_ctrl_commit #(
     end
   end
 
-  // ACTIVE STREAM SUMS
-  always @(posedge clk) begin
-    if (rst) begin
-      link_sum_reg <= {LINKS * SUM_W{1'b0}};
-    end else if (stream_accept) begin
-      link_sum_reg[link*SUM_W+:SUM_W] <= candidate_sum_reg;
+  // ACTIVE STREAMS AND CHARGES
+  // An empty stream's charge follows its QUOTA, or zero while disabled. A held stream keeps
+  // its charge, and a commit raises it to the new QUOTA.
+  genvar stream;
+  generate
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin : charge
+      localparam [STREAM_INDEX_W-1:0] ROW = stream;
+      wire [QUOTA_W-1:0] quota = active_quota_reg[stream*QUOTA_W+:QUOTA_W];
+      wire [QUOTA_W-1:0] effective = active_enable_reg[stream] ? quota : QUOTA_ZERO;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          active_enable_reg[stream] <= BRU_STREAM_CTRL_ENABLE_RESET;
+          active_quota_reg[stream*QUOTA_W+:QUOTA_W] <= BRU_STREAM_QUOTA_BYTES_RESET;
+          charge_reg[stream*QUOTA_W+:QUOTA_W] <= CHARGE_RESET;
+        end else if (stream_accept && stream_index == ROW) begin
+          active_enable_reg[stream] <= stream_enable_reg;
+          active_quota_reg[stream*QUOTA_W+:QUOTA_W] <= stream_quota_reg;
+          charge_reg[stream*QUOTA_W+:QUOTA_W] <= new_charge_reg;
+        end else if (!held_reg[stream]) begin
+          charge_reg[stream*QUOTA_W+:QUOTA_W] <= effective;
+        end
+      end
     end
-  end
+  endgenerate
 
   // ACTIVE DESTINATION FLAGS
   always @(posedge clk) begin

@@ -26,12 +26,6 @@ module bru_ctrl_rows #(
     swap_valid,
     swap_index,
     swap_data,
-    active_stream_read_valid,
-    active_stream_read_index,
-    active_stream_read_data,
-    active_stream_write_valid,
-    active_stream_write_index,
-    active_stream_write_data,
     active_dest_read_valid,
     active_dest_read_index,
     active_dest_read_data,
@@ -59,8 +53,6 @@ module bru_ctrl_rows #(
   localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam STREAM_INDEX_W = $clog2(STREAMS);
   localparam DEST_ROW_W = DEST_WORDS * WORD_W;
-  localparam QUOTA_W = BRU_STREAM_QUOTA_BYTES_WIDTH;
-  localparam ACTIVE_STREAM_W = QUOTA_W + 1;
 
   // WORD POSITIONS
   localparam [SLOT_W-1:0] PORT_CTRL_WORD = BRU_PORT_CTRL_OFFSET[5:2];
@@ -106,12 +98,6 @@ module bru_ctrl_rows #(
   input wire swap_valid;
   input wire [DEST_INDEX_W-1:0] swap_index;
   input wire [BANKS*WORD_W-1:0] swap_data;
-  input wire active_stream_read_valid;
-  input wire [STREAM_INDEX_W-1:0] active_stream_read_index;
-  output wire [ACTIVE_STREAM_W-1:0] active_stream_read_data;
-  input wire active_stream_write_valid;
-  input wire [STREAM_INDEX_W-1:0] active_stream_write_index;
-  input wire [ACTIVE_STREAM_W-1:0] active_stream_write_data;
   input wire active_dest_read_valid;
   input wire [DEST_INDEX_W-1:0] active_dest_read_index;
   output wire [DEST_ROW_W-1:0] active_dest_read_data;
@@ -478,43 +464,6 @@ module bru_ctrl_rows #(
       dest_quad_words[dest_read_word_reg*WORD_W+:WORD_W];
 
   assign port_rows = port_rows_reg;
-
-  // ACTIVE STREAM ROWS
-  reg [STREAMS-1:0] active_stream_valid_reg;
-  reg active_stream_bank_valid_reg;
-  wire [ACTIVE_STREAM_W-1:0] active_stream_ram_data;
-  localparam [ACTIVE_STREAM_W-1:0] ACTIVE_STREAM_RESET = {
-    BRU_STREAM_QUOTA_BYTES_RESET, BRU_STREAM_CTRL_ENABLE_RESET
-  };
-
-  bru_ram_1r1w #(
-      .WIDTH(ACTIVE_STREAM_W),
-      .DEPTH(STREAMS)
-  ) active_stream_ram (
-      .clk          (clk),
-      .rst          (rst),
-      .write_enable (active_stream_write_valid),
-      .write_address(active_stream_write_index),
-      .write_data   (active_stream_write_data),
-      .read_enable  (active_stream_read_valid),
-      .read_address (active_stream_read_index),
-      .read_data    (active_stream_ram_data)
-  );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      active_stream_valid_reg <= {STREAMS{1'b0}};
-    end else if (active_stream_write_valid) begin
-      active_stream_valid_reg[active_stream_write_index] <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    active_stream_bank_valid_reg <= active_stream_valid_reg[active_stream_read_index];
-  end
-
-  assign active_stream_read_data = active_stream_bank_valid_reg ? active_stream_ram_data :
-      ACTIVE_STREAM_RESET;
 
   // ACTIVE DESTINATION ROWS
   reg [NUM_DESTS-1:0] active_dest_valid_reg;

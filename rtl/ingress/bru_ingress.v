@@ -21,6 +21,7 @@ module bru_ingress #(
     cfg_stream_enable,
     cfg_stream_dest,
     cfg_stream_quota,
+    m_stream_held,
     m_stream_ready,
     m_stream_dest,
     m_dest_ready,
@@ -56,9 +57,9 @@ module bru_ingress #(
   localparam STREAM_W = 4;
   localparam LINK_W = BRU_STREAM_W - STREAM_W;
   localparam DESTS = 32;
-  // Every stream holds the page it writes next, also while it is disabled, and the staging
-  // rule counts only the enabled streams. One spare page per stream keeps the rule's promise
-  // that staging never fills with a valid configuration.
+  // Every stream holds the page it writes next, also while it is disabled and empty, and the
+  // staging rule counts only the streams that are enabled or hold staged words. One spare page
+  // per stream keeps the rule's promise that staging never fills.
   localparam PAGES = STAGING_PAGES + STREAMS;
   localparam PAGE_W = $clog2(PAGES);
   localparam PAGE_WORDS = 32;
@@ -96,6 +97,7 @@ module bru_ingress #(
   input wire cfg_stream_enable;
   input wire [BRU_DEST_W-1:0] cfg_stream_dest;
   input wire [BYTES_W-1:0] cfg_stream_quota;
+  output wire [STREAMS-1:0] m_stream_held;
   output wire [STREAMS-1:0] m_stream_ready;
   output wire [STREAMS*BRU_DEST_W-1:0] m_stream_dest;
   output wire [DESTS-1:0] m_dest_ready;
@@ -207,6 +209,7 @@ module bru_ingress #(
       .refused_waiting     (refused_waiting),
       .page_free_valid     (page_free_valid),
       .page_free_page      (page_free_page),
+      .released_words      (released_words),
       .stream_enable       (stream_enable),
       .stream_dest         (stream_dest),
       .open_flags          (open_flags),
@@ -214,6 +217,7 @@ module bru_ingress #(
       .open_payload_size   (open_payload_size),
       .open_dest           (open_dest),
       .written_words       (written_words),
+      .stream_held         (m_stream_held),
       .close_valid         (close_valid),
       .close_stream        (close_stream),
       .close_length        (close_length),

@@ -20,6 +20,7 @@ module bru_ingress_write #(
     refused_waiting,
     page_free_valid,
     page_free_page,
+    released_words,
     stream_enable,
     stream_dest,
     open_flags,
@@ -27,6 +28,7 @@ module bru_ingress_write #(
     open_payload_size,
     open_dest,
     written_words,
+    stream_held,
     close_valid,
     close_stream,
     close_length,
@@ -98,6 +100,7 @@ module bru_ingress_write #(
   input wire [STREAMS-1:0] refused_waiting;  // refused events not yet in the queue
   input wire page_free_valid;
   input wire [PAGE_W-1:0] page_free_page;
+  input wire [STREAMS*OCC_W-1:0] released_words;
   output wire [STREAMS-1:0] stream_enable;
   output wire [STREAMS*BRU_DEST_W-1:0] stream_dest;
   output wire [STREAMS-1:0] open_flags;
@@ -105,6 +108,7 @@ module bru_ingress_write #(
   output wire [STREAMS*BRU_LEN_W-1:0] open_payload_size;
   output wire [STREAMS*BRU_DEST_W-1:0] open_dest;
   output wire [STREAMS*OCC_W-1:0] written_words;
+  output wire [STREAMS-1:0] stream_held;  // staged words, counting the write of this cycle
   output wire close_valid;
   output wire [STREAM_W-1:0] close_stream;
   output wire [LEN_W-1:0] close_length;
@@ -424,6 +428,28 @@ module bru_ingress_write #(
     end
   end
 
+  // HELD STREAMS
+  // The write decided in this cycle already counts, so control never sees a stream empty
+  // while one of its words is on the way to staging.
+  reg [STREAMS-1:0] held_reg;
+  reg [STREAMS-1:0] held_next;
+  integer held_stream;
+
+  always @* begin
+    for (held_stream = 0; held_stream < STREAMS; held_stream = held_stream + 1) begin
+      held_next[held_stream] = written_next[held_stream*OCC_W+:OCC_W] !=
+          released_words[held_stream*OCC_W+:OCC_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_reg <= {STREAMS{1'b0}};
+    end else begin
+      held_reg <= held_next;
+    end
+  end
+
   // PAGE CHAINS
   // Stream n starts on page n, so every chain always holds the page being written.
   integer index;
@@ -517,6 +543,7 @@ module bru_ingress_write #(
   assign open_payload_size = event_size_reg;
   assign open_dest = event_dest_reg;
   assign written_words = written_reg;
+  assign stream_held = held_reg;
   assign m_stat_event = stat_event_reg;
   assign m_stat_truncated = stat_truncated_reg;
   assign m_stat_disabled_beat = stat_disabled_reg;

@@ -172,6 +172,7 @@ module bru_top #(
 
   // INGRESS TO SPLICER
   wire [LINKS*NUM_DESTS-1:0] link_dest_ready;
+  wire [STREAMS-1:0] link_stream_held;
   wire [STREAMS-1:0] link_stream_ready;
   wire [STREAMS*BRU_DEST_W-1:0] link_stream_dest;
   wire [LINKS-1:0] link_cut_valid;
@@ -514,6 +515,7 @@ module bru_top #(
       .cfg_dest_server_parity(cfg_dest_server_parity),
       .m_dest_port_pending(dest_port_pending),
       .s_dest_busy(dest_busy),
+      .s_stream_held(link_stream_held),
       .m_tick(tick),
       .m_time_us(time_us),
       .s_fill_done(fill_done && timer_ready),
@@ -642,6 +644,7 @@ module bru_top #(
           .cfg_stream_enable(cfg_stream_enable),
           .cfg_stream_dest(cfg_stream_dest),
           .cfg_stream_quota(cfg_stream_quota),
+          .m_stream_held(link_stream_held[unit*LINK_STREAMS+:LINK_STREAMS]),
           .m_stream_ready(link_stream_ready[unit*LINK_STREAMS+:LINK_STREAMS]),
           .m_stream_dest(link_stream_dest[unit*LINK_STREAMS*BRU_DEST_W+:LINK_STREAMS*BRU_DEST_W]),
           .m_dest_ready(link_dest_ready[unit*NUM_DESTS+:NUM_DESTS]),

@@ -49,6 +49,10 @@ package ctrl_env_pkg;
     bit [31:0] port_active[PORTS][4];
     bit stream_active_enable[STREAMS];
     bit [16:0] stream_active_quota[STREAMS];
+    // staged words per stream as driven into the block, and the charge the staging rule
+    // counts for the stream
+    bit stream_held[STREAMS];
+    bit [16:0] stream_charge[STREAMS];
     bit [31:0] dest_active[MAX_DESTS][DEST_WORDS];
     bit [1:0] dest_active_port[MAX_DESTS];
     bit pending[MAX_DESTS];
@@ -103,6 +107,8 @@ package ctrl_env_pkg;
       for (int stream = 0; stream < STREAMS; stream++) begin
         stream_active_enable[stream] = 0;
         stream_active_quota[stream]  = 17'(BRU_STREAM_QUOTA_BYTES_RESET);
+        stream_held[stream] = 0;
+        stream_charge[stream] = 0;
       end
       for (int dest = 0; dest < MAX_DESTS; dest++) begin
         for (int word = 0; word < DEST_WORDS; word++) begin
@@ -313,6 +319,18 @@ package ctrl_env_pkg;
       return BRU_REFUSE_NONE;
     endfunction
 
+    // A stream counts in its link's sum while it is enabled or holds staged words. Its charge
+    // is its QUOTA while empty (zero while disabled) and only rises while it holds words. A
+    // stream that a commit disables still counts 512 bytes in the check of that commit.
+    function bit [16:0] stream_effective(int stream);
+      return stream_active_enable[stream] ? stream_active_quota[stream] : 17'd0;
+    endfunction
+
+    function void set_held(int stream, bit held);
+      stream_held[stream] = held;
+      if (!held) stream_charge[stream] = stream_effective(stream);
+    endfunction
+
     function int stream_commit(int index);
       bit [31:0] ctrl = value[BRU_STREAM_CTRL+index*BRU_STREAM_STRIDE];
       bit [31:0] quota_word = value[BRU_STREAM_QUOTA+index*BRU_STREAM_STRIDE];
@@ -320,20 +338,26 @@ package ctrl_env_pkg;
       int dest = int'((ctrl & BRU_STREAM_CTRL_DEST_MASK) >> BRU_STREAM_CTRL_DEST_LSB);
       int quota = int'(quota_word & BRU_STREAM_QUOTA_BYTES_MASK);
       int link = index / 16;
+      int effective = enable ? quota : 0;
+      int charge = effective;
       longint sum = 0;
       stream_row_t row;
       if (dest >= num_dests) return BRU_REFUSE_INDEX_RANGE;
+      if (stream_held[index] && int'(stream_charge[index]) > effective) begin
+        charge = int'(stream_charge[index]);
+      end
       for (int stream = link * 16; stream < link * 16 + 16; stream++) begin
         if (stream == index) begin
-          if (enable) sum += quota + 512;
-        end else if (stream_active_enable[stream]) begin
-          sum += stream_active_quota[stream] + 512;
+          if (enable || stream_held[stream] || stream_active_enable[stream]) sum += charge + 512;
+        end else if (stream_active_enable[stream] || stream_held[stream]) begin
+          sum += stream_charge[stream] + 512;
         end
       end
       if (sum > staging_pages * 256) return BRU_REFUSE_QUOTA_SUM;
       if (enable && quota < stream_need()) return BRU_REFUSE_STREAM_QUOTA;
       stream_active_enable[index] = enable;
       stream_active_quota[index] = 17'(quota);
+      stream_charge[index] = 17'(charge);
       row.index = 6'(index);
       row.enable = enable;
       row.dest = 5'(dest);
@@ -534,6 +558,7 @@ package ctrl_env_pkg;
       vif.fill_done <= 0;
       vif.dest_state <= '0;
       vif.dest_busy <= '0;
+      vif.stream_held <= '0;
       vif.dest_epoch <= '0;
       vif.dest_base <= '0;
       vif.dest_next <= '0;

@@ -80,6 +80,7 @@ interface ctrl_if (
   logic [   4:0] commit_step;  // engine step, to place a pulse inside a commit
   logic [  31:0] port_pending;
   logic [  31:0] dest_busy;
+  logic [  63:0] stream_held;
   // time and unit status
   logic          tick;
   logic [  31:0] time_us;
@@ -234,6 +235,7 @@ module ctrl_dut #(
       .cfg_dest_server_parity   (bus.dest_server_parity),
       .m_dest_port_pending      (bus.port_pending[NUM_DESTS-1:0]),
       .s_dest_busy              (bus.dest_busy[NUM_DESTS-1:0]),
+      .s_stream_held            (bus.stream_held),
       .m_tick                   (bus.tick),
       .m_time_us                (bus.time_us),
       .s_fill_done              (bus.fill_done),

@@ -83,6 +83,15 @@ package ctrl_tests_pkg;
       wait_cycles(2);
     endtask
 
+    // Drives the staged-words flag of one stream and waits until the block has taken it.
+    task set_held(int stream, bit held);
+      bit [63:0] flags = '0;
+      env.model.set_held(stream, held);
+      foreach (env.model.stream_held[index]) flags[index] = env.model.stream_held[index];
+      env.vif.stream_held <= flags;
+      wait_cycles(3);
+    endtask
+
     function int dest_address(int dest, int word);
       return BRU_DEST_BASE + dest * BRU_DEST_STRIDE + word * 4;
     endfunction
@@ -284,6 +293,69 @@ package ctrl_tests_pkg;
       env.write_check(BRU_GLOBAL_XOFF_HYSTERESIS, 1024);
     endtask
 
+    // STAGED STREAMS IN THE STAGING RULE
+    // A stream that still holds staged words keeps its charge in the sum after it is disabled,
+    // and a lower QUOTA does not lower the charge until the stream is empty. Link 3 starts with
+    // every stream disabled and empty.
+    task test_stream_held();
+      int staging = env.model.staging_pages * 256;
+      int full = staging - 512;
+      int eighth = staging / 8;
+      int half = staging / 2 - 512;
+      env.write_check(BRU_GLOBAL_PAYLOAD_SIZE, 64);
+      env.write_check(BRU_GLOBAL_SKID, 192);
+      env.write_check(BRU_GLOBAL_XOFF_HYSTERESIS, 0);
+      // disabled with events staged for a destination that takes none
+      write_stream(48, 1, 0, full);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 48, "held: whole staging");
+      set_held(48, 1);
+      write_stream(48, 0, 0, full);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 48, "held: disabled with words staged");
+      write_stream(49, 1, 0, full);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 49, "held: second stream over a disabled one");
+      write_stream(49, 0, 0, full);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 49, "held: disabled row beside a disabled one");
+      set_held(48, 0);
+      write_stream(49, 1, 1, full);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 49, "held: second stream once staging is empty");
+      // a lower QUOTA while words are staged, enabled and through a disable
+      set_held(49, 1);
+      write_stream(49, 1, 1, eighth);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 49, "held: lower quota while enabled");
+      write_stream(50, 1, 2, half);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 50, "held: room of a lowered quota");
+      write_stream(49, 0, 1, eighth);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 49, "held: disabled after the lower quota");
+      write_stream(49, 1, 1, eighth);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 49, "held: enabled again below its words");
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 50, "held: room still taken");
+      set_held(49, 0);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 50, "held: room once the stream is empty");
+      // a move to another destination keeps the charge
+      set_held(50, 1);
+      write_stream(50, 0, 3, half);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 50, "held: moved and disabled");
+      write_stream(51, 1, 0, half);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 51, "held: over a moved stream");
+      set_held(50, 0);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 51, "held: after the moved stream is empty");
+      // a disabled stream counts 512 bytes for words it took after its empty charge
+      write_stream(52, 0, 0, full);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 52, "held: disabled with no words");
+      set_held(52, 1);
+      write_stream(53, 1, 0, staging - eighth - half - 1536);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 53, "held: last bytes beside a late word");
+      set_held(52, 0);
+      commit_and_check(BRU_COMMIT_KIND_STREAM, 53, "held: last bytes after the late word");
+      for (int stream = 48; stream < 54; stream++) begin
+        write_stream(stream, 0, 0, 0);
+        commit_and_check(BRU_COMMIT_KIND_STREAM, stream, "held: link off");
+      end
+      env.write_check(BRU_GLOBAL_PAYLOAD_SIZE, 1400);
+      env.write_check(BRU_GLOBAL_SKID, 512);
+      env.write_check(BRU_GLOBAL_XOFF_HYSTERESIS, 1024);
+    endtask
+
     // DESTINATION COMMITS
     task test_dest_commits();
       int last = env.model.num_dests - 1;
@@ -355,6 +427,7 @@ package ctrl_tests_pkg;
           commit_and_check(kind, port, "random port");
         end else if (kind == BRU_COMMIT_KIND_STREAM) begin
           int stream = $urandom_range(63);
+          if ($urandom_range(99) < 20) set_held($urandom_range(63), $urandom_range(1));
           write_stream(stream, $urandom_range(1), $urandom_range(31), $urandom_range(
                        env.model.staging_pages * 64));
           commit_and_check(kind, stream, "random stream");

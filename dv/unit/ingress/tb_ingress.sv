@@ -67,6 +67,7 @@ module tb_ingress;
   logic         m_stat_tuser_error;
   logic         m_err_quota_overrun;
   logic         m_err_staging_full;
+  logic [ 15:0] m_stream_held;
 
   bru_ingress #(
       .LINK(LINK),
@@ -90,6 +91,7 @@ module tb_ingress;
       .cfg_stream_enable   (cfg_stream_enable),
       .cfg_stream_dest     (cfg_stream_dest),
       .cfg_stream_quota    (cfg_stream_quota),
+      .m_stream_held       (m_stream_held),
       .m_stream_ready      (m_stream_ready),
       .m_stream_dest       (m_stream_dest),
       .m_dest_ready        (m_dest_ready),
@@ -742,11 +744,13 @@ module tb_ingress;
   endtask
 
   // Drained, every stream holds exactly the page it writes; any other page is free. The RAM
-  // has one spare page per stream beyond the staging size.
+  // has one spare page per stream beyond the staging size. No stream shows staged words.
   task automatic check_pages();
     int total_pages = PAGES + STREAMS;
     int free_pages = total_pages - int'(dut.intake.first_use_reg) +
         int'(dut.intake.free_list.count);
+    if (m_stream_held != '0)
+      fail($sformatf("streams %h held after the traffic drained", m_stream_held));
     if (free_pages != total_pages - STREAMS) begin
       fail($sformatf(
            "%0d pages free after the traffic drained, expected %0d",
@@ -1292,6 +1296,9 @@ module tb_ingress;
     settle(400);
     if (!m_xoff[stream]) fail("XOFF did not rise below the quota");
     if (stat_trunc != 0) fail("events truncated within the staging rule");
+    if (m_stream_held != 16'(1 << stream)) begin
+      fail($sformatf("held streams %h with only stream %0d staged", m_stream_held, stream));
+    end
     cut_block[stream] = 1'b0;
     wait_drain();
     link_idle_percent = 10;
