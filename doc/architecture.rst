@@ -152,7 +152,10 @@ never held back for one stream. A stream that overruns its quota anyway loses
 the rest of its event, which is closed as truncated and counted. Beats for a
 disabled stream are dropped and counted, so a wrong setting never blocks a
 link. The stream quotas of a link must fit in its staging RAM, which control
-checks.
+checks at every stream commit. A stream counts there with its charge, the
+largest quota in force since it last held no staged word, for as long as it is
+enabled or holds staged words. So a stream that is disabled, or whose quota is
+lowered, gives up its room only once its staged words have been cut.
 
 An event that starts while its stream holds 65 closed events is refused and
 later gives an empty truncated frame. Refused events are held per stream as

@@ -238,11 +238,28 @@ to the 40 that raised XOFF, which stays within the 65 that staging holds, so
 zero-length events at one per cycle cannot overflow it. A front end that
 honours XOFF never overruns a quota or the event limit.
 
-The sum over a link's enabled streams of ``QUOTA + 512`` must not exceed the
-link's staging size (``STAGING_PAGES x 256`` bytes). The 512 bytes cover the
-two part-filled pages that a stream can hold at its head and its tail. The
-control unit refuses a stream commit that breaks this rule, so with a valid
-configuration the staging RAM never fills.
+The control unit keeps a charge in bytes for every stream. While the stream
+holds no staged word (its occupancy is zero), the charge is its ``QUOTA`` if
+the stream is enabled and zero if it is disabled. While the stream holds
+staged words, the charge does not fall, and a commit raises it to the new
+``QUOTA`` when that is higher. The charge is therefore the largest quota in
+force since the stream last held no word, and the stream never holds more than
+its charge. Control sees a change of the occupancy within 4 cycles.
+
+The sum of charge + 512 over the streams of a link that are enabled or hold
+staged words must not exceed the link's staging size (``STAGING_PAGES x 256``
+bytes). The 512 bytes cover the two part-filled pages that a stream can hold
+at its head and its tail. The check of a stream commit counts the committed
+stream with its new charge if the stream is enabled before or after the
+commit or holds staged words. The control unit refuses a stream commit that
+breaks this rule, so the staging RAM never fills. A commit that disables a
+stream is never refused by the rule.
+
+A stream that is disabled, or whose ``QUOTA`` is lowered, keeps its share of
+staging until its staged words have been cut. Events that wait for a disabled
+destination or a full window keep the charge of their stream for as long as
+they wait, and a commit that would give that room to another stream is
+refused. A change of ``DEST`` moves no charge.
 
 A stream's quota must also be at least ``P + 16 + SKID + XOFF_HYSTERESIS``,
 with ``P`` the payload size of its events. Otherwise a stream can sit in XOFF
@@ -315,7 +332,8 @@ Every beat for a disabled stream is dropped and counted in
 ``DISABLED_BEATS``, and it sets ``INT_STATUS.DISABLED_BEAT``. A misconfigured
 stream therefore never blocks its link. When a stream is disabled, its open
 event is closed as truncated (last row of the table above). Events the stream
-has already closed stay in staging and are sent as usual. When a stream is
+has already closed stay in staging and are sent as usual, and the stream keeps
+its charge in the staging rule until they have been cut. When a stream is
 enabled, its next beat opens a new event. Software enables a stream only
 between events of the front end, because the block cannot tell the middle of
 an event from its start.
@@ -902,7 +920,8 @@ more cuts or pops, its acks are ignored, and its state becomes DRAINING while
 the window tracker releases every entry in ``[base, next)``, four entries per
 cycle. Then ``base`` equals ``next`` and the state becomes DISABLED. Released
 slots are freed as their references drop. Events bound to a disabled
-destination wait in staging until it is enabled again.
+destination wait in staging until it is enabled again, and their streams keep
+their charges in the staging rule meanwhile.
 
 .. list-table:: Destination states (``DEST.STATUS.STATE``)
    :header-rows: 1
@@ -2191,8 +2210,9 @@ values in its shadow.
        ``NUM_DESTS``
    * - 6
      - ``QUOTA_SUM``
-     - a stream commit would take the sum of ``QUOTA + 512`` over its link's
-       enabled streams above the link's staging size
+     - a stream commit would take the sum of charge + 512 over its link's
+       streams that are enabled or hold staged words above the link's staging
+       size (see "Staging, quota and XOFF")
    * - 7
      - ``WINDOW_LIMIT``
      - ``WINDOW.LIMIT`` is zero or above the region size (which also keeps

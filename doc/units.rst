@@ -254,7 +254,8 @@ bru_ingress (one per link)
 
 Parameters ``LINK`` (0 to 3) and ``STAGING_PAGES`` (256 pages of 256 bytes).
 The unit adds one spare page per stream to the staging RAM, so the staging
-rule of the interface holds while disabled streams keep their write page.
+rule of the interface holds while disabled, empty streams keep their write
+page.
 
 .. list-table::
    :header-rows: 1
@@ -281,6 +282,12 @@ rule of the interface holds while disabled streams keep their write page.
      - in
      - 1, 6, 1, 5, 17
      - stream rows; the unit takes rows whose ``index[5:4]`` equals ``LINK``
+   * - ``m_stream_held``
+     - out
+     - 16
+     - the stream holds staged words; registered, high from the cycle after
+       a staging write of the stream is decided until the cycle after its
+       last word is read
    * - ``m_stream_ready``
      - out
      - 16
@@ -1068,6 +1075,11 @@ interrupts.
      - in
      - ``NUM_DESTS``
      - the destination has work on its old port, which defers a port change
+   * - ``s_stream_held``
+     - in
+     - 64
+     - ``m_stream_held`` of the four ingress units, connected without a
+       register; the stream counts in the staging rule
    * - ``m_tick``, ``m_time_us``
      - out
      - 1, 32
@@ -1193,6 +1205,19 @@ new parity, because the loss monitor drops the first restart row as belonging
 to the old parity. A stream commit is checked against
 ``PAYLOAD_SIZE + 16 + SKID + XOFF_HYSTERESIS``, which the engine keeps as a
 registered sum of the global values two cycles behind them.
+
+The engine keeps the active enable, ``QUOTA`` and charge of all 64 streams in
+flip-flops, with the held flags registered once. In every cycle a stream whose
+held flag is low takes its quota as charge, or zero while disabled. A stream
+commit forms the staging sum of its link anew in three registered steps. The
+first samples the charges and held flags of the link, with the other streams
+counted when enabled or held and added in pairs. The second adds the pairs into
+two halves and forms the new charge of the committed stream. The third adds
+the halves, the new charge and 512 bytes per counted stream. The sample is
+taken two cycles or more after the row write of the commit before, so a beat
+that the ingress took before that row disabled its stream is already seen as
+held. The stream check takes six engine steps, from the shadow read to the
+outcome.
 
 bru_loss_monitor
 ----------------
