@@ -164,12 +164,6 @@ failing tests that CI reports as known.
   `retx_target_10g` misses it, and `ack_during_readahead` cannot reach its
   case. A read given up during a failover replay also still leaves its
   destination without a halt (below), which the read-ahead's design fixes.
-- `staging_quota_disabled` fails: the link's sum of `QUOTA` + 512 counts
-  enabled streams only, so after a stream holding staged events is disabled,
-  another stream of the link can be committed with its share and the staging
-  RAM fills (`STAGING_FULL` set, eight events of the new stream truncated).
-  A rule that also charges streams still holding staged data is not in this
-  RTL.
 - `retx_due_run`: four consecutive frames of one destination lost every
   40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
   misses 2 µs by the wire time of the resends due before it (216 resends,
