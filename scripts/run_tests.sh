@@ -49,9 +49,86 @@ build_tb() { # <name> <compile jobs>
   fi
 }
 
-run_one() { # <test name> <binary> <seed> [plusargs]
-  local name=$1 bin=$2 seed=$3 log verdict
+# KNOWN FAILURES
+# Each line of dv/known_failures.txt holds four fields separated by tabs: the
+# run name (top_<test> or the unit), its seeds separated by
+# spaces, an extended regular expression and the reason. A failing run is
+# KNOWN only when a line lists its seed, it ended with its TEST FAIL line, it
+# has no %Error or Assertion failed, its ERRORS line counts exactly the error
+# lines it printed, and the expression matches each of them and the reason on
+# the TEST line. An error line holds the word ERROR or ASSERTION.
+error_line='\<(ERROR|ASSERTION)\>'
+
+check_known() {
+  local n=0 name seeds pattern reason extra problem
+  [ -f "$known" ] || return 0
+  while IFS=$'\t' read -r name seeds pattern reason extra; do
+    n=$((n + 1))
+    case "$name" in "" | \#*) continue ;; esac
+    problem=
+    if [ -z "$reason" ] || [ -n "$extra" ] || ! [[ "$seeds" =~ ^[0-9]+( [0-9]+)*$ ]]; then
+      problem="not four fields (test, seeds, pattern, reason) separated by tabs"
+    else
+      printf '' | grep -qE -- "$pattern" 2>/dev/null
+      if [ $? -eq 2 ]; then
+        problem="pattern is not an extended regular expression"
+      elif echo | grep -qE -- "$pattern"; then
+        problem="pattern matches an empty line, so it matches any error"
+      fi
+    fi
+    if [ -n "$problem" ]; then echo "FAIL $known line $n: $problem"; fi
+  done <"$known"
+}
+
+# Sets known_reason, or known_why when the run is listed but not covered
+known_failure() { # <run name> <test name> <seed> <log>
+  local name=$1 test=$2 seed=$3 log=$4 seeds pattern reason extra errors printed unmatched
+  known_reason=
+  known_why=
+  [ -f "$known" ] || return 1
+  grep -q "^$name"$'\t' "$known" || return 1
+  if ! grep -q "^TEST $test FAIL" "$log"; then
+    known_why="no TEST $test FAIL line"
+    return 1
+  fi
+  if grep -qE "%Error|Assertion failed" "$log"; then
+    known_why="a %Error or Assertion failed line"
+    return 1
+  fi
+  errors=$(sed -n 's/^ERRORS \([0-9][0-9]*\)$/\1/p' "$log" | tail -n 1)
+  printed=$(grep -E "$error_line" "$log" | grep -vc "^TEST ")
+  if [ -z "$errors" ]; then
+    known_why="no ERRORS line to count the error lines against"
+    return 1
+  fi
+  if [ "$errors" -ne "$printed" ]; then
+    known_why="$errors errors, $printed of them printed"
+    return 1
+  fi
+  known_why="seed $seed is not listed"
+  while IFS=$'\t' read -r listed seeds pattern reason extra; do
+    [ "$listed" = "$name" ] || continue
+    case " $seeds " in *" $seed "*) ;; *) continue ;; esac
+    unmatched=$({
+      grep -E "$error_line" "$log" | grep -v "^TEST "
+      grep "^TEST $test FAIL" "$log" | sed "s/^TEST $test FAIL //"
+    } | grep -m1 -vE -- "$pattern")
+    if [ -n "$unmatched" ]; then
+      known_why="not the listed failure: $unmatched"
+      continue
+    fi
+    known_reason=$reason
+    return 0
+  done <"$known"
+  return 1
+}
+
+run_one() { # <run name> <binary> <seed> [plusargs]
+  local name=$1 bin=$2 seed=$3 test=$1 log verdict arg
   shift 3
+  for arg in "$@"; do
+    case "$arg" in +test=*) test=${arg#+test=} ;; esac
+  done
   log=$(dirname "$bin")/$name.seed$seed.log
   # A wall-clock guard against a hung process only; the testbench's own cycle
   # watchdog ends a run that does not progress. The longest run takes about
@@ -60,13 +137,18 @@ run_one() { # <test name> <binary> <seed> [plusargs]
     +verilator+coverage+file+"$(dirname "$bin")/coverage_$name.seed$seed.dat" "$@" >"$log" 2>&1
   if grep -q "^TEST .* PASS" "$log" && ! grep -qE "^TEST .* FAIL|%Error|Assertion failed" "$log"; then
     verdict="PASS $name seed $seed"
-  elif [ -f "$known" ] && grep -q "^$name " "$known"; then
-    verdict="KNOWN $name seed $seed ($(grep "^$name " "$known" | cut -d' ' -f2-))"
+  elif known_failure "$name" "$test" "$seed" "$log"; then
+    verdict="KNOWN $name seed $seed ($known_reason)"
   else
     verdict="FAIL $name seed $seed: $(grep -m1 -E "^TEST .* FAIL|%Error|Assertion failed" "$log" || echo 'no verdict line')"
+    [ -n "$known_why" ] && verdict="$verdict (listed in $known, but $known_why)"
   fi
   echo "$verdict" >"$results/$name.seed$seed"
 }
+
+# A malformed line of the known failures fails the run.
+known_problems=$(check_known)
+[ -n "$known_problems" ] && echo "$known_problems" >"$results/known_failures"
 
 seeds_of() { # <unit name>
   if [ -f "dv/unit/$1/seeds" ]; then cat "dv/unit/$1/seeds"; else echo 1; fi
@@ -80,7 +162,7 @@ queue_runs() { # <name>
   if [ "$name" = top ]; then
     while read -r test seeds; do
       case "$test" in "" | \#*) continue ;; esac
-      for seed in $seeds; do top_runs+=("top_$test $bin $seed +test=$test"); done
+      for seed in $seeds; do top_runs+=("top_$test $bin $seed +test=$test +pcap_dir=$build/top"); done
     done <"${TOP_TESTS:-dv/top/tests.txt}"
   else
     for seed in $(seeds_of "$name"); do unit_runs+=("$name $bin $seed"); done

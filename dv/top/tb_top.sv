@@ -156,6 +156,7 @@ module tb_top;
   bru_env       env;
   bru_top_tests tests;
   string        test_name;
+  string        pcap_dir = "build/top";
   string        pcap_prefix;  // one per test and seed, so parallel runs keep apart
   longint       max_cycles;
   longint       cycles = 0;
@@ -165,6 +166,8 @@ module tb_top;
     int pcap_rc;
     if (finished) return;
     finished = 1;
+    // the reason of a test or the watchdog is an error line like the others
+    if (reason != "") bru_log::error(reason);
     env.report();
     env.pcap.close();
     if (reason == "") begin
@@ -177,6 +180,8 @@ module tb_top;
                                  bru_log::first_time <= bru_chk_pkg::first_time))
       reason = bru_log::first_error;
     else if (bru_chk_pkg::failures != 0) reason = bru_chk_pkg::first_failure;
+    // run_tests.sh compares this count with the error lines printed
+    $display("ERRORS %0d", bru_log::errors + bru_chk_pkg::failures);
     if (reason == "") $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL %s", test_name, reason);
     $finish;
@@ -209,8 +214,9 @@ module tb_top;
     tests = new(env);
     max_cycles = tests.max_cycles(test_name);
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($system("mkdir -p build/top"));
-    pcap_prefix = $sformatf("build/top/%s_seed%0d", test_name, seed);
+    void'($value$plusargs("pcap_dir=%s", pcap_dir));
+    void'($system({"mkdir -p ", pcap_dir}));
+    pcap_prefix = $sformatf("%s/%s_seed%0d", pcap_dir, test_name, seed);
     env.build(pcap_prefix);
     env.start();
     tests.run(test_name);

@@ -149,8 +149,18 @@ tests on the same RTL.
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not finished or a
-weakness found by review, with its reason. `dv/known_failures.txt` lists the
-failing tests that CI reports as known.
+weakness found by review, with its reason.
+
+`dv/known_failures.txt` lists the failing runs that CI reports as known. Each
+of its lines gives the run, its seeds, an extended regular expression for the
+failure it expects and the reason given here. A run is KNOWN only when its
+seed is listed, it ends with its `TEST <name> FAIL` line, it prints no
+`%Error` or `Assertion failed` line, its `ERRORS` line equals the number of
+error lines it printed, and every error line and the reason on its `TEST`
+line match the expression. Any other failure of a listed seed, and every
+failure of a seed that is not listed, is reported as FAIL, and a listed seed
+that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
+`.ci/run`.
 
 - Read-ahead of resends (the timer fires `READ_AHEAD_US` before the
   deadline, the pump reads the frame then, the frame waits in the retransmit
