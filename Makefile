@@ -12,7 +12,7 @@ COVERAGE ?= 0
 RTL_F := rtl/bru_top.f
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
 
-.PHONY: all ci ci-lint ci-tests ci-mutants lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean test-figures $(addprefix test-,$(UNIT_TESTS) top)
+.PHONY: all ci ci-lint ci-tests ci-mutants lint lint-verilator lint-slang lint-regs regs test elab coverage formal mutants model synth synth-units pnr gate clean test-figures $(addprefix test-,$(UNIT_TESTS) top top_small)
 
 all: lint test elab mutants
 
@@ -59,12 +59,15 @@ regs:
 
 # UNIT AND TOP-LEVEL TESTS
 # Each dv/unit/<name> holds tb_<name>.sv, a sources.f file list and an
-# optional seeds file; dv/top/tests.txt lists the top-level tests and seeds.
-# COVERAGE=1 builds and runs them with coverage counters for `make coverage`.
+# optional seeds file; dv/top/tests.txt lists the top-level tests and seeds,
+# and dv/top/tests_small.txt those of the testbench built at the reduced size
+# of make gate (top_small). COVERAGE=1 builds and runs them with coverage
+# counters for `make coverage`.
 test:
-	COVERAGE=$(COVERAGE) scripts/run_tests.sh $(if $(wildcard dv/top/tests.txt),top) $(UNIT_TESTS)
+	COVERAGE=$(COVERAGE) scripts/run_tests.sh $(if $(wildcard dv/top/tests.txt),top) \
+	  $(if $(wildcard dv/top/tests_small.txt),top_small) $(UNIT_TESTS)
 
-$(addprefix test-,$(UNIT_TESTS) top): test-%:
+$(addprefix test-,$(UNIT_TESTS) top top_small): test-%:
 	COVERAGE=$(COVERAGE) scripts/run_tests.sh $*
 
 # The further seeds of the retransmit target runs (dv/top/figures.txt), about

@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Build each testbench once, run its seeds in parallel, then print the tally.
-# Arguments are unit test names (dv/unit/<name>) or "top" for every line of
-# dv/top/tests.txt (or of the list that TOP_TESTS names).
+# Arguments are unit test names (dv/unit/<name>), "top" for every line of
+# dv/top/tests.txt (or of the list that TOP_TESTS names) and "top_small" for
+# every line of dv/top/tests_small.txt (or TOP_SMALL_TESTS), run on the
+# testbench built at the reduced size.
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
@@ -28,8 +30,16 @@ if command -v ccache >/dev/null 2>&1; then
   export CCACHE_NOHASHDIR=1
 fi
 
-tb_top() { [ "$1" = top ] && echo tb_top || echo "tb_$1"; }
-tb_list() { [ "$1" = top ] && echo dv/top/sources.f || echo "dv/unit/$1/sources.f"; }
+is_top() { [ "$1" = top ] || [ "$1" = top_small ]; }
+tb_top() { is_top "$1" && echo tb_top || echo "tb_$1"; }
+tb_list() { is_top "$1" && echo dv/top/sources.f || echo "dv/unit/$1/sources.f"; }
+tb_defines() { [ "$1" = top_small ] && echo +define+BRU_TB_SMALL; }
+tb_tests() {
+  case "$1" in
+    top) echo "${TOP_TESTS:-dv/top/tests.txt}" ;;
+    top_small) echo "${TOP_SMALL_TESTS:-dv/top/tests_small.txt}" ;;
+  esac
+}
 
 # COVERAGE=1 adds line, branch and cover-point counters to every build and run.
 coverage_flags=()
@@ -43,7 +53,7 @@ build_tb() { # <name> <compile jobs>
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --build-jobs "$2" "${coverage_flags[@]}" \
     -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1" \
-    -Irtl/include -Idv/tb -Mdir "$dir" --top-module "$(tb_top "$1")" \
+    -Irtl/include -Idv/tb -Mdir "$dir" --top-module "$(tb_top "$1")" $(tb_defines "$1") \
     -f "$(tb_list "$1")" >"$dir/build.log" 2>&1; then
     echo "FAIL $1 (build, see $dir/build.log)" >"$results/$1.build"
   fi
@@ -51,7 +61,7 @@ build_tb() { # <name> <compile jobs>
 
 # KNOWN FAILURES
 # Each line of dv/known_failures.txt holds four fields separated by tabs: the
-# run name (top_<test> or the unit), its seeds separated by
+# run name (top_<test>, top_small_<test> or the unit), its seeds separated by
 # spaces, an extended regular expression and the reason. A failing run is
 # KNOWN only when a line lists its seed, it ended with its TEST FAIL line, it
 # has no %Error or Assertion failed, its ERRORS line counts exactly the error
@@ -159,11 +169,13 @@ unit_runs=()
 queue_runs() { # <name>
   local name=$1 bin test seeds seed
   bin=$build/$name/V$(tb_top "$name")
-  if [ "$name" = top ]; then
+  if is_top "$name"; then
     while read -r test seeds; do
       case "$test" in "" | \#*) continue ;; esac
-      for seed in $seeds; do top_runs+=("top_$test $bin $seed +test=$test +pcap_dir=$build/top"); done
-    done <"${TOP_TESTS:-dv/top/tests.txt}"
+      for seed in $seeds; do
+        top_runs+=("${name}_$test $bin $seed +test=$test +pcap_dir=$build/$name")
+      done
+    done <"$(tb_tests "$name")"
   else
     for seed in $(seeds_of "$name"); do unit_runs+=("$name $bin $seed"); done
   fi

@@ -3,6 +3,22 @@ module tb_top;
   import bru_tb_pkg::*;
   import bru_top_tests_pkg::*;
 
+  // SIZES
+  // BRU_TB_SMALL builds the testbench at the reduced size of the gate-level
+  // check. The default build leaves the sizes to bru_top, so that a netlist,
+  // which has no parameters, fits the same instance.
+`ifdef BRU_TB_SMALL
+  localparam int NUM_DESTS = 4;
+  localparam int NUM_SLOTS = 1024;
+  localparam int FRAME_STATE_ENTRIES = 1024;
+  localparam int STAGING_PAGES = 64;
+`else
+  localparam int NUM_DESTS = 32;
+  localparam int NUM_SLOTS = 16384;
+  localparam int FRAME_STATE_ENTRIES = 16384;
+  localparam int STAGING_PAGES = 256;
+`endif
+
   logic clk = 0;
   always #(BRU_CLK_PS / 2) clk = ~clk;
 
@@ -81,7 +97,16 @@ module tb_top;
   end
 
   // DESIGN
+`ifdef BRU_TB_SMALL
+  bru_top #(
+      .NUM_DESTS          (NUM_DESTS),
+      .NUM_SLOTS          (NUM_SLOTS),
+      .FRAME_STATE_ENTRIES(FRAME_STATE_ENTRIES),
+      .STAGING_PAGES      (STAGING_PAGES)
+  ) dut (
+`else
   bru_top dut (
+`endif
       .clk            (clk),
       .rst            (ctl.rst),
       .s_link_tvalid  (s_link_tvalid),
@@ -200,6 +225,9 @@ module tb_top;
     if (!$value$plusargs("verbose=%d", bru_log::verbose)) bru_log::verbose = 0;
     void'($urandom(seed));
     env = new(test_name);
+    env.cfg.num_dests = NUM_DESTS;
+    env.cfg.num_slots = NUM_SLOTS;
+    env.cfg.frame_state_entries = FRAME_STATE_ENTRIES;
     env.ctl = ctl;
     env.link_vif[0] = link_if[0];
     env.link_vif[1] = link_if[1];

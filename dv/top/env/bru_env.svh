@@ -167,6 +167,7 @@ class bru_env;
     @(posedge ctl.clk);
     reset_end = bru_cycle();
     sb.time_origin = reset_end;
+    sb.cycles_per_us = cfg.clk_mhz;
     cfg.time_origin = reset_end;
   endtask
 
@@ -177,6 +178,7 @@ class bru_env;
   // CONFIGURATION
   task bring_up();
     regs.wait_fill_done();
+    if (cfg.cycles_per_us != cfg.clk_mhz) set_tick();
     regs.config_global();
     for (int p = 0; p < 4; p++)
       if (port_used(p)) begin
@@ -194,7 +196,35 @@ class bru_env;
     repeat (ref_model.settle + 100) @(posedge ctl.clk);
   endtask
 
+  // TICK_PRESCALE other than its reset value. The new period applies from
+  // the next tick, so the second change of TIME_US after the write gives the
+  // count's origin, to within one register read.
+  task set_tick();
+    bit [31:0] seen;
+    bit [31:0] now;
+    longint asked;
+    longint t0 = bru_cycle();
+    regs.wr(bru_regs_pkg::BRU_GLOBAL_TICK_PRESCALE, 32'(cfg.cycles_per_us - 1));
+    regs.rd(bru_regs_pkg::BRU_GLOBAL_TIME_US, seen);
+    for (int change = 0; change < 2; change++) begin
+      do begin
+        asked = bru_cycle();
+        regs.rd(bru_regs_pkg::BRU_GLOBAL_TIME_US, now);
+        if (bru_cycle() - t0 > 4 * cfg.clk_mhz) begin
+          bru_log::error($sformatf("TIME_US still %0d %0d cycles after TICK_PRESCALE was written",
+                                   now, bru_cycle() - t0));
+          return;
+        end
+      end while (now == seen);
+      seen = now;
+    end
+    cfg.time_origin = (asked + bru_cycle()) / 2 - longint'(now) * cfg.cycles_per_us;
+    sb.time_origin = cfg.time_origin;
+    sb.cycles_per_us = cfg.cycles_per_us;
+  endtask
+
   function bit port_used(int p);
+    if (cfg.ports[p].enable) return 1;
     foreach (cfg.dests[d]) if (cfg.dests[d].enable && cfg.dests[d].port == p) return 1;
     return 0;
   endfunction

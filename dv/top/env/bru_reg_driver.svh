@@ -231,9 +231,12 @@ class bru_reg_driver;
     bru_dest_cfg dc = cfg.dests[d];
     bit [31:0] retx_field;
     int region_log2 = 9;
-    while ((1 << region_log2) < dc.window) region_log2++;
-    dc.region_log2 = region_log2;
-    dc.region_base = (d << region_log2) % 16384;
+    if (dc.region_fixed) region_log2 = dc.region_log2;
+    else begin
+      while ((1 << region_log2) < dc.window) region_log2++;
+      dc.region_log2 = region_log2;
+      dc.region_base = (d << region_log2) % cfg.frame_state_entries;
+    end
     wr(a + bru_regs_pkg::BRU_DEST_SERVER_IP_OFFSET, dc.server_ip);
     wr(a + bru_regs_pkg::BRU_DEST_SERVER_MAC_LO_OFFSET, dc.server_mac[31:0]);
     wr(a + bru_regs_pkg::BRU_DEST_SERVER_MAC_HI_OFFSET,

@@ -368,7 +368,7 @@ class bru_scoreboard extends bru_delivery_sink;
     d = h.dest;
     if (h.version != BRU_VERSION || h.ftype != BRU_TYPE_DATA)
       bru_log::error($sformatf("%s: header version %0d type %0d", who, h.version, h.ftype));
-    if (d >= 32) begin
+    if (d >= cfg.num_dests) begin
       bru_log::error($sformatf("%s: destination %0d", who, d));
       return;
     end
@@ -548,7 +548,7 @@ class bru_scoreboard extends bru_delivery_sink;
     if (f[PAYLOAD_OFF] != {BRU_VERSION, BRU_TYPE_ACK}) return;
     a.unpack(f, PAYLOAD_OFF);
     d = a.dest;
-    if (d >= 32) return;
+    if (d >= cfg.num_dests) return;
     if (cfg.dests[d].port != port && !(cfg.dests[d].port_moving && cfg.dests[d].prev_port == port))
       return;
     if ((p.ip_src != cfg.dests[d].server_ip || p.udp_src != cfg.dests[d].server_udp) &&
@@ -823,7 +823,7 @@ class bru_scoreboard extends bru_delivery_sink;
     if (m[BRU_META_SLOT_LSB+:BRU_SLOT_W] != n[BRU_SLOT_W-1:0])
       bru_log::error($sformatf(
                      "DRAM slot %0d metadata names slot %0d", n, m[BRU_META_SLOT_LSB+:BRU_SLOT_W]));
-    if (d < 32 && m[BRU_META_POS_LSB+:BRU_POS_W] != 14'(cfg.dests[d].region_base + (seq & ((1 << cfg.dests[d].region_log2) - 1))))
+    if (d < cfg.num_dests && m[BRU_META_POS_LSB+:BRU_POS_W] != 14'(cfg.dests[d].region_base + (seq & ((1 << cfg.dests[d].region_log2) - 1))))
       bru_log::error($sformatf(
                      "DRAM slot %0d metadata position %0d for dest %0d seq %0h",
                      n,
@@ -857,7 +857,7 @@ class bru_scoreboard extends bru_delivery_sink;
       st.event_no = m[BRU_META_EVENT_LSB+:32];
       st.offset = m[BRU_META_OFFSET_LSB+:32];
       slot_frames++;
-      if (d < 32) begin
+      if (d < cfg.num_dests) begin
         if (!cfg.dests[d].enable)
           bru_log::error($sformatf("DRAM slot %0d holds a frame of disabled destination %0d", n, d
                          ));

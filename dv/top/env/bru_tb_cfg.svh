@@ -4,6 +4,7 @@ class bru_port_cfg;
   bit [31:0] ip;
   int        rate_gbps = 25;
   int        retx_share = 26;  // RETX_SHARE, or -1 to leave the register as it is
+  bit        enable = 0;  // enabled at bring-up even without a destination
 endclass
 
 class bru_dest_cfg;
@@ -22,6 +23,7 @@ class bru_dest_cfg;
   int        weight       = 1;  // WEIGHT
   int        region_base  = 0;
   int        region_log2  = 9;
+  bit        region_fixed = 0;  // region as set here, not sized from the window
   int        intake_mbps  = 0;  // zero is unpaced
   bit        standby_valid = 0;
   bit        restart_armed = 0;  // a halted row restarts at the standby fields' address
@@ -64,7 +66,9 @@ class bru_cfg;
   bit            [15:0] local_udp         = 16'd47000;
   longint               dram_base         = 64'h10_0000_0000;
   int                   slot_log2         = 11;
+  int                   num_dests         = 32;
   int                   num_slots         = 16384;
+  int                   frame_state_entries = 16384;
   int                   payload_size      = 1400;
   int                   arp_retry_us      = 1000;
   int                   arp_refresh_ms    = 1000;

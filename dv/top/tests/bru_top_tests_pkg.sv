@@ -88,6 +88,7 @@ package bru_top_tests_pkg;
         "loss_backoff": t_loss_backoff();
         "reset_keep_state": t_reset_keep_state();
         "epoch_reused": t_epoch_reused();
+        "small_slots_port1": t_small_slots_port1();
         "stalled_retx_isolation": t_stalled_retx_isolation(0);
         "stalled_retx_isolation_limited": t_stalled_retx_isolation(1);
         "reset_retx": t_reset_retx();
@@ -811,6 +812,7 @@ package bru_top_tests_pkg;
       check_link_counters();
     endtask
 
+`include "bru_top_small_tests.svh"
 `include "bru_top_retx_tests.svh"
 `include "bru_top_retx_target_tests.svh"
 `include "bru_top_arp_tests.svh"

@@ -101,8 +101,8 @@ none of these five is part of CI.
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/bru_top.f`, the one shipped build, and a check that the register headers match `regs/bru_regs.txt` |
-| `make test` | unit tests (`dv/unit/*`) and top-level tests (`dv/top/tests.txt`) on fixed seeds, assertions on, random initial state |
-| `make test-<name>` | one unit test, or `test-top` for the top-level tests |
+| `make test` | unit tests (`dv/unit/*`), top-level tests (`dv/top/tests.txt`) and top-level tests at the reduced size of `make gate` (`dv/top/tests_small.txt`) on fixed seeds, assertions on, random initial state |
+| `make test-<name>` | one unit test, or `test-top` and `test-top_small` for the top-level tests of each size |
 | `make test-figures` | the further seeds of the retransmit target runs (`dv/top/figures.txt`), outside CI |
 | `make elab` | Yosys `read_slang`, fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of `rtl/` (Verilator's statement-block and branch counters) merged over every unit and top-level run of the last `make COVERAGE=1 test`, against 90%, and the test plan's cover points of `dv/coverage/cover_points.txt`, each to be hit at least once |
