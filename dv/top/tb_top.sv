@@ -3,6 +3,22 @@ module tb_top;
   import bru_tb_pkg::*;
   import bru_top_tests_pkg::*;
 
+  // SIZES
+  // BRU_TB_SMALL builds the testbench at the reduced size of the gate-level
+  // check. The default build leaves the sizes to bru_top, so that a netlist,
+  // which has no parameters, fits the same instance.
+`ifdef BRU_TB_SMALL
+  localparam int NUM_DESTS = 4;
+  localparam int NUM_SLOTS = 1024;
+  localparam int FRAME_STATE_ENTRIES = 1024;
+  localparam int STAGING_PAGES = 64;
+`else
+  localparam int NUM_DESTS = 32;
+  localparam int NUM_SLOTS = 16384;
+  localparam int FRAME_STATE_ENTRIES = 16384;
+  localparam int STAGING_PAGES = 256;
+`endif
+
   logic clk = 0;
   always #(BRU_CLK_PS / 2) clk = ~clk;
 
@@ -81,7 +97,16 @@ module tb_top;
   end
 
   // DESIGN
+`ifdef BRU_TB_SMALL
+  bru_top #(
+      .NUM_DESTS          (NUM_DESTS),
+      .NUM_SLOTS          (NUM_SLOTS),
+      .FRAME_STATE_ENTRIES(FRAME_STATE_ENTRIES),
+      .STAGING_PAGES      (STAGING_PAGES)
+  ) dut (
+`else
   bru_top dut (
+`endif
       .clk            (clk),
       .rst            (ctl.rst),
       .s_link_tvalid  (s_link_tvalid),
@@ -156,6 +181,7 @@ module tb_top;
   bru_env       env;
   bru_top_tests tests;
   string        test_name;
+  string        pcap_dir = "build/top";
   string        pcap_prefix;  // one per test and seed, so parallel runs keep apart
   longint       max_cycles;
   longint       cycles = 0;
@@ -165,6 +191,8 @@ module tb_top;
     int pcap_rc;
     if (finished) return;
     finished = 1;
+    // the reason of a test or the watchdog is an error line like the others
+    if (reason != "") bru_log::error(reason);
     env.report();
     env.pcap.close();
     if (reason == "") begin
@@ -177,6 +205,8 @@ module tb_top;
                                  bru_log::first_time <= bru_chk_pkg::first_time))
       reason = bru_log::first_error;
     else if (bru_chk_pkg::failures != 0) reason = bru_chk_pkg::first_failure;
+    // run_tests.sh compares this count with the error lines printed
+    $display("ERRORS %0d", bru_log::errors + bru_chk_pkg::failures);
     if (reason == "") $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL %s", test_name, reason);
     $finish;
@@ -195,6 +225,9 @@ module tb_top;
     if (!$value$plusargs("verbose=%d", bru_log::verbose)) bru_log::verbose = 0;
     void'($urandom(seed));
     env = new(test_name);
+    env.cfg.num_dests = NUM_DESTS;
+    env.cfg.num_slots = NUM_SLOTS;
+    env.cfg.frame_state_entries = FRAME_STATE_ENTRIES;
     env.ctl = ctl;
     env.link_vif[0] = link_if[0];
     env.link_vif[1] = link_if[1];
@@ -209,8 +242,9 @@ module tb_top;
     tests = new(env);
     max_cycles = tests.max_cycles(test_name);
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($system("mkdir -p build/top"));
-    pcap_prefix = $sformatf("build/top/%s_seed%0d", test_name, seed);
+    void'($value$plusargs("pcap_dir=%s", pcap_dir));
+    void'($system({"mkdir -p ", pcap_dir}));
+    pcap_prefix = $sformatf("%s/%s_seed%0d", pcap_dir, test_name, seed);
     env.build(pcap_prefix);
     env.start();
     tests.run(test_name);
