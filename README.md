@@ -142,7 +142,7 @@ tests on the same RTL.
 | whole block, slow corner, before placement | 1,876 ps period | 194.6 ps of setup slack, no failing end point, 5.9 ps hold, with `bru_slot_alloc` stopped by the 50-minute limit and left out, on a tree with the earlier scheduler, loss monitor and memory interface; a third run on the present scheduler was stopped after 2 h 12 min with 4 of 22 unit runs done | `make synth` |
 | unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC, 0 unrouted nets, 0 router DRC violations); the other 12 have never been laid out | `make pnr` |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
-| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 5,985 lines, 99.6% of 7,178 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
+| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,071 lines, 99.6% of 7,275 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
 | planted faults, deliberate test bugs (`dv/mutants/table.tsv`) | each killed, at most two waived with a reason | 28 killed, 2 waived (m12, m31) | `make mutants` |
 
@@ -174,6 +174,12 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   `retx_target_10g` misses it, and `ack_during_readahead` cannot reach its
   case. A read given up during a failover replay also still leaves its
   destination without a halt (below), which the read-ahead's design fixes.
+- `small_slots_port1` (reduced-size top-level build, `make test-top_small`)
+  fails one check: at 4 destinations and 1,024 slots the frame lost on port
+  1 is resent once and `SEQ_BASE` reaches 8, but `EXPIRE_DROPPED` reads 1
+  against the 0 the test expects. No ack or cancel of this traffic meets a
+  deadline, so the specification gives no reason for a dropped expiry. Which
+  timer fired is not traced.
 - `retx_due_run`: four consecutive frames of one destination lost every
   40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
   misses 2 µs by the wire time of the resends due before it (216 resends,
@@ -270,8 +276,8 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
 - The CI time is above the aim of half an hour. CI now runs lint, elaboration and the proofs beside the
   tests and starts the mutants as the last tests run (`make ci`), and the
   further seeds of the retransmit target runs, about two hours of CPU time,
-  run outside it (`make test-figures`). The last `.ci/run` took 34 minutes on
-  8 cores, with a layout run at low priority beside it.
+  run outside it (`make test-figures`). The last `.ci/run` took 50 minutes on
+  8 cores.
 - The layout check is missed. `make pnr` holds all 13 units (sizes in
   syn/README.rst), and only `bru_rtt` has passed it. `bru_loss_monitor`, `bru_arp`,
   `bru_timer_wheel`, `bru_slot_alloc`, `bru_rx_parser`, `bru_pkt_builder`,
