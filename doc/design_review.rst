@@ -640,3 +640,56 @@ test and is not fixed.
        64-frame window of 1,461 bytes (1,354 without it) against 1,498.
      - ``stalled_dest`` (misses, README known issues). The model is not in
        the repository.
+
+The mends of the discarded first copy of an ended session, the staging rule
+that charges streams still holding staged words, and the reads beside a
+stalled write channel were given with the requirements to one reviewer with
+no part in them. The reviewer read the changed documents and the changed RTL
+of the window tracker, splicer, builder, ingress, control commit and memory
+interface, and not the testbench, the proofs or the timer wheel. Nothing was
+simulated for the review. No fault was shown in the staging rule.
+
+.. list-table:: Faults found in the review of the session, staging and read mends
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 53
+     - A first copy of destination D waits in the new-frame queue while D is
+       disabled and drained, and D stays DISABLED. Its session number still
+       equals D's, because the number counts session starts only, so the
+       frame is sent under its own epoch to the old server. The
+       specification said it is discarded once its session has ended.
+     - low, text
+     - The Retransmission section now says a frame is discarded when a
+       later session of its destination has started before its issue,
+       which is what the builder checks.
+     - ``stale_session_frames`` (the case where the next session starts)
+   * - 54
+     - The session check is made at issue, not at header insertion. A first
+       copy issued behind a long frame or a held ``tready`` can see its
+       destination disabled, drained and enabled again before its launch. It
+       is then sent under its old epoch and old server address, as the rule
+       allows, but its base field is sampled at launch and carries the new
+       session's ``base``.
+     - medium
+     - Not built. Proposed: compare the frame's session number with the
+       destination's again at launch and discard on a difference, or sample
+       ``base`` at issue.
+     - none (README known issues)
+   * - 55
+     - A DRAM controller that takes AR ahead of AW when both are valid, with
+       retransmission reads always pending. A write grant waits 256 cycles
+       for ``AWREADY``, after which reads are granted beside it without
+       charge and without limit, so the write can wait for ever, the write
+       buffer fills and every stream sees XOFF.
+     - medium
+     - Not built. Proposed: charge reads granted beside a stalled write to
+       the read deficit and stop at the read quantum, so the controller sees
+       AW alone again.
+     - none (README known issues)
+

@@ -1079,9 +1079,10 @@ retransmission whose sequence number precedes the destination's ``base`` at
 header insertion, because an ack arrived while its read was in flight, is
 discarded the same way. Its words are drained while the port goes on sending
 other frames. A new frame is sent under the epoch that is current at its
-header insertion, unless the session it was cut in has ended by then. Such a
-frame is discarded and its slot reference is dropped, so a frame of an ended
-session never leaves under a later session's epoch. Sessions are told apart by
+issue to header insertion, unless a later session of its destination has
+started before that issue. Such a frame is discarded and its slot reference
+is dropped, so a frame of an ended session never leaves under a later
+session's epoch. Sessions are told apart by
 an 8-bit count of the destination's session starts, so this holds unless 256
 sessions of the destination start while the frame waits. A first copy queued
 across a failover or a restart belongs to the same session and is sent.

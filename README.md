@@ -180,6 +180,15 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   against the 0 the test expects. No ack or cancel of this traffic meets a
   deadline, so the specification gives no reason for a dropped expiry. Which
   timer fired is not traced.
+- A first copy is checked against its destination's session at its issue
+  to header insertion. One issued behind a long frame or a held `tready`
+  whose destination is disabled and enabled again before its launch leaves
+  under its old epoch and server, as the rule allows, but with the new
+  session's `base` in its base field (design review row 54).
+- Reads granted beside a write that has waited 256 cycles for `AWREADY` are
+  neither charged nor limited, so a DRAM controller that always takes AR
+  first can hold that write for as long as reads keep coming (design review
+  row 55).
 - `retx_due_run`: four consecutive frames of one destination lost every
   40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
   misses 2 µs by the wire time of the resends due before it (216 resends,
