@@ -91,6 +91,7 @@ class bru_scoreboard extends bru_delivery_sink;
   bit log_grants = 0;  // keep the destination and wire bytes of every data frame
   bit measure_latency = 0;  // deadline to first beat of each retransmission
   bit log_tx_times = 0;  // time field of every transmission of every frame
+  bit log_ack_times = 0;  // cycles at which acks covering each frame entered
   bit probe = 0;  // keep tx_probe and rd_probe records
   bru_failover_hook hook;
   bru_server srv[32];  // current server of each destination
@@ -145,6 +146,8 @@ class bru_scoreboard extends bru_delivery_sink;
   longint max_tx_count[32];
   int tx_count[32][bit [31:0]];
   bit [31:0] tx_times[32][bit [31:0]][$];
+  longint sack_at[32][bit [31:0]];  // first selective ack of the frame
+  longint cum_at[32][bit [31:0]];  // cumulative ack that passed it
   longint arp_last_us[bit [63:0]];  // {port, target IP} to the time of its last request
   bru_pkt arp_out[4][$];  // ARP frames the block sent
   longint arp_requests[4];
@@ -228,6 +231,8 @@ class bru_scoreboard extends bru_delivery_sink;
     last_started.delete();
     arp_last_us.delete();
     foreach (tx_times[d]) tx_times[d].delete();
+    foreach (sack_at[d]) sack_at[d].delete();
+    foreach (cum_at[d]) cum_at[d].delete();
     slots.delete();
     rd_probe.delete();
     rd_open.delete();
@@ -247,6 +252,8 @@ class bru_scoreboard extends bru_delivery_sink;
     tx_first[d].delete();
     tx_order[d].delete();
     tx_count[d].delete();
+    sack_at[d].delete();
+    cum_at[d].delete();
   endfunction
 
   // FAILOVER
@@ -593,6 +600,7 @@ class bru_scoreboard extends bru_delivery_sink;
       while (s != a.cum && s - cum[d] < 65536) begin
         if (sacked[d].exists(s)) sacked[d].delete(s);
         if (unacked[d].exists(s)) ack_slot(d, s);
+        if (log_ack_times) cum_at[d][s] = bru_cycle();
         s++;
       end
       cum[d] = a.cum;
@@ -603,6 +611,7 @@ class bru_scoreboard extends bru_delivery_sink;
       if (!bru_seq_lt(s, cum[d])) begin
         sacked[d][s] = 1;
         if (unacked[d].exists(s)) ack_slot(d, s);
+        if (log_ack_times && !sack_at[d].exists(s)) sack_at[d][s] = bru_cycle();
       end
     end
   endfunction

@@ -44,6 +44,7 @@ package bru_top_tests_pkg;
         "stale_session_frames": return 200000;
         "nocopy_dead_report", "nocopy_lost_copy": return 100000;
         "staging_quota_disabled": return 200000;
+        "small_random_loss": return 400000;
         default: return 300000;
       endcase
     endfunction
@@ -93,6 +94,12 @@ package bru_top_tests_pkg;
         "reset_keep_state": t_reset_keep_state();
         "epoch_reused": t_epoch_reused();
         "small_slots_port1": t_small_slots_port1();
+        "small_lost_port0": t_small_lost_port(0);
+        "small_lost_port1": t_small_lost_port(1);
+        "small_lost_port2": t_small_lost_port(2);
+        "small_lost_port3": t_small_lost_port(3);
+        "small_four_ports": t_small_four_ports();
+        "small_random_loss": t_small_random_loss();
         "stalled_retx_isolation": t_stalled_retx_isolation(0);
         "stalled_retx_isolation_limited": t_stalled_retx_isolation(1);
         "reset_retx": t_reset_retx();
