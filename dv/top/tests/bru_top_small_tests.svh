@@ -8,8 +8,6 @@
       bit ok;
       bit [31:0] base;
       longint stats[5];
-      longint dropped;
-      longint late;
       env.cfg.cycles_per_us = 64;
       env.cfg.ports[0].enable = 1;
       dc.enable = 1;
@@ -31,6 +29,8 @@
       env.net[1].ack_delay_max = 60;
       env.net[1].drop_first[{8'd1, 32'd3}] = 1;
       env.sb.measure_latency = 1;
+      env.sb.log_tx_times = 1;
+      env.sb.log_ack_times = 1;
       // a frame waits a few ticks of 64 cycles between header insertion and its first beat
       env.sb.time_slack_us = 8;
       env.reset(20);
@@ -59,16 +59,15 @@
       env.regs.rd(BRU_DEST_SEQ_BASE + 1 * BRU_DEST_STRIDE, base);
       if (base != 8) bru_log::error($sformatf("small_slots_port1: SEQ_BASE %0d, expected 8", base));
 
-      // only frame 3's timer fires
+      // only frame 3's timer matches; frames 4 to 7 are selectively
+      // acknowledged and keep their slots and timers until frame 3's resend
+      // is acknowledged, so an expiry of theirs at that time is dropped
       dest_stats(1, stats);
-      global_stat(BRU_STAT_GLOBAL_EXPIRE_DROPPED_LO_OFFSET, dropped);
-      global_stat(BRU_STAT_GLOBAL_LATE_EXPIRIES_LO_OFFSET, late);
       expect_eq("small_slots_port1: dest 1 EXPIRIES", stats[0], 1);
       expect_eq("small_slots_port1: dest 1 RETX_FRAMES", stats[1], 1);
-      expect_eq("small_slots_port1: EXPIRE_DROPPED", dropped, 0);
-      expect_eq("small_slots_port1: LATE_EXPIRIES", late, 0);
-      $display("small_slots_port1: %0d resends on port 1, SEQ_BASE %0d, EXPIRIES %0d, EXPIRE_DROPPED %0d",
-               env.sb.tx_retx[1], base, stats[0], dropped);
+      check_expiries("small_slots_port1");
+      $display("small_slots_port1: %0d resends on port 1, SEQ_BASE %0d, EXPIRIES %0d",
+               env.sb.tx_retx[1], base, stats[0]);
 
       if (ok) begin
         check_dest_state();

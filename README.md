@@ -174,12 +174,6 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   `retx_target_10g` misses it, and `ack_during_readahead` cannot reach its
   case. A read given up during a failover replay also still leaves its
   destination without a halt (below), which the read-ahead's design fixes.
-- `small_slots_port1` (reduced-size top-level build, `make test-top_small`)
-  fails one check: at 4 destinations and 1,024 slots the frame lost on port
-  1 is resent once and `SEQ_BASE` reaches 8, but `EXPIRE_DROPPED` reads 1
-  against the 0 the test expects. No ack or cancel of this traffic meets a
-  deadline, so the specification gives no reason for a dropped expiry. Which
-  timer fired is not traced.
 - A first copy is checked against its destination's session at its issue
   to header insertion. One issued behind a long frame or a held `tready`
   whose destination is disabled and enabled again before its launch leaves
