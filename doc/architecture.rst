@@ -1063,6 +1063,35 @@ is dropped and no arm is sent. A failover or restart changes the epoch but
 not the session number, so a first copy queued across it is still sent
 (``make test-builder``, ended session phase).
 
+Base is read at launch, which can come a maximum frame or a held ``tready``
+after the issue, so the destination can be disabled, drained and enabled
+again in between. The builder therefore reads the session number a second
+time at launch, beside base, and compares it with the number read at issue.
+A frame whose number has changed is discarded, a first copy as above and a
+retransmission like one of an old epoch, so every frame leaves with the
+epoch, address and base of one session. The compare sits in the launch cycle
+next to the base multiplexer, and its result is one flag that joins the
+discard decision of the insertion stage. The flag is read only with a
+launched frame, so it needs no reset. A frame discarded at launch takes the
+same path as one found stale at issue. Its words are skipped or drained, a
+first copy returns its queue credit, the slot reference is dropped, the frame
+leaves the queued count, and it gets no arm and no IPv4 identification. A
+retransmission discarded at launch was charged to the share at its issue,
+like one of an old epoch. Sampling
+base at issue instead would need a second base per frame, because the check
+of a retransmission against an ack received during its read must use base at
+insertion.
+
+The window tracker changes base, epoch and session number of a session start
+in one cycle, and the commit writes the new address entry in that same
+cycle, while a read of the entry in that cycle returns the old value. A
+session start in the issue cycle is therefore seen by the epoch, the entry
+and the session number together or by none of them, and one in the launch
+cycle by both base and session number or by neither. A failover or restart
+leaves the session number and base as they are, so frames issued before it
+still leave under the old epoch to the old server (``make test-builder``,
+session start behind a frame phase).
+
 The transport header carries type, flags, destination, epoch, stream, retry
 count, sequence number, ``base``, event number, fragment offset, payload
 length and a microsecond timestamp.
