@@ -369,8 +369,9 @@ module tb_builder;
 
   // True when, at one edge e in [from, to], the destination's epoch was `epoch` and the entry of
   // its low bit held `ip` and `mac_low`, and time and base had the given values together at one
-  // edge in [e, to]. Epoch and entry are read together at issue, base and time at launch. A new
-  // frame (`session` not negative) must also find its own session at e.
+  // edge in [e, to] where the session was still that of e. Epoch and entry are read together at
+  // issue, base and time at launch. A new frame (`session` not negative) must also find its own
+  // session at e.
   function automatic bit sampled_paired(int dest, longint from, longint to, logic [7:0] epoch,
                                         logic [31:0] ip, logic [31:0] mac_low, logic [31:0] time_us,
                                         logic [31:0] base, int session);
@@ -400,7 +401,11 @@ module tb_builder;
               time_history, later[q]
           ) == time_us && value_at(
               base_history[dest], later[q]
-          ) == base)
+          ) == base && value_at(
+              session_history[dest], later[q]
+          ) == value_at(
+              session_history[dest], points[p]
+          ))
         return 1;
     end
     return 0;
@@ -1124,7 +1129,9 @@ module tb_builder;
       change.value = {24'd0, epoch_now[dest]};
       epoch_history[dest].push_back(change);
     end
-    // A session start changes the session and the epoch in the same cycle, like the window.
+    // A session start changes the session, the epoch and base in the same cycle, like the
+    // window. The new base lies more than a window behind the old one, so a resend of the old
+    // session is never behind it.
     if (rand_range(0, 9999) < session_change_per_10k)
       session_starts.push_back(rand_range(0, NUM_DESTS - 1));
     if (session_starts.size() > 0) begin
@@ -1137,6 +1144,10 @@ module tb_builder;
       epoch_vector[8*dest+:8] = epoch_now[dest];
       change.value = {24'd0, epoch_now[dest]};
       epoch_history[dest].push_back(change);
+      base_now[dest] = base_now[dest] - 32'(rand_range(4096, 65535));
+      base_vector[32*dest+:32] = base_now[dest];
+      change.value = base_now[dest];
+      base_history[dest].push_back(change);
     end
     s_time_us <= time_next;
     s_dest_base <= base_vector;
@@ -1716,7 +1727,7 @@ module tb_builder;
 
   // ENDED SESSION
   // Four 1,400-byte frames of one destination wait behind a stalled MAC when its session ends
-  // and the next one starts with the epoch one above. The frames already issued leave under the
+  // and the next one starts with the epoch one above. The frame on the wire leaves under the
   // old epoch, the others are discarded with their slot references, and the two frames of the
   // new session leave under the new epoch. A failover (address phase) keeps its queued frames.
   task automatic session_phase();
@@ -1760,15 +1771,69 @@ module tb_builder;
     end
     $display("INFO %s: %0d frames of the ended session sent, %0d discarded, %0d of the new session",
              phase, old_count, ended_drops - drops_before, new_count);
-    // the frame on the wire and the one chosen behind it were issued before the change
-    if (old_count < 1 || old_count > 2)
-      fail($sformatf("%0d frames of the ended session sent, 1 or 2 expected", old_count));
+    // the one chosen behind the frame on the wire was issued before the change, not launched
+    if (old_count != 1)
+      fail($sformatf("%0d frames of the ended session sent, 1 expected", old_count));
     if (old_count + ended_drops - drops_before != 4)
       fail($sformatf(
            "%0d of 4 frames of the ended session sent or discarded",
            old_count + ended_drops - drops_before
            ));
     if (new_count != 2) fail($sformatf("%0d of 2 frames of the new session sent", new_count));
+  endtask
+
+  // SESSION START BEHIND A FRAME
+  // A first copy, and in a second round a retransmission, of one destination is issued behind a
+  // 1,400-byte frame held by a stalled MAC. The next session of the destination starts before
+  // the frame behind is launched, and base moves with it. The frame behind must be discarded
+  // with its reference, because its epoch and address are of the old session and its base
+  // would be of the new one. Only the frame on the wire leaves, under its own epoch.
+  task automatic session_start_phase();
+    localparam int START_DEST = 11;
+    logic [7:0] epoch;
+    longint since;
+    int sent, ended_before, discards_before;
+
+    for (int round = 0; round < 2; round++) begin
+      bit retx = round == 1;
+      phase = retx ? "session start behind a frame: retransmission" :
+          "session start behind a frame: first copy";
+      calm();
+      epoch = epoch_now[START_DEST];
+      ended_before = ended_drops;
+      discards_before = discards;
+      since = cycle;
+      mac_ready_percent = 0;
+      send_to(START_DEST, retx ? 1 : 2);
+      wait_cycles(300);
+      if (retx) begin
+        force_dest = START_DEST;
+        queue_retx(1, 2);
+        force_dest = -1;
+        wait_cycles(100);
+      end
+      if (!dut.headers.chosen_valid_reg || dut.headers.chosen_retx_reg != retx ||
+          dut.headers.launch || dut.headers.insert_valid_reg)
+        fail("no frame waiting for launch behind the frame on the wire");
+      session_starts.push_back(START_DEST);
+      settle();
+      mac_ready_percent = 100;
+      drain();
+
+      sent = 0;
+      foreach (sent_log[i]) begin
+        if (sent_log[i].dest != START_DEST || sent_log[i].offer_cycle < since) continue;
+        sent++;
+        if (sent_log[i].epoch != epoch)
+          fail($sformatf(
+               "frame sent under epoch %0d, the old session had %0d", sent_log[i].epoch, epoch));
+      end
+      $display("INFO %s: %0d sent, %0d first copies and %0d retransmissions discarded", phase,
+               sent, ended_drops - ended_before, discards - discards_before);
+      if (sent != 1) fail($sformatf("%0d frames sent, only the one on the wire expected", sent));
+      if (ended_drops - ended_before != (retx ? 0 : 1) || discards - discards_before != (retx ? 1 : 0))
+        fail("the frame behind the one on the wire was not discarded");
+    end
   endtask
 
   // SEQUENCE
@@ -1842,6 +1907,7 @@ module tb_builder;
     address_phase();
     queued_phase();
     session_phase();
+    session_start_phase();
 
     // Frames of up to 1,500 bytes keep the new-frame queue ahead of the wire, so every cycle
     // from the first to the last beat must carry a beat.
