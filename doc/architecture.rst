@@ -1046,7 +1046,8 @@ a frame passes header insertion without waiting for the end of the frame on
 the wire, and its read reference is dropped at once, since all its words are
 already in the retransmit queue. The words are drained beside the frames
 being sent, one per cycle, and only a later retransmission waits for the
-drain, so discards never idle the port (``make test-builder``, discard phase).
+drain, so discards found at issue never idle the port (``make test-builder``,
+discard phase).
 Every sent frame drops its slot reference after its last beat, which follows
 the acceptance of its arm.
 
@@ -1077,10 +1078,17 @@ same path as one found stale at issue. Its words are skipped or drained, a
 first copy returns its queue credit, the slot reference is dropped, the frame
 leaves the queued count, and it gets no arm and no IPv4 identification. A
 retransmission discarded at launch was charged to the share at its issue,
-like one of an old epoch. Sampling
-base at issue instead would need a second base per frame, because the check
-of a retransmission against an ack received during its read must use base at
-insertion.
+like one of an old epoch. Sampling base at issue instead would need a second
+base per frame, because the check of a retransmission against an ack
+received during its read must use base at insertion.
+
+A retransmission found stale only at launch was launched at 10 beats left
+like a frame that is sent, so its drain cannot run beside the frame on the
+wire. The next retransmission waits for that drain, one cycle per payload
+word and up to 280 cycles, and for about two more cycles, because the next
+frame is issued only after the discarded launch. The wire idles meanwhile
+unless the frame issued next is a new frame. This happens only when a session of the resend's destination
+starts while the resend waits for launch, so we accept the loss.
 
 The window tracker changes base, epoch and session number of a session start
 in one cycle, and the commit writes the new address entry in that same

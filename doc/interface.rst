@@ -1082,14 +1082,14 @@ other frames. A new frame is sent under the epoch that is current at its
 issue to header insertion, unless a later session of its destination has
 started before that issue. Such a frame is discarded and its slot reference
 is dropped, so a frame of an ended session never leaves under a later
-session's epoch. Sessions are told apart by
-an 8-bit count of the destination's session starts, so this holds unless 256
-sessions of the destination start while the frame waits. A first copy queued
-across a failover or a restart belongs to the same session and is sent.
-A data frame, new or retransmitted, is also discarded when a session of its
-destination starts between its issue and its header insertion, and its slot
-or read reference is dropped, so the epoch, server address and base field of
-every frame belong to one session.
+session's epoch. A data frame, new or retransmitted, is also discarded when a
+session of its destination starts between its issue and its header
+insertion, and its slot or read reference is dropped, so the epoch, server
+address and base field of every frame belong to one session. Sessions are
+told apart by an 8-bit count of the destination's session starts, so both
+rules hold unless 256 sessions of the destination start while the frame
+waits. A first copy queued across a failover or a restart belongs to the same
+session and is sent.
 
 A slot is freed when it is released by an acknowledgment and no DRAM write or
 read reference holds it. The read references are the retransmission pops and
