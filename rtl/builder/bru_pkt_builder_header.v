@@ -607,7 +607,9 @@ module bru_pkt_builder_header (
   // INSERTION
   // Base and time are sampled when the frame is launched, a few beats before the current frame
   // ends, so the time stamp is close to the start of the frame on the wire. The epoch was
-  // sampled at issue with the address entry.
+  // sampled at issue with the address entry. The session number is read again beside base,
+  // and a frame whose destination has started a session since its issue is discarded, so its
+  // base never belongs to a later session than its epoch and address.
   wire [BRU_SEQ_W-1:0] base_row[0:NUM_DESTS-1];
 
   generate
@@ -622,6 +624,7 @@ module bru_pkt_builder_header (
   reg insert_discard_reg;
   reg insert_retx_reg;
   reg insert_ended_reg;
+  reg insert_moved_reg;  // a session started between issue and launch
   reg [BRU_SEQ_W-1:0] insert_seq_reg;
   reg [BRU_EPOCH_W-1:0] insert_desc_epoch_reg;
   reg [BRU_DEST_W-1:0] insert_dest_reg;
@@ -659,11 +662,14 @@ module bru_pkt_builder_header (
   // A retransmission whose frame was acknowledged while its read was in flight is dropped too.
   wire [BRU_SEQ_W-1:0] insert_distance = insert_seq_reg - insert_base_reg;
   wire take_job = m_job_ready && m_job_valid;
-  wire discard = insert_retx_reg ?
+  wire discard = insert_moved_reg || (insert_retx_reg ?
       (insert_desc_epoch_reg != insert_epoch_reg || insert_distance[BRU_SEQ_W-1]) :
-      insert_ended_reg;
+      insert_ended_reg);
 
   assign launch = chosen_ready_reg && !insert_valid_reg && (s_launch_allowed || chosen_stale_reg);
+
+  wire [BRU_SESSION_W-1:0] launch_session = session_row[chosen_dest_reg[DEST_INDEX_W-1:0]];
+  wire launch_session_moved = launch_session != chosen_send_session_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -701,6 +707,7 @@ module bru_pkt_builder_header (
     if (launch) begin
       insert_retx_reg       <= chosen_retx_reg;
       insert_ended_reg      <= chosen_ended_reg;
+      insert_moved_reg      <= launch_session_moved;
       insert_seq_reg        <= chosen_seq_reg;
       insert_desc_epoch_reg <= chosen_epoch_reg;
       insert_dest_reg       <= chosen_dest_reg;
