@@ -81,6 +81,10 @@ bind bru_pkt_builder bru_pkt_builder_chk #(
       headers.chosen_epoch_reg,
       headers.chosen_seq_reg
     }),
+    .issue_dest_session(s_dest_session[8*headers.desc_dest+:8]),
+    .issue_cut_session(headers.new_session),
+    .launch_dest_session(s_dest_session[8*headers.chosen_dest_reg+:8]),
+    .job_take(headers.take_job),
     .retx_desc_valid(s_retx_desc_valid),
     .retx_credit(retx_credit),
     .charge_valid(charge_valid)

@@ -73,6 +73,10 @@ module bru_pkt_builder_chk #(
     input logic                 choice_retx,
     input logic                 choice_sums_valid,
     input logic                 choice_new_head_chosen,
+    input logic [          7:0] issue_dest_session,
+    input logic [          7:0] issue_cut_session,
+    input logic [          7:0] launch_dest_session,
+    input logic                 job_take,
     input logic                 retx_desc_valid,
     input logic                 retx_credit,
     input logic                 charge_valid
@@ -303,6 +307,30 @@ module bru_pkt_builder_chk #(
   assert property (@(posedge clk) disable iff (rst)
     charge_valid |-> choice_issue && choice_issue_retx)
   else $error("bru_pkt_builder_chk: share charged without a retransmission issued");
+
+  // SESSION OF A FRAME
+  // A frame reaches the engine as a discard when its destination's session at launch differs
+  // from the one at its issue, or for a first copy from the one at its cut. Epoch and address
+  // are read at issue and base at launch, so a frame that is sent has all three of one session.
+  logic [7:0] session_at_issue;
+  logic [7:0] session_at_cut;
+  logic issued_retx;
+  logic session_changed;
+
+  always_ff @(posedge clk) begin
+    if (choice_issue) begin
+      session_at_issue <= issue_dest_session;
+      session_at_cut <= issue_cut_session;
+      issued_retx <= choice_issue_retx;
+    end
+    if (choice_launch)
+      session_changed <= launch_dest_session != session_at_issue ||
+          (!issued_retx && launch_dest_session != session_at_cut);
+  end
+
+  a_session_at_launch :
+  assert property (@(posedge clk) disable iff (rst) job_take && session_changed |-> job_discard)
+  else $error("bru_pkt_builder_chk: frame sent after a session start between its issue and launch");
 
   // DISCARD DRAIN
   // Drained words follow those of the retransmission in progress, and the next
