@@ -677,10 +677,13 @@ simulated for the review. No fault was shown in the staging rule.
        allows, but its base field is sampled at launch and carries the new
        session's ``base``.
      - medium
-     - Not built. Proposed: compare the frame's session number with the
-       destination's again at launch and discard on a difference, or sample
-       ``base`` at issue.
-     - none (README known issues)
+     - The builder reads the session number again at launch, beside base,
+       and discards a frame, first copy or retransmission, whose number
+       differs from the one at its issue. The discard takes the path of one
+       found at issue.
+     - ``make test-builder`` (session start behind a frame, for a first copy
+       and a retransmission, and ended session phases), checker
+       ``a_session_at_launch``, ``stale_session_frames``
    * - 55
      - A DRAM controller that takes AR ahead of AW when both are valid, with
        retransmission reads always pending. A write grant waits 256 cycles

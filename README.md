@@ -180,11 +180,11 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   against the 0 the test expects. No ack or cancel of this traffic meets a
   deadline, so the specification gives no reason for a dropped expiry. Which
   timer fired is not traced.
-- A first copy is checked against its destination's session at its issue
-  to header insertion. One issued behind a long frame or a held `tready`
-  whose destination is disabled and enabled again before its launch leaves
-  under its old epoch and server, as the rule allows, but with the new
-  session's `base` in its base field (design review row 54).
+- A resend whose destination starts a new session while the resend waits
+  for launch behind the frame on the wire is discarded at launch (design
+  review row 54). Its drain then cannot run beside that frame, so a resend
+  issued next waits for it, and the wire can idle for up to 280 cycles plus
+  about two. We accept this because it needs a session start.
 - Reads granted beside a write that has waited 256 cycles for `AWREADY` are
   neither charged nor limited, so a DRAM controller that always takes AR
   first can hold that write for as long as reads keep coming (design review
