@@ -1046,7 +1046,8 @@ a frame passes header insertion without waiting for the end of the frame on
 the wire, and its read reference is dropped at once, since all its words are
 already in the retransmit queue. The words are drained beside the frames
 being sent, one per cycle, and only a later retransmission waits for the
-drain, so discards never idle the port (``make test-builder``, discard phase).
+drain, so discards found at issue never idle the port (``make test-builder``,
+discard phase).
 Every sent frame drops its slot reference after its last beat, which follows
 the acceptance of its arm.
 
@@ -1062,6 +1063,42 @@ are gone. Its queue credit is returned as for a sent frame, its slot reference
 is dropped and no arm is sent. A failover or restart changes the epoch but
 not the session number, so a first copy queued across it is still sent
 (``make test-builder``, ended session phase).
+
+Base is read at launch, which can come a maximum frame or a held ``tready``
+after the issue, so the destination can be disabled, drained and enabled
+again in between. The builder therefore reads the session number a second
+time at launch, beside base, and compares it with the number read at issue.
+A frame whose number has changed is discarded, a first copy as above and a
+retransmission like one of an old epoch, so every frame leaves with the
+epoch, address and base of one session. The compare sits in the launch cycle
+next to the base multiplexer, and its result is one flag that joins the
+discard decision of the insertion stage. The flag is read only with a
+launched frame, so it needs no reset. A frame discarded at launch takes the
+same path as one found stale at issue. Its words are skipped or drained, a
+first copy returns its queue credit, the slot reference is dropped, the frame
+leaves the queued count, and it gets no arm and no IPv4 identification. A
+retransmission discarded at launch was charged to the share at its issue,
+like one of an old epoch. Sampling base at issue instead would need a second
+base per frame, because the check of a retransmission against an ack
+received during its read must use base at insertion.
+
+A retransmission found stale only at launch was launched at 10 beats left
+like a frame that is sent, so its drain cannot run beside the frame on the
+wire. The next retransmission waits for that drain, one cycle per payload
+word and up to 280 cycles, and for about two more cycles, because the next
+frame is issued only after the discarded launch. The wire idles meanwhile
+unless the frame issued next is a new frame. This happens only when a session of the resend's destination
+starts while the resend waits for launch, so we accept the loss.
+
+The window tracker changes base, epoch and session number of a session start
+in one cycle, and the commit writes the new address entry in that same
+cycle, while a read of the entry in that cycle returns the old value. A
+session start in the issue cycle is therefore seen by the epoch, the entry
+and the session number together or by none of them, and one in the launch
+cycle by both base and session number or by neither. A failover or restart
+leaves the session number and base as they are, so frames issued before it
+still leave under the old epoch to the old server (``make test-builder``,
+session start behind a frame phase).
 
 The transport header carries type, flags, destination, epoch, stream, retry
 count, sequence number, ``base``, event number, fragment offset, payload
