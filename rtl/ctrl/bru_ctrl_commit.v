@@ -132,13 +132,14 @@ module bru_ctrl_commit #(
   localparam [QUOTA_W-1:0] CHARGE_RESET = BRU_STREAM_CTRL_ENABLE_RESET ?
       BRU_STREAM_QUOTA_BYTES_RESET : QUOTA_ZERO;
   localparam STREAM_OVERHEAD_LOG2 = 9;  // 512 bytes for the head and tail pages of a stream
-  localparam [SUM_W-1:0] STAGING_BYTES = STAGING_PAGES * 256;
-  localparam [SIZE_W:0] FRAME_STATE_LIMIT = FRAME_STATE_ENTRIES;
+  localparam integer STAGING_BYTES_VALUE = STAGING_PAGES * 256;
+  localparam [SUM_W-1:0] STAGING_BYTES = STAGING_BYTES_VALUE[SUM_W-1:0];
+  localparam [SIZE_W:0] FRAME_STATE_LIMIT = FRAME_STATE_ENTRIES[SIZE_W:0];
   localparam [LOG2_W-1:0] REGION_LOG2_MIN = 6;
   localparam [LOG2_W-1:0] REGION_LOG2_MAX = 12;
-  localparam [INDEX_W-1:0] DEST_INDEX_LIMIT = NUM_DESTS;
+  localparam [INDEX_W-1:0] DEST_INDEX_LIMIT = NUM_DESTS[INDEX_W-1:0];
   localparam [INDEX_W-1:0] PORT_INDEX_LIMIT = PORTS;
-  localparam [BRU_DEST_W:0] DEST_FIELD_LIMIT = NUM_DESTS;
+  localparam [BRU_DEST_W:0] DEST_FIELD_LIMIT = NUM_DESTS[BRU_DEST_W:0];
   localparam [QUAD_W+1:0] LAST_WORD = BRU_DEST_INTAKE_OFFSET[5:2];
   localparam [QUAD_W-1:0] QUAD_ZERO = 0;
   localparam [QUAD_W-1:0] QUAD_ONE = 1;

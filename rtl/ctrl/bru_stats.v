@@ -138,8 +138,12 @@ module bru_stats #(
   localparam [ROW_SLOT_W:0] LINK_READ_COUNTERS = LINK_COUNTERS[ROW_SLOT_W:0];
   localparam [ROW_SLOT_W:0] PORT_READ_COUNTERS = PORT_COUNTERS[ROW_SLOT_W:0];
   localparam [ROW_SLOT_W:0] DEST_READ_COUNTERS = DEST_COUNTERS[ROW_SLOT_W:0];
+  localparam integer DEST_END_VALUE = {{(32 - ADDRESS_W) {1'b0}}, BRU_STAT_DEST_BASE} +
+      NUM_DESTS * BRU_STAT_DEST_STRIDE;
+  localparam [ADDRESS_W-1:0] DEST_END = DEST_END_VALUE[ADDRESS_W-1:0];
   localparam [SLOT_W-1:0] SLOT_ONE = 1;
-  localparam [SLOT_W-1:0] SLOT_LAST = SLOTS - 1;
+  localparam integer SLOT_LAST_VALUE = SLOTS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_VALUE[SLOT_W-1:0];
   localparam [WORD_W-1:0] WORD_ZERO = 0;
 
   // PORTS
@@ -502,8 +506,7 @@ module bru_stats #(
       row = FIRST_PORT_ROW + port_row;
       row_valid = 1'b1;
       counters_in_row = PORT_READ_COUNTERS;
-    end else if (read_address >= BRU_STAT_DEST_BASE &&
-                 read_address < BRU_STAT_DEST_BASE + NUM_DESTS * BRU_STAT_DEST_STRIDE) begin
+    end else if (read_address >= BRU_STAT_DEST_BASE && read_address < DEST_END) begin
       row = FIRST_DEST_ROW + dest_row;
       row_valid = 1'b1;
       counters_in_row = DEST_READ_COUNTERS;
