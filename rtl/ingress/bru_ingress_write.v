@@ -75,7 +75,7 @@ module bru_ingress_write #(
   localparam [WORD_W-1:0] WORD_LAST = {WORD_W{1'b1}};
   localparam [WORD_W-1:0] WORD_ONE = 1;
   localparam [OCC_W-1:0] OCC_ONE = 1;
-  localparam [PAGE_W:0] PAGE_COUNT = PAGES;
+  localparam [PAGE_W:0] PAGE_COUNT = PAGES[PAGE_W:0];
   localparam [PAGE_W:0] PAGE_FIRST_FREE = STREAMS;
   localparam [PAGE_W:0] PAGE_STEP = 1;
   localparam [BRU_LEN_W-1:0] PAYLOAD_MIN = BRU_MIN_PAYLOAD;
