@@ -40,7 +40,7 @@ module bru_slot_alloc_free_list #(
   localparam [ROW_W-1:0] ROW_ZERO = 0;
   localparam [POINTER_W-1:0] POINTER_ONE = 1;
   localparam [POINTER_W-1:0] POINTER_ZERO = 0;
-  localparam [POINTER_W-1:0] POINTER_FULL = NUM_SLOTS;
+  localparam [POINTER_W-1:0] POINTER_FULL = NUM_SLOTS[POINTER_W-1:0];
   localparam [OFFSET_W-1:0] OFFSET_ZERO = 0;
 
   // PORTS
