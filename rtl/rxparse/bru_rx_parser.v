@@ -94,7 +94,8 @@ module bru_rx_parser #(
   localparam [JUNK_W-1:0] JUNK_ONE = 1;
   localparam [ARP_LENGTH_W-1:0] ARP_LENGTH_MAX = 7'd64;
   localparam [LEN_W-1:0] ARP_BYTES = 16'd64;
-  localparam [BRU_DEST_W:0] DEST_LIMIT = NUM_DESTS;
+  localparam [BRU_DEST_W:0] DEST_LIMIT = NUM_DESTS[BRU_DEST_W:0];
+  localparam [7:0] DEST_BYTE_LIMIT = NUM_DESTS[7:0];
 
   input wire clk;
   input wire rst;
@@ -229,7 +230,7 @@ module bru_rx_parser #(
           ack_reg[ACK_W-1-:5] <= lane[4][4:0];
           ack_reg[ACK_W-6-:8] <= lane[5];
           ack_reg[ACK_W-14-:16] <= {lane[6], lane[7]};
-          dest_high_reg <= lane[4] >= NUM_DESTS;
+          dest_high_reg <= lane[4] >= DEST_BYTE_LIMIT;
         end
         6: ack_reg[ACK_W-30-:64] <= data_big_endian;
         7: ack_reg[ACK_W-94-:64] <= data_big_endian;
