@@ -27,6 +27,7 @@ module bru_rtt (
   parameter NUM_DESTS = 32;
 
   // SIZES
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam RTO_W = BRU_DEST_RTO_MAX_WIDTH;
   localparam SRTT_W = RTO_W + 3;  // 1/8 us
   localparam RTTVAR_W = RTO_W + 2;  // 1/4 us
@@ -42,17 +43,25 @@ module bru_rtt (
   input wire rst;
   input wire [BRU_TIME_W-1:0] s_time_us;
   // DESTINATION ROWS
+  // Destination codes from NUM_DESTS up are never configured, so the bits of the indices
+  // above DEST_INDEX_W are zero and not read.
   input wire cfg_dest_we;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire cfg_dest_enable;
   input wire [RTO_W-1:0] cfg_dest_rto_min;
   input wire [RTO_W-1:0] cfg_dest_rto_max;
   // SAMPLES AND SESSION STARTS
   input wire s_sample_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] s_sample_dest;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BRU_TIME_W-1:0] s_sample_echo;
   input wire s_session_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] s_session_dest;
+  /* verilator lint_on UNUSEDSIGNAL */
   // ESTIMATES
   output wire [NUM_DESTS*RTO_W-1:0] m_dest_rto;
   output wire [NUM_DESTS*RTO_W-1:0] m_dest_srtt;
@@ -62,6 +71,9 @@ module bru_rtt (
   reg [NUM_DESTS-1:0] enable_reg;
   reg [RTO_W-1:0] rto_min_reg[0:NUM_DESTS-1];
   reg [RTO_W-1:0] rto_max_reg[0:NUM_DESTS-1];
+  wire [DEST_INDEX_W-1:0] row_index = cfg_dest_index[DEST_INDEX_W-1:0];
+  wire [DEST_INDEX_W-1:0] sample_index = s_sample_dest[DEST_INDEX_W-1:0];
+  wire [DEST_INDEX_W-1:0] session_index = s_session_dest[DEST_INDEX_W-1:0];
   integer dest;
 
   always @(posedge clk) begin
@@ -72,9 +84,9 @@ module bru_rtt (
         rto_max_reg[dest] <= BRU_DEST_RTO_MAX_RESET;
       end
     end else if (cfg_dest_we) begin
-      enable_reg[cfg_dest_index]  <= cfg_dest_enable;
-      rto_min_reg[cfg_dest_index] <= cfg_dest_rto_min;
-      rto_max_reg[cfg_dest_index] <= cfg_dest_rto_max;
+      enable_reg[row_index]  <= cfg_dest_enable;
+      rto_min_reg[row_index] <= cfg_dest_rto_min;
+      rto_max_reg[row_index] <= cfg_dest_rto_max;
     end
   end
 
@@ -86,34 +98,34 @@ module bru_rtt (
   always @* begin
     clear = {NUM_DESTS{1'b0}};
     if (s_session_valid) begin
-      clear[s_session_dest] = 1'b1;
+      clear[session_index] = 1'b1;
     end
-    if (cfg_dest_we && cfg_dest_enable && !enable_reg[cfg_dest_index]) begin
-      clear[cfg_dest_index] = 1'b1;
+    if (cfg_dest_we && cfg_dest_enable && !enable_reg[row_index]) begin
+      clear[row_index] = 1'b1;
     end
   end
 
   // R1: SAMPLE AGE
   reg r1_valid_reg;
-  reg [BRU_DEST_W-1:0] r1_dest_reg;
+  reg [DEST_INDEX_W-1:0] r1_dest_reg;
   reg [BRU_TIME_W-1:0] r1_age_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       r1_valid_reg <= 1'b0;
     end else begin
-      r1_valid_reg <= s_sample_valid && !clear[s_sample_dest];
+      r1_valid_reg <= s_sample_valid && !clear[sample_index];
     end
   end
 
   always @(posedge clk) begin
-    r1_dest_reg <= s_sample_dest;
+    r1_dest_reg <= sample_index;
     r1_age_reg  <= s_time_us - s_sample_echo;
   end
 
   // R2: SATURATION
   reg r2_valid_reg;
-  reg [BRU_DEST_W-1:0] r2_dest_reg;
+  reg [DEST_INDEX_W-1:0] r2_dest_reg;
   reg [RTO_W-1:0] r2_sample_reg;
 
   always @(posedge clk) begin
@@ -175,7 +187,7 @@ module bru_rtt (
 
   // R4: TIMEOUT SUM
   reg r3_valid_reg;
-  reg [BRU_DEST_W-1:0] r3_dest_reg;
+  reg [DEST_INDEX_W-1:0] r3_dest_reg;
   reg [SRTT_W-1:0] r3_srtt_reg;
   reg [RTTVAR_W-1:0] r3_rttvar_reg;
 

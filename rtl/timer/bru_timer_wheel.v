@@ -41,6 +41,7 @@ module bru_timer_wheel (
 
   // SIZES
   localparam SLOT_W = $clog2(NUM_SLOTS);
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam RTO_W = BRU_DEST_RTO_MAX_WIDTH;
   localparam CAP_W = BRU_DEST_CTRL_BACKOFF_CAP_WIDTH;
   localparam SHIFTED_W = RTO_W + 7;
@@ -66,7 +67,11 @@ module bru_timer_wheel (
   input wire [BRU_TIME_W-1:0] s_time_us;
   // DESTINATION ROWS
   input wire cfg_dest_we;
+  // Indices from NUM_DESTS up are refused at the register commit, so the bits above
+  // DEST_INDEX_W are zero and not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RTO_W-1:0] cfg_dest_rto_max;
   input wire [CAP_W-1:0] cfg_dest_backoff_cap;
   input wire [NUM_DESTS*RTO_W-1:0] s_dest_rto;
@@ -104,6 +109,7 @@ module bru_timer_wheel (
   // DESTINATION ROWS
   reg [RTO_W-1:0] rto_max_reg[0:NUM_DESTS-1];
   reg [CAP_W-1:0] backoff_cap_reg[0:NUM_DESTS-1];
+  wire [DEST_INDEX_W-1:0] row_index = cfg_dest_index[DEST_INDEX_W-1:0];
   integer dest;
 
   always @(posedge clk) begin
@@ -113,8 +119,8 @@ module bru_timer_wheel (
         backoff_cap_reg[dest] <= BRU_DEST_CTRL_BACKOFF_CAP_RESET;
       end
     end else if (cfg_dest_we) begin
-      rto_max_reg[cfg_dest_index] <= cfg_dest_rto_max;
-      backoff_cap_reg[cfg_dest_index] <= cfg_dest_backoff_cap;
+      rto_max_reg[row_index] <= cfg_dest_rto_max;
+      backoff_cap_reg[row_index] <= cfg_dest_backoff_cap;
     end
   end
 
@@ -333,7 +339,8 @@ module bru_timer_wheel (
   reg [RTO_W-1:0] a2_rto_reg;
   reg [RTO_W-1:0] a2_rto_max_reg;
   reg [CAP_W-1:0] a2_shift_reg;
-  wire [CAP_W-1:0] a1_cap = backoff_cap_reg[a1_dest_reg];
+  wire [DEST_INDEX_W-1:0] a1_index = a1_dest_reg[DEST_INDEX_W-1:0];
+  wire [CAP_W-1:0] a1_cap = backoff_cap_reg[a1_index];
   wire [CAP_W-1:0] a1_shift = (a1_retries_reg > {1'b0, a1_cap}) ? a1_cap :
       a1_retries_reg[CAP_W-1:0];
 
@@ -355,8 +362,8 @@ module bru_timer_wheel (
       a2_pos_reg <= a1_pos_reg;
       a2_epoch_reg <= a1_epoch_reg;
       a2_time_reg <= a1_time_reg;
-      a2_rto_reg <= s_dest_rto[a1_dest_reg*RTO_W+:RTO_W];
-      a2_rto_max_reg <= rto_max_reg[a1_dest_reg];
+      a2_rto_reg <= s_dest_rto[a1_index*RTO_W+:RTO_W];
+      a2_rto_max_reg <= rto_max_reg[a1_index];
       a2_shift_reg <= a1_shift;
     end
   end
