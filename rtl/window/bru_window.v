@@ -102,6 +102,7 @@ module bru_window (
 
   // SIZES
   parameter NUM_DESTS = 1 << BRU_DEST_W;
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam NUM_PORTS = 1 << BRU_PORT_W;
   localparam GROUPS = 1 << (BRU_POS_W - 6);
   localparam WORD_W = BRU_POS_W - 2;
@@ -294,10 +295,11 @@ module bru_window (
   wire [LOG2_W-1:0] reserve_log2 = dest_region_log2[s_reserve_dest*LOG2_W+:LOG2_W];
   wire [BRU_POS_W-1:0] reserve_region = dest_region_base[s_reserve_dest*BRU_POS_W+:BRU_POS_W];
   wire [BRU_POS_W-1:0] reserve_mask = ~({BRU_POS_W{1'b1}} << reserve_log2);
+  wire [DEST_INDEX_W-1:0] reserve_index = s_reserve_dest[DEST_INDEX_W-1:0];
   wire reserve_take = run && s_reserve_valid;
-  wire reserve_ok = reserve_take && dest_enable[s_reserve_dest] && !dest_halted[s_reserve_dest] &&
-      !dest_replaying[s_reserve_dest] && !dest_clearing[s_reserve_dest] &&
-      (reserve_count < reserve_limit) && !cfg_hit[s_reserve_dest];
+  wire reserve_ok = reserve_take && dest_enable[reserve_index] && !dest_halted[reserve_index] &&
+      !dest_replaying[reserve_index] && !dest_clearing[reserve_index] &&
+      (reserve_count < reserve_limit) && !cfg_hit[reserve_index];
   wire [BRU_SEQ_W-1:0] reserve_next_plus = reserve_next + SEQ_ONE;
 
   assign s_reserve_ready = run;
@@ -344,7 +346,7 @@ module bru_window (
   wire [2:0] update_due_added;
   wire [2:0] update_due_removed;
   wire [NUM_DESTS-1:0] dead_grant;
-  wire [BRU_DEST_W-1:0] dead_grant_index;
+  wire [DEST_INDEX_W-1:0] dead_grant_index;
   wire dead_grant_valid;
 
   // HALTS
@@ -606,7 +608,7 @@ module bru_window (
   end
 
   always @(posedge clk) begin
-    m_dead_dest  <= dead_grant_index;
+    m_dead_dest  <= {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, dead_grant_index};
     m_dead_epoch <= dest_epoch[dead_grant_index*BRU_EPOCH_W+:BRU_EPOCH_W];
   end
 

@@ -55,6 +55,7 @@ module bru_window_ack (
 
   // SIZES
   parameter NUM_DESTS = 1 << BRU_DEST_W;
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam NUM_PORTS = 1 << BRU_PORT_W;
   localparam WORD_W = BRU_POS_W - 2;
   localparam GEN_W = 2;
@@ -137,7 +138,7 @@ module bru_window_ack (
 
   always @* begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      request[p] = s_ack_valid[p] && !dest_busy[s_ack_dest[p*BRU_DEST_W+:BRU_DEST_W]];
+      request[p] = s_ack_valid[p] && !dest_busy[s_ack_dest[p*BRU_DEST_W+:DEST_INDEX_W]];
     end
   end
 
@@ -244,6 +245,8 @@ module bru_window_ack (
   wire cum_below_base = cum_distance[BRU_SEQ_W-1];
   wire [BRU_DEST_W-1:0] a0_next_dest = s_ack_dest[grant_index*BRU_DEST_W+:BRU_DEST_W];
 
+  wire [DEST_INDEX_W-1:0] a0_index = a0_dest[DEST_INDEX_W-1:0];
+
   always @(posedge clk) begin
     if (a0_free) begin
       a0_dest    <= a0_next_dest;
@@ -265,7 +268,7 @@ module bru_window_ack (
       a1_base        <= dest_base[a0_dest*BRU_SEQ_W+:BRU_SEQ_W];
       a1_next        <= dest_next[a0_dest*BRU_SEQ_W+:BRU_SEQ_W];
       a1_dest_epoch  <= dest_epoch[a0_dest*BRU_EPOCH_W+:BRU_EPOCH_W];
-      a1_live        <= dest_enable[a0_dest] && !dest_clearing[a0_dest];
+      a1_live        <= dest_enable[a0_index] && !dest_clearing[a0_index];
       a1_gen         <= dest_gen[a0_dest*GEN_W+:GEN_W];
       a1_region_word <= dest_region_base[a0_dest*BRU_POS_W+2+:WORD_W];
       a1_region_log2 <= dest_region_log2[a0_dest*LOG2_W+:LOG2_W];

@@ -67,6 +67,7 @@ module bru_window_intake (
 
   // SIZES
   parameter NUM_DESTS = 1 << BRU_DEST_W;
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam WORD_W = BRU_POS_W - 2;
   localparam GEN_W = 2;
   localparam LOG2_W = 4;
@@ -218,6 +219,8 @@ module bru_window_intake (
     end
   end
 
+  wire [DEST_INDEX_W-1:0] k0_index = k0_dest[DEST_INDEX_W-1:0];
+
   always @(posedge clk) begin
     if (k0_free) begin
       k0_dest   <= s_record_dest;
@@ -232,7 +235,7 @@ module bru_window_intake (
       k1_length      <= k0_length;
       k1_base        <= dest_base[k0_dest*BRU_SEQ_W+:BRU_SEQ_W];
       k1_next        <= dest_next[k0_dest*BRU_SEQ_W+:BRU_SEQ_W];
-      k1_live        <= dest_enable[k0_dest] && !dest_clearing[k0_dest];
+      k1_live        <= dest_enable[k0_index] && !dest_clearing[k0_index];
       k1_gen         <= dest_gen[k0_dest*GEN_W+:GEN_W];
       k1_region_base <= dest_region_base[k0_dest*BRU_POS_W+:BRU_POS_W];
       k1_region_log2 <= dest_region_log2[k0_dest*LOG2_W+:LOG2_W];
@@ -326,6 +329,8 @@ module bru_window_intake (
     end
   end
 
+  wire [DEST_INDEX_W-1:0] x0_index = x0_dest[DEST_INDEX_W-1:0];
+
   always @(posedge clk) begin
     if (x0_free) begin
       x0_dest  <= s_expire_dest;
@@ -340,7 +345,7 @@ module bru_window_intake (
       x1_slot  <= x0_slot;
       x1_epoch <= x0_epoch;
       x1_order <= x0_order;
-      x1_live  <= dest_enable[x0_dest] && !dest_clearing[x0_dest];
+      x1_live  <= dest_enable[x0_index] && !dest_clearing[x0_index];
       x1_gen   <= dest_gen[x0_dest*GEN_W+:GEN_W];
     end
   end
@@ -385,6 +390,8 @@ module bru_window_intake (
     end
   end
 
+  wire [DEST_INDEX_W-1:0] n0_index = n0_dest[DEST_INDEX_W-1:0];
+
   always @(posedge clk) begin
     if (n0_free) begin
       n0_dest <= s_nocopy_dest;
@@ -395,7 +402,7 @@ module bru_window_intake (
       n1_dest <= n0_dest;
       n1_pos  <= n0_pos;
       n1_slot <= n0_slot;
-      n1_live <= dest_enable[n0_dest] && !dest_clearing[n0_dest];
+      n1_live <= dest_enable[n0_index] && !dest_clearing[n0_index];
       n1_gen  <= dest_gen[n0_dest*GEN_W+:GEN_W];
     end
   end

@@ -115,6 +115,7 @@ module bru_window_pipe (
 
   // SIZES
   parameter NUM_DESTS = 1 << BRU_DEST_W;
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam NUM_PORTS = 1 << BRU_PORT_W;
   localparam WORD_W = BRU_POS_W - 2;
   localparam GROUP_W = BRU_POS_W - 6;
@@ -711,7 +712,7 @@ module bru_window_pipe (
       .op_pop_found     (r4_pop_found),
       .dest_epoch       (m_dest_epoch),
       .dest_retry_limit (m_dest_retry_limit),
-      .dest_pop_hold    (dest_pop_hold[r4_dest]),
+      .dest_pop_hold    (dest_pop_hold[r4_dest[DEST_INDEX_W-1:0]]),
       .entry_word       (entry_r4),
       .due_word         (due_r4),
       .entry_word_new   (m_entry_word),
@@ -753,7 +754,7 @@ module bru_window_pipe (
     r5_release        <= m_release;
     r5_release_slot   <= m_release_slot_lanes;
     r5_pop_hit        <= m_pop_hit;
-    r5_redirect       <= r4_redirect && !dest_pop_hold[r4_dest];
+    r5_redirect       <= r4_redirect && !dest_pop_hold[r4_dest[DEST_INDEX_W-1:0]];
     r5_port           <= r4_op[OP_PORT_LSB+:BRU_PORT_W];
     r5_pop_slot       <= m_pop_slot;
     r5_pop_length     <= m_pop_length;

@@ -36,6 +36,7 @@ module bru_window_pump (
 
   // SIZES
   parameter NUM_DESTS = 1 << BRU_DEST_W;
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam NUM_PORTS = 1 << BRU_PORT_W;
   localparam GROUP_W = BRU_POS_W - 6;
   localparam GROUPS = 1 << GROUP_W;
@@ -92,21 +93,21 @@ module bru_window_pump (
   // PUMP STATE
   // A port has one pop outstanding, from its selection until the pop misses or its read
   // descriptor is taken, so s_pump_room is sampled again only after the read was handed over.
-  reg     [ NUM_PORTS-1:0] busy_reg;
-  reg     [ NUM_PORTS-1:0] redirect_reg;
-  reg     [BRU_DEST_W-1:0] redirect_dest_reg[0:NUM_PORTS-1];
+  reg     [   NUM_PORTS-1:0] busy_reg;
+  reg     [   NUM_PORTS-1:0] redirect_reg;
+  reg     [  BRU_DEST_W-1:0] redirect_dest_reg[0:NUM_PORTS-1];
 
   // DESTINATION CANDIDATES
-  reg     [ NUM_DESTS-1:0] candidate        [0:NUM_PORTS-1];
-  wire    [BRU_DEST_W-1:0] dest_grant_index [0:NUM_PORTS-1];
-  wire    [ NUM_PORTS-1:0] dest_grant_valid;
-  reg     [ NUM_PORTS-1:0] port_request;
-  wire    [ NUM_PORTS-1:0] port_grant;
-  wire    [BRU_PORT_W-1:0] port_grant_index;
-  wire                     port_grant_valid;
-  wire                     s1_free;
-  integer                  d;
-  integer                  p;
+  reg     [   NUM_DESTS-1:0] candidate        [0:NUM_PORTS-1];
+  wire    [DEST_INDEX_W-1:0] dest_grant_index [0:NUM_PORTS-1];
+  wire    [   NUM_PORTS-1:0] dest_grant_valid;
+  reg     [   NUM_PORTS-1:0] port_request;
+  wire    [   NUM_PORTS-1:0] port_grant;
+  wire    [  BRU_PORT_W-1:0] port_grant_index;
+  wire                       port_grant_valid;
+  wire                       s1_free;
+  integer                    d;
+  integer                    p;
 
   always @* begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
@@ -241,7 +242,7 @@ module bru_window_pump (
     if (s1_free) begin
       s1_port <= port_grant_index;
       s1_dest <= redirect_reg[port_grant_index] ? redirect_dest_reg[port_grant_index] :
-          dest_grant_index[port_grant_index];
+          {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, dest_grant_index[port_grant_index]};
       s1_skip <= redirect_reg[port_grant_index];
     end
     if (!s2_valid || s2_advance) begin

@@ -42,6 +42,7 @@ module bru_window_sweep (
 
   // SIZES
   parameter NUM_DESTS = 1 << BRU_DEST_W;
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam WORD_W = BRU_POS_W - 2;
   localparam GEN_W = 2;
   localparam LOG2_W = 4;
@@ -124,7 +125,8 @@ module bru_window_sweep (
 
   wire clear_issue = clear_active && sweep_op_ready;
   wire clear_last = clear_word == clear_last_word;
-  wire clear_abandon = clear_active && (session_start[clear_dest] || session_stop[clear_dest]);
+  wire clear_abandon = clear_active && (session_start[clear_dest[DEST_INDEX_W-1:0]] ||
+      session_stop[clear_dest[DEST_INDEX_W-1:0]]);
   wire clear_load = !clear_active && pending_any;
   wire [WORD_W-1:0] load_region_word = dest_region_base[pending_first*BRU_POS_W+2+:WORD_W];
   wire [LOG2_W-1:0] load_region_log2 = dest_region_log2[pending_first*LOG2_W+:LOG2_W];
@@ -202,7 +204,8 @@ module bru_window_sweep (
   reg walk_empty;
 
   wire walk_idle = (walk_state == WALK_IDLE) && !walk_empty;
-  wire drain_load = run && walk_idle && drain_pick_valid && drain_pending_reg[drain_pick_dest];
+  wire drain_load = run && walk_idle && drain_pick_valid &&
+      drain_pending_reg[drain_pick_dest[DEST_INDEX_W-1:0]];
   wire replay_take = run && s_replay_valid && walk_idle && !drain_load;
   wire walk_load = drain_load || replay_take;
   wire [BRU_DEST_W-1:0] load_dest = drain_load ? drain_pick_dest : s_replay_dest;
