@@ -56,6 +56,7 @@ module bru_loss_monitor #(
   /* verilator lint_on UNUSEDPARAM */
 
   // PARAMETERS
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam LANES = BRU_PORT_COUNT;
   localparam RATE_W = BRU_DEST_INTAKE_RATE_WIDTH;
   localparam THRESHOLD_W = BRU_DEST_WEIGHT_LOSS_BACKOFF_WIDTH;
@@ -279,9 +280,11 @@ module bru_loss_monitor #(
   wire replay_load;
   wire halt_load;
   wire [NUM_DESTS-1:0] replay_grant;
-  wire [BRU_DEST_W-1:0] replay_index;
+  wire [DEST_INDEX_W-1:0] replay_grant_index;
+  wire [BRU_DEST_W-1:0] replay_index = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, replay_grant_index};
   wire [NUM_DESTS-1:0] halt_grant;
-  wire [BRU_DEST_W-1:0] halt_index;
+  wire [DEST_INDEX_W-1:0] halt_grant_index;
+  wire [BRU_DEST_W-1:0] halt_index = {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, halt_grant_index};
 
   // EPOCHS
   // The monitor counts each destination's epoch itself: the row's epoch at a session start
@@ -484,7 +487,7 @@ module bru_loss_monitor #(
       .request    (replay_pending_reg | restart_pending_reg),
       .advance    (replay_load),
       .grant      (replay_grant),
-      .grant_index(replay_index),
+      .grant_index(replay_grant_index),
       .grant_valid(replay_any)
   );
 
@@ -551,7 +554,7 @@ module bru_loss_monitor #(
       .request    (halt_pending_reg),
       .advance    (halt_load),
       .grant      (halt_grant),
-      .grant_index(halt_index),
+      .grant_index(halt_grant_index),
       .grant_valid(halt_any)
   );
 

@@ -27,6 +27,7 @@ module bru_loss_monitor_step #(
   /* verilator lint_on UNUSEDPARAM */
 
   // PARAMETERS
+  localparam DEST_INDEX_W = (NUM_DESTS > 1) ? $clog2(NUM_DESTS) : 1;
   localparam RATE_W = BRU_DEST_INTAKE_RATE_WIDTH;
   localparam THRESHOLD_W = BRU_DEST_WEIGHT_LOSS_BACKOFF_WIDTH;
   localparam TIME_W = BRU_DEST_RTO_MIN_WIDTH;
@@ -34,8 +35,8 @@ module bru_loss_monitor_step #(
   localparam RECOVER_SHIFT = 4;
   localparam FLOOR_SHIFT = 6;
   localparam [31:0] LAST_COUNT = NUM_DESTS - 1;
-  localparam [BRU_DEST_W-1:0] LAST_INDEX = LAST_COUNT[BRU_DEST_W-1:0];
-  localparam [BRU_DEST_W-1:0] INDEX_ONE = 1;
+  localparam [DEST_INDEX_W-1:0] LAST_INDEX = LAST_COUNT[DEST_INDEX_W-1:0];
+  localparam [DEST_INDEX_W-1:0] INDEX_ONE = 1;
   localparam [TIME_W-1:0] TIME_FULL = {TIME_W{1'b1}};
   localparam [TIME_W-1:0] TIME_ONE = {{(TIME_W - 1) {1'b0}}, 1'b1};
   localparam [ROW_W-1:0] ROW_RESET = {
@@ -48,18 +49,27 @@ module bru_loss_monitor_step #(
   input wire s_tick;
   input wire row_write;
   input wire row_start;  // the row write starts a session
+  // Destination codes from NUM_DESTS up are never configured, so the bits of the indices
+  // above DEST_INDEX_W are zero and not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] row_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RATE_W-1:0] row_intake_rate;
   input wire [THRESHOLD_W-1:0] row_loss_backoff;
   input wire [TIME_W-1:0] row_rto_min;
   input wire clear_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] clear_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_DESTS*THRESHOLD_W-1:0] s_dest_loss_level;  // loss rate in 1/256
   input wire [NUM_DESTS*TIME_W-1:0] s_dest_srtt;
   input wire [NUM_DESTS-1:0] s_dest_srtt_valid;
   output wire [NUM_DESTS*RATE_W-1:0] m_dest_intake_rate;
   output reg m_backoff_valid;
   output reg [BRU_DEST_W-1:0] m_backoff_dest;
+
+  wire [DEST_INDEX_W-1:0] row_dest = row_index[DEST_INDEX_W-1:0];
+  wire [DEST_INDEX_W-1:0] clear_dest = clear_index[DEST_INDEX_W-1:0];
 
   // DESTINATION STATE
   // The effective rate and the flags are flip-flops, because the rates leave the unit all at
@@ -76,9 +86,9 @@ module bru_loss_monitor_step #(
   // after the take and written in the cycle after that. The read takes the RAM's port from the
   // scan for one cycle. A row write of the destination in between gives the rate itself.
   reg restore_read_reg;
-  reg [BRU_DEST_W-1:0] restore_read_index_reg;
+  reg [DEST_INDEX_W-1:0] restore_read_index_reg;
   reg restore_write_reg;
-  reg [BRU_DEST_W-1:0] restore_write_index_reg;
+  reg [DEST_INDEX_W-1:0] restore_write_index_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -91,7 +101,7 @@ module bru_loss_monitor_step #(
   end
 
   always @(posedge clk) begin
-    restore_read_index_reg  <= clear_index;
+    restore_read_index_reg  <= clear_dest;
     restore_write_index_reg <= restore_read_index_reg;
   end
 
@@ -99,17 +109,17 @@ module bru_loss_monitor_step #(
   // The scan visits every destination once per NUM_DESTS cycles, and ticks come further apart
   // than that, so one pending bit per destination holds its tick until a visit takes it. A
   // tick that arrives while a visit reads the bit stays for the next visit.
-  reg [BRU_DEST_W-1:0] scan_index_reg;  // destination in the read cycle
+  reg [DEST_INDEX_W-1:0] scan_index_reg;  // destination in the read cycle
   reg read_stale_reg;
 
-  wire [BRU_DEST_W-1:0] scan_next = (scan_index_reg == LAST_INDEX) ? {BRU_DEST_W{1'b0}} :
+  wire [DEST_INDEX_W-1:0] scan_next = (scan_index_reg == LAST_INDEX) ? {DEST_INDEX_W{1'b0}} :
       scan_index_reg + INDEX_ONE;
-  wire read_hit = (clear_valid && clear_index == scan_index_reg) ||
-      (row_write && row_index == scan_index_reg);
+  wire read_hit = (clear_valid && clear_dest == scan_index_reg) ||
+      (row_write && row_dest == scan_index_reg);
 
   always @(posedge clk) begin
     if (rst) begin
-      scan_index_reg <= {BRU_DEST_W{1'b0}};
+      scan_index_reg <= {DEST_INDEX_W{1'b0}};
       read_stale_reg <= 1'b1;
     end else begin
       scan_index_reg <= scan_next;
@@ -118,7 +128,7 @@ module bru_loss_monitor_step #(
   end
 
   wire row_read_enable = 1'b1;
-  wire [BRU_DEST_W-1:0] row_read_address = restore_read_reg ? restore_read_index_reg :
+  wire [DEST_INDEX_W-1:0] row_read_address = restore_read_reg ? restore_read_index_reg :
       scan_index_reg;
   wire [ROW_W-1:0] row_read_data;
   wire [TIME_W-1:0] elapsed_read_data;
@@ -133,7 +143,7 @@ module bru_loss_monitor_step #(
       .clk          (clk),
       .rst          (rst),
       .write_enable (row_write),
-      .write_address(row_index),
+      .write_address(row_dest),
       .write_data   ({row_intake_rate, row_loss_backoff, row_rto_min}),
       .read_enable  (row_read_enable),
       .read_address (row_read_address),
@@ -142,7 +152,7 @@ module bru_loss_monitor_step #(
 
   // V: VISIT READ
   reg visit_index_valid_reg;
-  reg [BRU_DEST_W-1:0] visit_index_reg;
+  reg [DEST_INDEX_W-1:0] visit_index_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -160,7 +170,7 @@ module bru_loss_monitor_step #(
   // takes the register reset values instead.
   reg [NUM_DESTS-1:0] row_known_reg;
 
-  wire [BRU_DEST_W-1:0] visit_index = visit_index_reg;
+  wire [DEST_INDEX_W-1:0] visit_index = visit_index_reg;
   wire [ROW_W-1:0] visit_row = row_known_reg[visit_index] ? row_read_data : ROW_RESET;
   wire [RATE_W-1:0] read_row_rate = visit_row[ROW_W-1-:RATE_W];
   wire [THRESHOLD_W-1:0] read_backoff_threshold = visit_row[TIME_W+:THRESHOLD_W];
@@ -172,13 +182,13 @@ module bru_loss_monitor_step #(
       s_dest_srtt[visit_index*TIME_W+:TIME_W] : read_rto_min;
   wire [RATE_W-1:0] read_half = read_rate >> 1;
   wire [RATE_W-1:0] read_floor = read_row_rate >> FLOOR_SHIFT;
-  wire visit_hit = (clear_valid && clear_index == visit_index) ||
-      (row_write && row_index == visit_index);
+  wire visit_hit = (clear_valid && clear_dest == visit_index) ||
+      (row_write && row_dest == visit_index);
 
   // C: COMPUTE AND WRITE
   reg visit_valid_reg;
   reg visit_stale_reg;
-  reg [BRU_DEST_W-1:0] step_index_reg;
+  reg [DEST_INDEX_W-1:0] step_index_reg;
   reg visit_tick_reg;
   reg visit_backed_reg;
   reg [RATE_W-1:0] visit_rate_reg;
@@ -217,8 +227,8 @@ module bru_loss_monitor_step #(
   // A row write or a take of the visited destination in any cycle of the visit wins, and the
   // visit is dropped, as is one whose row read gave way to a rate restore. Its tick stays
   // pending for the next round unless a clear ends it.
-  wire step_hit = (clear_valid && clear_index == step_index_reg) ||
-      (row_write && row_index == step_index_reg);
+  wire step_hit = (clear_valid && clear_dest == step_index_reg) ||
+      (row_write && row_dest == step_index_reg);
   wire visit_apply = visit_valid_reg && !visit_stale_reg && !step_hit;
 
   wire loss_high = (visit_backoff_threshold_reg != {THRESHOLD_W{1'b0}}) &&
@@ -271,8 +281,8 @@ module bru_loss_monitor_step #(
 
   // ROW WRITE RATE
   // A new INTAKE.RATE takes effect at once unless the rate is backed off below it.
-  wire [RATE_W-1:0] row_old_rate = rate_reg[row_index*RATE_W+:RATE_W];
-  wire row_takes_rate = !backed_reg[row_index] || (row_old_rate >= row_intake_rate);
+  wire [RATE_W-1:0] row_old_rate = rate_reg[row_dest*RATE_W+:RATE_W];
+  wire row_takes_rate = !backed_reg[row_dest] || (row_old_rate >= row_intake_rate);
   wire [RATE_W-1:0] restore_rate = row_read_data[ROW_W-1-:RATE_W];
 
   // TABLE WRITES
@@ -281,9 +291,9 @@ module bru_loss_monitor_step #(
   genvar d;
   generate
     for (d = 0; d < NUM_DESTS; d = d + 1) begin : dest
-      localparam [BRU_DEST_W-1:0] INDEX = d;
-      wire written = row_write && row_index == INDEX;
-      wire taken = clear_valid && clear_index == INDEX;
+      localparam [DEST_INDEX_W-1:0] INDEX = d;
+      wire written = row_write && row_dest == INDEX;
+      wire taken = clear_valid && clear_dest == INDEX;
       wire cleared = taken || (written && row_start);
       wire restored = restore_write_reg && restore_write_index_reg == INDEX &&
           restore_pending_reg[d];
@@ -348,7 +358,7 @@ module bru_loss_monitor_step #(
   end
 
   always @(posedge clk) begin
-    m_backoff_dest <= step_index_reg;
+    m_backoff_dest <= {{(BRU_DEST_W - DEST_INDEX_W) {1'b0}}, step_index_reg};
   end
 
   assign m_dest_intake_rate = rate_reg;
