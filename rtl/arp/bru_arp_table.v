@@ -80,7 +80,11 @@ module bru_arp_table #(
   input wire [CONFIG_W-1:0] cfg_arp_refresh_ms;
   input wire [ATTEMPT_W-1:0] cfg_arp_attempts;
   input wire cfg_dest_we;
+  // Indices from NUM_DESTS up are refused at the register commit, so the bits above
+  // DEST_INDEX_W are zero and not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire cfg_dest_enable;
   input wire [BRU_PORT_W-1:0] cfg_dest_port;
   input wire [IP_W-1:0] cfg_dest_server_ip;

@@ -127,7 +127,11 @@ module bru_pkt_builder_header (
   input wire [IP_ADDRESS_W-1:0] cfg_port_ip;
   input wire [UDP_PORT_W-1:0] cfg_local_udp_port;
   input wire cfg_dest_we;
+  // Destination codes from NUM_DESTS up are never configured, so the bits of the indices
+  // above DEST_INDEX_W are zero and not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] cfg_dest_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [IP_ADDRESS_W-1:0] cfg_dest_server_ip;
   input wire [UDP_PORT_W-1:0] cfg_dest_server_udp;
   input wire [IP_ADDRESS_W-1:0] cfg_dest_standby_ip;
@@ -135,7 +139,9 @@ module bru_pkt_builder_header (
   input wire cfg_dest_restart;
   input wire cfg_dest_server_parity;
   input wire s_mac_update_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] s_mac_update_dest;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [IP_ADDRESS_W-1:0] s_mac_update_ip;
   input wire [MAC_ADDRESS_W-1:0] s_mac_update_mac;
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] s_dest_base;

@@ -122,7 +122,11 @@ module bru_egress_sched (
   output wire [BRU_DEST_W-1:0] m_cut_dest;
   input wire s_cut_done_valid;
   input wire s_cut_done_ok;
+  // Destinations from NUM_DESTS up are never cut, so the bits above DEST_INDEX_W are zero and
+  // not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BRU_DEST_W-1:0] s_cut_done_dest;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BRU_LEN_W-1:0] s_cut_done_length;
 
   // QUEUE CREDIT, RETRANSMISSIONS AND TIME
