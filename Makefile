@@ -41,13 +41,22 @@ ci-mutants:
 	nice -n 10 scripts/run_mutants.sh
 
 # LINT
+# Both builds of bru_top are linted: the default one, and the reduced one of
+# make gate and top_small (LINT_SIZE, which can name other sizes for a local
+# run). A slang warning fails the step.
+LINT_SIZE ?= NUM_DESTS=4 NUM_SLOTS=1024 FRAME_STATE_ENTRIES=1024 STAGING_PAGES=64
+
 lint: lint-verilator lint-slang lint-regs
 
 lint-verilator:
 	$(NICE) $(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module bru_top
+	$(NICE) $(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module bru_top \
+	  $(addprefix -G,$(LINT_SIZE))
 
 lint-slang:
-	$(NICE) $(SLANG) -Irtl/include -f $(RTL_F) --top bru_top -Wextra
+	$(NICE) $(SLANG) -Irtl/include -f $(RTL_F) --top bru_top -Wextra -Werror
+	$(NICE) $(SLANG) -Irtl/include -f $(RTL_F) --top bru_top -Wextra -Werror \
+	  $(foreach parameter,$(LINT_SIZE),-G $(parameter))
 
 # The register headers are generated from regs/bru_regs.txt and checked in.
 lint-regs:

@@ -100,7 +100,7 @@ none of these five is part of CI.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on `rtl/bru_top.f`, the one shipped build, and a check that the register headers match `regs/bru_regs.txt` |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` (a warning fails) on `rtl/bru_top.f` at the default size and at the reduced size of `make gate` (`LINT_SIZE`), and a check that the register headers match `regs/bru_regs.txt` |
 | `make test` | unit tests (`dv/unit/*`), top-level tests (`dv/top/tests.txt`) and top-level tests at the reduced size of `make gate` (`dv/top/tests_small.txt`) on fixed seeds, assertions on, random initial state |
 | `make test-<name>` | one unit test, or `test-top` and `test-top_small` for the top-level tests of each size |
 | `make test-figures` | the further seeds of the retransmit target runs (`dv/top/figures.txt`), outside CI |
