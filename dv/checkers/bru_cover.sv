@@ -91,8 +91,10 @@ module bru_slot_alloc_cover #(
 
 endmodule
 
-// SPLICER
-module bru_splicer_cover #(
+// INGRESS
+// An event keeps the payload size of its start, so a PAYLOAD.SIZE write during an event can
+// make its last fragment miss or falsely meet the exact-multiple point.
+module bru_ingress_cover #(
     parameter LINKS = 4
 ) (
     input wire                   clk,

@@ -34,14 +34,14 @@ bind bru_slot_alloc_refs bru_slot_alloc_cover #(
     .release_hit_matrix(release_hit_matrix)
 );
 
-bind bru_splicer bru_splicer_cover #(
-    .LINKS(4)
-) splicer_cover (
+bind bru_ingress bru_ingress_cover #(
+    .LINKS(1)
+) ingress_cover (
     .clk         (clk),
     .rst         (rst),
-    .frag_valid  (s_link_frag_valid),
-    .frag_length (s_link_frag_length),
-    .frag_first  (s_link_frag_first),
-    .frag_last   (s_link_frag_last),
+    .frag_valid  (m_frag_valid),
+    .frag_length (m_frag_length),
+    .frag_first  (m_frag_first),
+    .frag_last   (m_frag_last),
     .payload_size(cfg_payload_size)
 );

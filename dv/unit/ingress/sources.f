@@ -11,3 +11,5 @@ dv/checkers/bru_fifo_bind.sv
 dv/checkers/bru_ingress_chk.sv
 dv/checkers/bru_ingress_bind.sv
 dv/unit/ingress/tb_ingress.sv
+dv/checkers/bru_cover.sv
+dv/checkers/bru_cover_bind.sv
