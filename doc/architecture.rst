@@ -277,8 +277,8 @@ is retried. A write or read that keeps failing marks the entry as having no
 copy, sets a sticky error and raises an interrupt, and the destination halts
 if that frame is needed again. AW and AR issue take turns by deficit round
 robin on byte quanta, so neither direction starves, and a write address that
-the DRAM has held back for 256 cycles lets reads go beside it (see Reads
-behind writes below).
+the DRAM has held back for 256 cycles gives reads a turn beside it (see Reads
+beside a stalled write below).
 
 Each port's retransmit queue holds 512 payload words (16 KB) and four frames,
 and the pump pops for a port while its queue has a free entry and 280 free
@@ -384,15 +384,6 @@ it. The splicer reserves the room of a frame before its first word, so that
 wait is the frame's entry time (44 cycles for a 1,400-byte frame and 281 for
 a jumbo frame) and never depends on the write channel.
 
-The address arbiter holds a write grant until AWREADY, because AWVALID must
-not drop before its handshake. A write address that has waited 256 cycles,
-twice the longest burst, is taken as stalled, and reads are then granted
-beside it, one burst at a time and without charge to their deficit, until it
-is taken. A read therefore waits for a stalled write channel for at most 256
-cycles, and not at all once the stall has lasted that long. An address budget
-shared at one beat per cycle never holds a write address that long, so the
-byte split of the quanta is kept.
-
 A write that is given up also ends the wait, but the slot then holds no
 valid frame. The burst with the metadata word may have been written with OKAY
 in an attempt whose payload burst failed, so the metadata check cannot be
@@ -435,8 +426,90 @@ holds an older frame, or with a few frames waiting on AW. Reads of written
 slots on the other ports must be delivered within 3,000 cycles (748 at most
 in seeds 1 to 3), while a read of the entering or waiting slot must not be
 issued until the channel runs again and must then return the new frame on
-its first attempt. The checker also asserts that ARVALID is high beside
-AWVALID only after AWVALID has waited 256 cycles.
+its first attempt.
+
+Reads beside a stalled write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The address arbiter holds a write grant until AWREADY, because AWVALID must
+not drop before its handshake. A write address that has waited 256 cycles,
+twice the longest burst, is taken as stalled, and the reads then get one turn
+beside it. An address budget shared at one beat per cycle never holds a write
+address that long, so the byte split of the quanta is kept.
+
+The turn is a read turn of the round robin. Its first decision adds the read
+quantum to the read deficit if the deficit does not cover the read at the
+head, and grants that read if it does. Reads are then granted beside the
+write one burst at a time while the deficit covers them, and each is charged
+at its grant like any other read. The turn ends at the first decision that
+finds a read the deficit cannot pay for. The arbiter then clears the write's
+wait count, so AWVALID stands alone for another 256 cycles before the next
+turn, and the remaining deficit is kept for that turn.
+
+A DRAM controller that takes AR ahead of AW whenever both are valid would
+otherwise never see AW alone while retransmission reads keep coming. With the
+charge, the ARs of one turn come to less than a read quantum plus 4 KB,
+because a quantum is added only to a deficit below the burst at the head and
+the round robin keeps the deficit below a quantum and a burst. The controller
+then sees AW alone for 256 cycles in every turn. Reads still never wait for
+ever behind a write whose AWREADY does not come. A read waits at most 256
+cycles for the first turn, and after it reads get one turn, which adds one
+read quantum, in every 256 cycles of stall plus the length of the turn.
+
+.. list-table:: State of the turn beside a stalled write
+   :header-rows: 1
+
+   * - register
+     - width
+     - reset
+     - meaning
+   * - ``write_wait_reg``
+     - 9
+     - 0
+     - cycles the granted write address has waited since its grant or since
+       the last turn ended, held at 256
+   * - ``read_turn_reg``
+     - 1
+     - 0
+     - the turn beside the stalled write has made its first decision
+
+The turn acts in the arbiter's decision cycle, the same registered stage as
+the round robin, so a grant decided in one cycle raises ARVALID in the next.
+Decisions meet other events as follows:
+
+- A handshake takes the decision cycle, so no read is granted in the cycle
+  the write address is taken. A read granted beside the write may still be
+  waiting for ARREADY when AWREADY comes. It keeps its grant and its charge,
+  the wait count and ``read_turn_reg`` clear with the AW handshake, and the
+  round robin decides again once both handshakes are done.
+- With the read deficit at zero, or below the head burst, the first decision
+  adds the quantum and the first grant follows a cycle later. A quantum
+  smaller than the burst ends the turn at its next decision, and the burst is
+  paid over several turns, as it is in the round robin.
+- A turn starts only when a read is waiting. Until then the wait count stays
+  at 256, so a read that arrives later in the stall is decided at once.
+- Once the write address is taken, the next write burst is granted by the
+  round robin as before and its own wait count starts from zero, so every
+  write address gets 256 cycles before reads go beside it.
+- Reset clears the grants, the wait count and ``read_turn_reg``. The deficits
+  reset as before.
+
+The turn reuses the read deficit's compare, subtractor and adder of the round
+robin, adds one flop and a wider enable on ``write_wait_reg``, and needs no new
+arithmetic in the decision cycle. The deficit register stays at 17 bits.
+
+The checker asserts that ARVALID is high beside AWVALID only after AWVALID
+has waited 256 cycles, and that the ARs raised beside one write address since
+it last stood alone for 256 cycles come to less than ``MEM_WEIGHT.READ`` plus
+4 KB.
+
+The ``write_behind_reads`` case models a DRAM controller that takes AR ahead
+of AW. It shares one address beat per cycle between AR and AW, and holds
+AWREADY low while ARVALID is high and for 32 cycles after each AR it takes.
+Writes and reads on every port are kept backlogged, and AWREADY is held low
+for 600 cycles so that a write address stalls. Every write address must then
+be taken within 1,000 cycles of the release, and writes and reads must both go
+on. Without the charge the stalled write was never taken.
 
 Window tracker and frame state
 ------------------------------

@@ -819,9 +819,8 @@ write of it that began before the retransmission was decided has not yet
 completed with OKAY. A read waits for that write instead, and reads of other
 slots do not wait behind it. A write that is given up (see DRAM errors) ends
 the wait as well, and the block never reads a slot whose latest write was
-given up. A write burst address that has waited 256 cycles for
-``m_axi_awready`` no longer holds reads back, and ARs are then issued beside
-it until it is taken.
+given up. A write burst address that ``m_axi_awready`` holds back delays
+reads only as ``MEM_WEIGHT`` allows.
 
 The returned metadata word must match the request in ``SEQ``, ``DEST`` and
 ``SLOT``. A frame that does not match is never sent and is handled as a read
@@ -1686,7 +1685,14 @@ are validated on the write, and a refused write leaves the register unchanged
 directions have bursts waiting, each turn adds a direction's quantum to its
 deficit, and the direction issues bursts while its deficit covers their
 bytes. A direction with nothing waiting keeps a deficit of zero. The default
-quanta let a read wait behind at most one write burst.
+quanta let a read wait behind at most one write burst. A write burst address
+stays on AW until ``m_axi_awready``. Once it has waited 256 cycles, reads get
+one turn beside it: the read quantum is added if the read deficit does not
+cover the next burst, and ARs are issued while the deficit covers them, each
+charged to it. When the deficit no longer covers the next burst, ARVALID stays
+low until the write address has waited another 256 cycles alone. The ARs
+issued beside a waiting write address in one turn therefore come to less than
+``MEM_WEIGHT.READ`` plus 4 KB.
 
 Port rows
 ~~~~~~~~~

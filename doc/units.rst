@@ -644,9 +644,12 @@ its entry is reported on ``m_nocopy_*`` and ``m_err_read`` stays low.
 AW and AR issue take turns by deficit round robin with the two quanta. A grant
 is held until its handshake, and a new decision is made in the cycle after,
 so a direction issues one burst address at most every two cycles. A write
-grant that has waited 256 cycles for ``m_axi_awready`` is taken as stalled:
-reads are then granted beside it, one burst at a time and without charge,
-until its handshake. A direction has work
+grant that has waited 256 cycles for ``m_axi_awready`` is taken as stalled,
+and reads then get one turn beside it. The turn adds the read quantum if the
+read deficit does not cover the head burst, grants reads one burst at a time
+while the deficit covers them and charges each, and ends at the first read it
+cannot pay for. The end clears the write's wait count, so the next turn comes
+after another 256 cycles. A direction has work
 from the intake of its frame until its last burst address is taken. While
 only one direction has work it issues without charge, and the other direction
 gets the next turn with a full quantum as soon as it has work, so a read that
