@@ -40,10 +40,14 @@ int unsigned p_retx_ready = 100;
 int unsigned read_latency_low = 2;
 int unsigned read_latency_high = 213;  // 0.4 us at 533 MHz
 bit budget_mode = 1'b0;  // AW and AR share one beat per cycle
+bit ar_first = 1'b0;  // in budget mode, AW waits while an AR is offered or was just taken
+bit aw_held = 1'b0;  // in budget mode, AWREADY stays low
 int directed_read_slot = -1;
 int directed_read_port = -1;
 int only_read_port = -1;  // reads for this port only, -1 for every port
 bit read_after_reset = 1'b0;
+bit read_room_fresh = 1'b0;  // random reads only to ports with room after the last take
+int unsigned read_take_cycle = 0;
 
 // READ STATISTICS
 int unsigned reads_issued = 0;
@@ -65,6 +69,8 @@ int unsigned ar_bytes = 0;
 int unsigned read_drop_seen = 0;
 int unsigned reads_lost_slot = 0;  // ended as no copy without an AR
 int unsigned aw_contended_bytes = 0;  // written while a read had a burst left to issue
+int unsigned aw_waited_now = 0;  // cycles the AW on the bus has waited for AWREADY
+int unsigned aw_wait_longest = 0;
 
 // A read waits for the address channel from its intake until its last burst of the attempt.
 function automatic bit reads_waiting();
@@ -96,6 +102,9 @@ int unsigned ar_order = 0;
 int unsigned end_order = 0;
 int last_beat_burst = -1;
 int unsigned budget_busy = 0;
+// A controller that keeps reads in its queue for this long after their AR prefers them.
+localparam int AR_FIRST_CYCLES = 32;
+int unsigned ar_taken_cycle = 0;
 
 function automatic int page_beats(logic [39:0] address);
   return (4096 - int'(address[11:0])) / 32;
@@ -219,12 +228,16 @@ task automatic slave_read_cycle();
   if (m_axi_arvalid && m_axi_arready) begin
     slave_take_ar(m_axi_arid, m_axi_araddr, int'(m_axi_arlen) + 1);
     ar_bytes += (int'(m_axi_arlen) + 1) * 32;
+    ar_taken_cycle = cycle;
   end
   if (m_axi_awvalid && m_axi_awready) begin
     aw_bytes += (int'(m_axi_awlen) + 1) * 32;
     if (reads_waiting()) aw_contended_bytes += (int'(m_axi_awlen) + 1) * 32;
   end
   if (m_axi_rvalid && m_axi_rready && r_spurious) unexpected_expected++;
+  if (m_axi_awvalid && !m_axi_awready) aw_waited_now++;
+  else aw_waited_now = 0;
+  if (aw_waited_now > aw_wait_longest) aw_wait_longest = aw_waited_now;
 
   m_axi_rvalid <= 1'b0;
   r_spurious   <= 1'b0;
@@ -285,7 +298,8 @@ task automatic slave_read_cycle();
     end
     if (budget_busy > 0) budget_busy--;
     m_axi_arready <= budget_busy == 0 && !spurious_now;
-    m_axi_awready <= budget_busy == 0;
+    m_axi_awready <= budget_busy == 0 && !aw_held && !(ar_first && (m_axi_arvalid ||
+        cycle - ar_taken_cycle < AR_FIRST_CYCLES));
   end else begin
     m_axi_arready <= $urandom_range(99) < p_arready && !spurious_now;
   end
@@ -343,6 +357,7 @@ task automatic read_source_cycle(bit first_cycle);
     if (rd_waited_write[id]) reads_waited_write++;
     if (read_after_reset) first_cycle_reads++;
     pending_read = -1;
+    read_take_cycle = cycle;
     s_read_valid <= 1'b0;
   end else if (s_read_valid) begin
     if (read_after_reset) fail("a read in the first cycle after reset was not taken");
@@ -369,6 +384,14 @@ task automatic read_source_cycle(bit first_cycle);
   if ($urandom_range(99) < p_read_start) begin
     int port = (only_read_port >= 0) ? only_read_port : $urandom_range(3);
     int candidates[$];
+    if (read_room_fresh) begin
+      // the room seen in the cycle after a take does not count that take yet
+      int ports[$];
+      if (cycle - read_take_cycle < 2) return;
+      for (int other = 0; other < 4; other++) if (m_retx_room[other]) ports.push_back(other);
+      if (ports.size() == 0) return;
+      port = ports[$urandom_range(ports.size() - 1)];
+    end
     if (!m_retx_room[port]) return;
     foreach (stored_ok[slot]) if (readable(slot)) candidates.push_back(slot);
     if (candidates.size() == 0) return;

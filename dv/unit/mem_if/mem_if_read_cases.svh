@@ -551,6 +551,91 @@ task automatic case_read_during_write_stall();
   $display("CASE read_during_write_stall %s", (failure == "") ? "PASS" : "FAIL");
 endtask
 
+// The DRAM controller takes AR ahead of AW: it shares one address beat per cycle and holds
+// AWREADY low while ARVALID is high or it took an AR in the last 32 cycles. Writes and reads
+// on every port stay backlogged, and AWREADY is held low for 600 cycles so that a write
+// address stalls and reads go beside it. Once the hold ends the controller must see that
+// write address alone, so it is taken within 1,000 cycles, and afterwards no write address
+// waits that long while both directions keep going.
+task automatic case_write_behind_reads();
+  int rounds = 4;
+  int errors_before = read_errors_seen;
+  int expected_errors_before = read_errors_expected;
+  phase_name = "write behind reads";
+  do_reset(2, 14);
+  p_err = 0;
+  p_read_err = 0;
+  p_gap = 0;
+  fill_slots(20000, 40, 280);
+  budget_mode = 1'b1;
+  ar_first = 1'b1;
+  read_room_fresh = 1'b1;
+  p_wready = 100;
+  p_rbeat = 100;
+  p_retx_ready = 100;
+  read_latency_low = 2;
+  read_latency_high = 30;
+  payload_low = 40;
+  payload_high = 280;
+  p_start = 100;
+  p_read_start = 100;
+  repeat (2000) @(posedge clk);
+  for (int round = 0; round < rounds; round++) begin
+    int unsigned read_start;
+    int unsigned write_start;
+    int waited;
+    phase_name = $sformatf("write behind reads, round %0d", round);
+
+    // a write address stalls and reads go beside it
+    read_start = ar_bytes;
+    aw_held = 1'b1;
+    repeat (600) @(posedge clk);
+    if (ar_bytes == read_start) fail("no read was issued beside the stalled write");
+
+    // the controller must see it alone
+    write_start = aw_bytes;
+    aw_held = 1'b0;
+    waited = 0;
+    while (aw_bytes == write_start && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("write behind reads: round %0d, write address taken %0d cycles after the hold",
+             round, waited);
+    if (aw_bytes == write_start) begin
+      fail("the stalled write address was never taken while reads kept coming");
+      break;
+    end
+    if (waited > 1000) fail($sformatf("the stalled write address was taken after %0d cycles",
+                                      waited));
+
+    // both directions go on, and no write address waits that long again
+    read_start  = ar_bytes;
+    write_start = aw_bytes;
+    aw_wait_longest = 0;
+    repeat (4000) @(posedge clk);
+    $display("write behind reads: %0d bytes written and %0d read in 4000 cycles, longest AW wait %0d",
+             aw_bytes - write_start, ar_bytes - read_start, aw_wait_longest);
+    if (aw_bytes == write_start || ar_bytes == read_start) fail("a direction starved");
+    if (aw_wait_longest > 1000) fail($sformatf("a write address waited %0d cycles",
+                                               aw_wait_longest));
+  end
+  p_start = 0;
+  p_read_start = 0;
+  ar_first = 1'b0;
+  read_room_fresh = 1'b0;
+  aw_held = 1'b0;
+  budget_mode = 1'b0;
+  read_latency_high = 213;
+  payload_low = 0;
+  settle(200000);
+  if (read_errors_seen - errors_before != read_errors_expected - expected_errors_before) begin
+    fail($sformatf("%0d read errors with no failure planned", read_errors_seen - errors_before));
+  end
+  check_counts();
+  $display("CASE write_behind_reads %s", (failure == "") ? "PASS" : "FAIL");
+endtask
+
 // The metadata burst of a frame is written OKAY and its payload bursts fail four times, so
 // the write is given up. A read of the slot taken while the write was still open, and another
 // taken after the give-up, both end as no copy without an AR and without a read error.

@@ -950,6 +950,9 @@ module tb_mem_if;
     end else if (only_case == "read_during_write_stall") begin
       do_reset(2, 14);
       case_read_during_write_stall();
+    end else if (only_case == "write_behind_reads") begin
+      do_reset(2, 14);
+      case_write_behind_reads();
     end else if (only_case == "read_after_give_up") begin
       do_reset(2, 14);
       case_read_after_give_up();
@@ -1062,6 +1065,7 @@ module tb_mem_if;
       case_read_after_write();
       case_read_while_entering();
       case_read_during_write_stall();
+      case_write_behind_reads();
       case_read_after_give_up();
       case_full_load();
       case_retx_rate();
