@@ -1065,10 +1065,10 @@ module tb_mem_if;
       case_read_after_write();
       case_read_while_entering();
       case_read_during_write_stall();
-      case_write_behind_reads();
       case_read_after_give_up();
       case_full_load();
       case_retx_rate();
+      case_write_behind_reads();
 
       // RESET IN MID-TRAFFIC
       for (int round = 0; round < 4; round++) begin
