@@ -8,6 +8,7 @@ bind bru_mem_if bru_mem_if_chk #(
     .rst               (rst),
     .cfg_dram_base     (cfg_dram_base),
     .cfg_slot_size_log2(cfg_slot_size_log2),
+    .cfg_mem_read_weight(cfg_mem_read_weight),
     .s_frame_data_valid(s_frame_data_valid),
     .s_frame_data_ready(s_frame_data_ready),
     .s_frame_desc_valid(s_frame_desc_valid),

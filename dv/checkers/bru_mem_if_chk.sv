@@ -8,6 +8,7 @@ module bru_mem_if_chk #(
     input logic                         rst,
     input logic [                 39:0] cfg_dram_base,
     input logic [                  3:0] cfg_slot_size_log2,
+    input logic [                 15:0] cfg_mem_read_weight,
     input logic                         s_frame_data_valid,
     input logic                         s_frame_data_ready,
     input logic                         s_frame_desc_valid,
@@ -127,6 +128,54 @@ module bru_mem_if_chk #(
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && m_axi_arvalid |->
       aw_waited == WRITE_STALL_CYCLES)
   else $error("AWVALID and ARVALID granted together after %0d cycles of AW", aw_waited);
+
+  // The ARs raised beside one AW since it last stood alone for 256 cycles belong to one read
+  // turn, which stays below the read quantum and the longest read burst. A change of the weight
+  // restarts the deficits a cycle or two later, so a window that sees one is not checked.
+  localparam int READ_BURST_BYTES_MAX = PAGE_BYTES;
+  localparam int WEIGHT_SETTLE_CYCLES = 4;
+  int unsigned aw_alone;
+  longint unsigned beside_bytes;
+  logic beside_checked;
+  logic [15:0] read_weight_seen;
+  int unsigned weight_steady;
+  logic ar_offered;
+  wire ar_new = m_axi_arvalid && !ar_offered;
+  wire [8:0] ar_beats = {1'b0, m_axi_arlen} + 9'd1;
+  wire weight_moved = cfg_mem_read_weight != read_weight_seen;
+
+  always_ff @(posedge clk) begin
+    ar_offered <= !rst && m_axi_arvalid && !m_axi_arready;
+    read_weight_seen <= cfg_mem_read_weight;
+    if (rst || weight_moved) weight_steady <= 0;
+    else if (weight_steady < WEIGHT_SETTLE_CYCLES) weight_steady <= weight_steady + 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !m_axi_awvalid || m_axi_awready) begin
+      aw_alone       <= 0;
+      beside_bytes   <= 0;
+      beside_checked <= 1'b0;
+    end else begin
+      if (m_axi_arvalid) begin
+        aw_alone <= 0;
+        if (ar_new) beside_bytes <= beside_bytes + ar_beats * BEAT_BYTES;
+      end else if (aw_alone < WRITE_STALL_CYCLES) begin
+        aw_alone <= aw_alone + 1;
+        if (aw_alone == WRITE_STALL_CYCLES - 1) begin
+          beside_bytes   <= 0;
+          beside_checked <= weight_steady == WEIGHT_SETTLE_CYCLES && !weight_moved;
+        end
+      end
+      if (weight_moved) beside_checked <= 1'b0;
+    end
+  end
+
+  reads_beside_one_turn :
+  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && ar_new && beside_checked |->
+      beside_bytes + ar_beats * BEAT_BYTES < cfg_mem_read_weight + READ_BURST_BYTES_MAX)
+  else $error("AR of %0d beats after %0d bytes in one turn beside AW, read quantum %0d", ar_beats,
+              beside_bytes, cfg_mem_read_weight);
 
   // BREADY is held low only while the no-copy queue is full, so every give-up has room.
   write_response_ready :

@@ -82,21 +82,61 @@ module bru_mem_if_arbiter (
   wire write_active = write_valid || write_busy;
   wire read_active = read_valid || read_busy;
 
+  // WEIGHT CHANGE
+  // A deficit earned under a larger quantum would outlast a smaller MEM_WEIGHT, so a change
+  // of either weight restarts both deficits as after reset, in the first decision cycle after it.
+  reg [WEIGHT_W-1:0] write_weight_reg;
+  reg [WEIGHT_W-1:0] read_weight_reg;
+  reg weight_changed_reg;
+
+  wire weight_change = cfg_mem_write_weight != write_weight_reg ||
+      cfg_mem_read_weight != read_weight_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_weight_reg   <= cfg_mem_write_weight;
+      read_weight_reg    <= cfg_mem_read_weight;
+      weight_changed_reg <= 1'b0;
+    end else begin
+      write_weight_reg <= cfg_mem_write_weight;
+      read_weight_reg  <= cfg_mem_read_weight;
+      if (weight_change) begin
+        weight_changed_reg <= 1'b1;
+      end else if (!finished) begin
+        weight_changed_reg <= 1'b0;
+      end
+    end
+  end
+
   // STALLED WRITE ADDRESS
   // AWVALID must stay up until AWREADY, however long the subordinate holds it. A write grant
-  // that has waited WRITE_STALL_CYCLES no longer holds reads back: reads are granted beside
-  // it, one burst at a time and without charge, until its handshake.
+  // that has waited WRITE_STALL_CYCLES gives reads one turn beside it, charged like any read
+  // turn. The turn ends at the first read its deficit cannot pay for, and the wait starts
+  // again, so a subordinate that takes AR ahead of AW sees AW alone for that long every turn.
   reg [WAIT_W-1:0] write_wait_reg;
+  reg read_turn_reg;  // the turn beside the stalled write has made its first decision
 
   wire write_stalled = write_wait_reg == WRITE_STALL_CYCLES;
+  wire beside_decision = !finished && !weight_changed_reg && write_stalled && read_valid &&
+      !read_grant_reg;
+  wire beside_grant = beside_decision && read_covered;
+  wire beside_top_up = beside_decision && !read_covered && !read_turn_reg;
+  wire beside_end = beside_decision && !read_covered && read_turn_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       write_wait_reg <= {WAIT_W{1'b0}};
-    end else if (!write_grant_reg || write_accepted) begin
+      read_turn_reg  <= 1'b0;
+    end else if (!write_grant_reg || write_accepted || beside_end) begin
       write_wait_reg <= {WAIT_W{1'b0}};
-    end else if (!write_stalled) begin
-      write_wait_reg <= write_wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+      read_turn_reg  <= 1'b0;
+    end else begin
+      if (!write_stalled) begin
+        write_wait_reg <= write_wait_reg + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+      end
+      if (beside_decision) begin
+        read_turn_reg <= 1'b1;
+      end
     end
   end
 
@@ -116,9 +156,15 @@ module bru_mem_if_arbiter (
       if (read_accepted) begin
         read_grant_reg <= 1'b0;
       end
+    end else if (weight_changed_reg) begin
+      write_deficit_reg <= DEFICIT_ZERO;
+      read_deficit_reg  <= read_quantum;
     end else if (write_stalled) begin
-      if (read_valid && !read_grant_reg) begin
-        read_grant_reg <= 1'b1;
+      if (beside_grant) begin
+        read_grant_reg   <= 1'b1;
+        read_deficit_reg <= read_left;
+      end else if (beside_top_up) begin
+        read_deficit_reg <= read_topped;
       end
     end else if (!granted) begin
       case ({
