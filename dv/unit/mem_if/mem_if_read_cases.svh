@@ -556,9 +556,10 @@ endtask
 // on every port stay backlogged, and AWREADY is held low for 600 cycles so that a write
 // address stalls and reads go beside it. Once the hold ends the controller must see that
 // write address alone, so it is taken within 1,000 cycles, and afterwards no write address
-// waits that long while both directions keep going.
+// waits that long while both directions keep going. In the last round the read quantum is
+// 65,535 before the hold and drops to 4,096 during it.
 task automatic case_write_behind_reads();
-  int rounds = 4;
+  int rounds = 5;
   int errors_before = read_errors_seen;
   int expected_errors_before = read_errors_expected;
   phase_name = "write behind reads";
@@ -587,9 +588,19 @@ task automatic case_write_behind_reads();
     phase_name = $sformatf("write behind reads, round %0d", round);
 
     // a write address stalls and reads go beside it
+    if (round == rounds - 1) begin
+      cfg_mem_read_weight = 16'd65535;
+      repeat (2000) @(posedge clk);
+    end
     read_start = ar_bytes;
     aw_held = 1'b1;
-    repeat (600) @(posedge clk);
+    if (round == rounds - 1) begin
+      repeat (100) @(posedge clk);
+      cfg_mem_read_weight = 16'd4096;
+      repeat (500) @(posedge clk);
+    end else begin
+      repeat (600) @(posedge clk);
+    end
     if (ar_bytes == read_start) fail("no read was issued beside the stalled write");
 
     // the controller must see it alone
