@@ -446,6 +446,13 @@ finds a read the deficit cannot pay for. The arbiter then clears the write's
 wait count, so AWVALID stands alone for another 256 cycles before the next
 turn, and the remaining deficit is kept for that turn.
 
+Global registers take effect when written, so a deficit earned under a large
+quantum could outlast a smaller ``MEM_WEIGHT`` and pay for a turn of many
+times the new quantum. The arbiter keeps a copy of both weights, and in the
+first decision cycle after either changes it sets the write deficit to zero
+and the read deficit to the new read quantum, as reset does. That decision
+cycle grants nothing.
+
 A DRAM controller that takes AR ahead of AW whenever both are valid would
 otherwise never see AW alone while retransmission reads keep coming. With the
 charge, the ARs of one turn come to less than a read quantum plus 4 KB,
@@ -472,6 +479,14 @@ read quantum, in every 256 cycles of stall plus the length of the turn.
      - 1
      - 0
      - the turn beside the stalled write has made its first decision
+   * - ``write_weight_reg``, ``read_weight_reg``
+     - 16 each
+     - the weights
+     - copies of ``MEM_WEIGHT`` a cycle old
+   * - ``weight_changed_reg``
+     - 1
+     - 0
+     - a weight changed and the deficits have not yet restarted
 
 The turn acts in the arbiter's decision cycle, the same registered stage as
 the round robin, so a grant decided in one cycle raises ARVALID in the next.
@@ -491,17 +506,24 @@ Decisions meet other events as follows:
 - Once the write address is taken, the next write burst is granted by the
   round robin as before and its own wait count starts from zero, so every
   write address gets 256 cycles before reads go beside it.
-- Reset clears the grants, the wait count and ``read_turn_reg``. The deficits
-  reset as before.
+- A weight change waits for a cycle without a handshake, because a
+  handshake takes the decision cycle. A turn that is under way when the
+  deficits restart goes on with the new read quantum, so the bound below
+  holds for turns that start after the change.
+- Reset clears the grants, the wait count, ``read_turn_reg`` and
+  ``weight_changed_reg``, and loads the weight copies. The deficits reset as
+  before.
 
 The turn reuses the read deficit's compare, subtractor and adder of the round
 robin, adds one flop and a wider enable on ``write_wait_reg``, and needs no new
-arithmetic in the decision cycle. The deficit register stays at 17 bits.
+arithmetic in the decision cycle. The weight change adds 33 flops and a 32-bit
+compare that ends in a flop. The deficit register stays at 17 bits.
 
 The checker asserts that ARVALID is high beside AWVALID only after AWVALID
 has waited 256 cycles, and that the ARs raised beside one write address since
 it last stood alone for 256 cycles come to less than ``MEM_WEIGHT.READ`` plus
-4 KB.
+4 KB. A window in which ``MEM_WEIGHT.READ`` changes, or that opens within 4
+cycles of a change, is not checked.
 
 The ``write_behind_reads`` case models a DRAM controller that takes AR ahead
 of AW. It shares one address beat per cycle between AR and AW, and holds

@@ -1690,9 +1690,11 @@ stays on AW until ``m_axi_awready``. Once it has waited 256 cycles, reads get
 one turn beside it: the read quantum is added if the read deficit does not
 cover the next burst, and ARs are issued while the deficit covers them, each
 charged to it. When the deficit no longer covers the next burst, ARVALID stays
-low until the write address has waited another 256 cycles alone. The ARs
-issued beside a waiting write address in one turn therefore come to less than
-``MEM_WEIGHT.READ`` plus 4 KB.
+low until the write address has waited another 256 cycles alone. A change of
+``MEM_WEIGHT`` sets the write deficit to zero and the read deficit to the new
+read quantum. The ARs issued beside a waiting write address in one turn that
+starts after the last change therefore come to less than ``MEM_WEIGHT.READ``
+plus 4 KB.
 
 Port rows
 ~~~~~~~~~

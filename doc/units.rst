@@ -649,7 +649,9 @@ and reads then get one turn beside it. The turn adds the read quantum if the
 read deficit does not cover the head burst, grants reads one burst at a time
 while the deficit covers them and charges each, and ends at the first read it
 cannot pay for. The end clears the write's wait count, so the next turn comes
-after another 256 cycles. A direction has work
+after another 256 cycles. A change of either weight sets the write deficit to
+zero and the read deficit to the new read quantum in the next cycle without a
+handshake. A direction has work
 from the intake of its frame until its last burst address is taken. While
 only one direction has work it issues without charge, and the other direction
 gets the next turn with a full quantum as soon as it has work, so a read that
