@@ -556,8 +556,9 @@ endtask
 // on every port stay backlogged, and AWREADY is held low for 600 cycles so that a write
 // address stalls and reads go beside it. Once the hold ends the controller must see that
 // write address alone, so it is taken within 1,000 cycles, and afterwards no write address
-// waits that long while both directions keep going. In the last round the read quantum is
-// 65,535 before the hold and drops to 4,096 during it.
+// waits that long while both directions keep going. In the last round the writes run alone
+// with a read quantum of 65,535, which they leave in the read deficit, and the quantum drops to
+// 4,096 during the hold just before the reads come back.
 task automatic case_write_behind_reads();
   int rounds = 5;
   int errors_before = read_errors_seen;
@@ -590,14 +591,18 @@ task automatic case_write_behind_reads();
     // a write address stalls and reads go beside it
     if (round == rounds - 1) begin
       cfg_mem_read_weight = 16'd65535;
-      repeat (2000) @(posedge clk);
+      p_read_start = 0;
+      read_settle(20000);
+      repeat (500) @(posedge clk);
     end
     read_start = ar_bytes;
     aw_held = 1'b1;
     if (round == rounds - 1) begin
       repeat (100) @(posedge clk);
       cfg_mem_read_weight = 16'd4096;
-      repeat (500) @(posedge clk);
+      repeat (10) @(posedge clk);
+      p_read_start = 100;
+      repeat (490) @(posedge clk);
     end else begin
       repeat (600) @(posedge clk);
     end
