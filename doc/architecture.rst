@@ -336,13 +336,13 @@ while a read was waiting.
      - 13 frames in 20,000 cycles, 0 cycles waiting
    * - write share, quanta 4,096 and 4,096
      - 0.50 ± 0.05
-     - 0.489 to 0.500
+     - 0.492 to 0.503
    * - write share, quanta 8,192 and 2,048
      - 0.80 ± 0.05
-     - 0.796 to 0.799
+     - 0.799 to 0.803
    * - write share, quanta 2,048 and 8,192
      - 0.20 ± 0.05
-     - 0.192 to 0.215
+     - 0.206 to 0.245
 
 Reads behind writes
 ~~~~~~~~~~~~~~~~~~~
@@ -423,10 +423,10 @@ issued and the checker stopped the test.
 The ``read_during_write_stall`` case holds AWREADY, WREADY or both low, with
 every record in use and a frame's metadata word offered over a slot that
 holds an older frame, or with a few frames waiting on AW. Reads of written
-slots on the other ports must be delivered within 3,000 cycles (748 at most
-in seeds 1 to 3), while a read of the entering or waiting slot must not be
-issued until the channel runs again and must then return the new frame on
-its first attempt.
+slots on the other ports must be delivered within 3,000 cycles (1,398 at
+most in seeds 1 to 3, 748 before reads beside a stall were charged), while a
+read of the entering or waiting slot must not be issued until the channel runs
+again and must then return the new frame on its first attempt.
 
 Reads beside a stalled write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -446,15 +446,8 @@ finds a read the deficit cannot pay for. The arbiter then clears the write's
 wait count, so AWVALID stands alone for another 256 cycles before the next
 turn, and the remaining deficit is kept for that turn.
 
-Global registers take effect when written, so a deficit earned under a large
-quantum could outlast a smaller ``MEM_WEIGHT`` and pay for a turn of many
-times the new quantum. The arbiter keeps a copy of both weights, and in the
-first decision cycle after either changes it sets the write deficit to zero
-and the read deficit to the new read quantum, as reset does. That decision
-cycle grants nothing.
-
-A DRAM controller that takes AR ahead of AW whenever both are valid would
-otherwise never see AW alone while retransmission reads keep coming. With the
+Without the charge, a DRAM controller that takes AR ahead of AW whenever both
+are valid never saw AW alone while retransmission reads kept coming. With the
 charge, the ARs of one turn come to less than a read quantum plus 4 KB,
 because a quantum is added only to a deficit below the burst at the head and
 the round robin keeps the deficit below a quantum and a burst. The controller
@@ -462,6 +455,21 @@ then sees AW alone for 256 cycles in every turn. Reads still never wait for
 ever behind a write whose AWREADY does not come. A read waits at most 256
 cycles for the first turn, and after it reads get one turn, which adds one
 read quantum, in every 256 cycles of stall plus the length of the turn.
+``MEM_WEIGHT.READ`` is refused at zero, so a burst larger than the quantum is
+paid for within a bounded number of turns.
+
+The charge slows the reads of ``read_during_write_stall``. Its three reads on
+the other ports, up to 281 beats each (about 27 KB in bursts of at most 4 KB),
+can need seven turns at the default quantum, about 260 cycles apart. With 213
+cycles of latency and 128 data beats after the last AR, the worst case comes
+to about 2,700 of the 3,000 cycles allowed.
+
+Global registers take effect when written, so a deficit earned under a large
+quantum could outlast a smaller ``MEM_WEIGHT`` and pay for a turn of many
+times the new quantum. The arbiter keeps a copy of both weights, and in the
+first decision cycle after either changes it sets the write deficit to zero
+and the read deficit to the new read quantum, as reset does. That decision
+cycle grants nothing.
 
 .. list-table:: State of the turn beside a stalled write
    :header-rows: 1
@@ -531,7 +539,11 @@ AWREADY low while ARVALID is high and for 32 cycles after each AR it takes.
 Writes and reads on every port are kept backlogged, and AWREADY is held low
 for 600 cycles so that a write address stalls. Every write address must then
 be taken within 1,000 cycles of the release, and writes and reads must both go
-on. Without the charge the stalled write was never taken.
+on. In the last of five rounds the writes run alone with a read quantum of
+65,535, which they leave in the read deficit, and the quantum drops to 4,096
+during the hold. Without the charge the stalled write was never taken in
+seeds 1 to 3, and without the restart of the deficits the checker stopped the
+last round.
 
 Window tracker and frame state
 ------------------------------

@@ -688,8 +688,14 @@ simulated for the review. No fault was shown in the staging rule.
        charge and without limit, so the write can wait for ever, the write
        buffer fills and every stream sees XOFF.
      - medium
-     - Not built. Proposed: charge reads granted beside a stalled write to
-       the read deficit and stop at the read quantum, so the controller sees
-       AW alone again.
-     - none (README known issues)
+     - Reads beside a stalled write take one read turn of the round robin.
+       It adds the read quantum if the deficit does not cover the head
+       burst, charges every read it grants and ends at the first read it
+       cannot pay for, after which AW stands alone for another 256 cycles.
+       A change of ``MEM_WEIGHT`` restarts both deficits, so a deficit
+       earned under a larger quantum cannot pay for a longer turn.
+     - ``write_behind_reads`` in ``make test-mem_if`` (the stalled write
+       was never taken before the charge, and its last round fires the
+       checker without the restart), the checker's ``reads_beside_one_turn``
+       bound, and ``write_stall_reads``
 

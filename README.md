@@ -185,10 +185,11 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   whose destination is disabled and enabled again before its launch leaves
   under its old epoch and server, as the rule allows, but with the new
   session's `base` in its base field (design review row 54).
-- Reads granted beside a write that has waited 256 cycles for `AWREADY` are
-  neither charged nor limited, so a DRAM controller that always takes AR
-  first can hold that write for as long as reads keep coming (design review
-  row 55).
+- Reads beside a write address that has waited 256 cycles for `AWREADY` are
+  charged to the read deficit and stop at one read turn, after which AW
+  stands alone for 256 cycles (design review row 55). A DRAM controller that
+  needs AW alone for longer than that before it takes it can still hold the
+  write, one read turn every 256 cycles, for as long as reads keep coming.
 - `retx_due_run`: four consecutive frames of one destination lost every
   40 µs leave one frame apart, so on the 25 Gb/s ports the last of them
   misses 2 µs by the wire time of the resends due before it (216 resends,
