@@ -277,8 +277,8 @@ is retried. A write or read that keeps failing marks the entry as having no
 copy, sets a sticky error and raises an interrupt, and the destination halts
 if that frame is needed again. AW and AR issue take turns by deficit round
 robin on byte quanta, so neither direction starves, and a write address that
-the DRAM has held back for 256 cycles lets reads go beside it (see Reads
-behind writes below).
+the DRAM has held back for 256 cycles gives reads a turn beside it (see Reads
+beside a stalled write below).
 
 Each port's retransmit queue holds 512 payload words (16 KB) and four frames,
 and the pump pops for a port while its queue has a free entry and 280 free
@@ -336,13 +336,13 @@ while a read was waiting.
      - 13 frames in 20,000 cycles, 0 cycles waiting
    * - write share, quanta 4,096 and 4,096
      - 0.50 ± 0.05
-     - 0.489 to 0.500
+     - 0.492 to 0.503
    * - write share, quanta 8,192 and 2,048
      - 0.80 ± 0.05
-     - 0.796 to 0.799
+     - 0.799 to 0.803
    * - write share, quanta 2,048 and 8,192
      - 0.20 ± 0.05
-     - 0.192 to 0.215
+     - 0.206 to 0.245
 
 Reads behind writes
 ~~~~~~~~~~~~~~~~~~~
@@ -384,15 +384,6 @@ it. The splicer reserves the room of a frame before its first word, so that
 wait is the frame's entry time (44 cycles for a 1,400-byte frame and 281 for
 a jumbo frame) and never depends on the write channel.
 
-The address arbiter holds a write grant until AWREADY, because AWVALID must
-not drop before its handshake. A write address that has waited 256 cycles,
-twice the longest burst, is taken as stalled, and reads are then granted
-beside it, one burst at a time and without charge to their deficit, until it
-is taken. A read therefore waits for a stalled write channel for at most 256
-cycles, and not at all once the stall has lasted that long. An address budget
-shared at one beat per cycle never holds a write address that long, so the
-byte split of the quanta is kept.
-
 A write that is given up also ends the wait, but the slot then holds no
 valid frame. The burst with the metadata word may have been written with OKAY
 in an attempt whose payload burst failed, so the metadata check cannot be
@@ -432,11 +423,127 @@ issued and the checker stopped the test.
 The ``read_during_write_stall`` case holds AWREADY, WREADY or both low, with
 every record in use and a frame's metadata word offered over a slot that
 holds an older frame, or with a few frames waiting on AW. Reads of written
-slots on the other ports must be delivered within 3,000 cycles (748 at most
-in seeds 1 to 3), while a read of the entering or waiting slot must not be
-issued until the channel runs again and must then return the new frame on
-its first attempt. The checker also asserts that ARVALID is high beside
-AWVALID only after AWVALID has waited 256 cycles.
+slots on the other ports must be delivered within 3,000 cycles (1,398 at
+most in seeds 1 to 3, 748 before reads beside a stall were charged), while a
+read of the entering or waiting slot must not be issued until the channel runs
+again and must then return the new frame on its first attempt.
+
+Reads beside a stalled write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The address arbiter holds a write grant until AWREADY, because AWVALID must
+not drop before its handshake. A write address that has waited 256 cycles,
+twice the longest burst, is taken as stalled, and the reads then get one turn
+beside it. An address budget shared at one beat per cycle never holds a write
+address that long, so the byte split of the quanta is kept.
+
+The turn is a read turn of the round robin. Its first decision adds the read
+quantum to the read deficit if the deficit does not cover the read at the
+head, and grants that read if it does. Reads are then granted beside the
+write one burst at a time while the deficit covers them, and each is charged
+at its grant like any other read. The turn ends at the first decision that
+finds a read the deficit cannot pay for. The arbiter then clears the write's
+wait count, so AWVALID stands alone for another 256 cycles before the next
+turn, and the remaining deficit is kept for that turn.
+
+Without the charge, a DRAM controller that takes AR ahead of AW whenever both
+are valid never saw AW alone while retransmission reads kept coming. With the
+charge, the ARs of one turn come to less than a read quantum plus 4 KB,
+because a quantum is added only to a deficit below the burst at the head and
+the round robin keeps the deficit below a quantum and a burst. The controller
+then sees AW alone for 256 cycles in every turn. Reads still never wait for
+ever behind a write whose AWREADY does not come. A read waits at most 256
+cycles for the first turn, and after it reads get one turn, which adds one
+read quantum, in every 256 cycles of stall plus the length of the turn.
+``MEM_WEIGHT.READ`` is refused at zero, so a burst larger than the quantum is
+paid for within a bounded number of turns.
+
+The charge slows the reads of ``read_during_write_stall``. Its three reads on
+the other ports, up to 281 beats each (about 27 KB in bursts of at most 4 KB),
+can need seven turns at the default quantum, about 260 cycles apart. With 213
+cycles of latency and 128 data beats after the last AR, the worst case comes
+to about 2,700 of the 3,000 cycles allowed.
+
+Global registers take effect when written, so a deficit earned under a large
+quantum could outlast a smaller ``MEM_WEIGHT`` and pay for a turn of many
+times the new quantum. The arbiter keeps a copy of both weights, and in the
+first decision cycle after either changes it sets the write deficit to zero
+and the read deficit to the new read quantum, as reset does. That decision
+cycle grants nothing.
+
+.. list-table:: State of the turn beside a stalled write
+   :header-rows: 1
+
+   * - register
+     - width
+     - reset
+     - meaning
+   * - ``write_wait_reg``
+     - 9
+     - 0
+     - cycles the granted write address has waited since its grant or since
+       the last turn ended, held at 256
+   * - ``read_turn_reg``
+     - 1
+     - 0
+     - the turn beside the stalled write has made its first decision
+   * - ``write_weight_reg``, ``read_weight_reg``
+     - 16 each
+     - the weights
+     - copies of ``MEM_WEIGHT`` a cycle old
+   * - ``weight_changed_reg``
+     - 1
+     - 0
+     - a weight changed and the deficits have not yet restarted
+
+The turn acts in the arbiter's decision cycle, the same registered stage as
+the round robin, so a grant decided in one cycle raises ARVALID in the next.
+Decisions meet other events as follows:
+
+- A handshake takes the decision cycle, so no read is granted in the cycle
+  the write address is taken. A read granted beside the write may still be
+  waiting for ARREADY when AWREADY comes. It keeps its grant and its charge,
+  the wait count and ``read_turn_reg`` clear with the AW handshake, and the
+  round robin decides again once both handshakes are done.
+- With the read deficit at zero, or below the head burst, the first decision
+  adds the quantum and the first grant follows a cycle later. A quantum
+  smaller than the burst ends the turn at its next decision, and the burst is
+  paid over several turns, as it is in the round robin.
+- A turn starts only when a read is waiting. Until then the wait count stays
+  at 256, so a read that arrives later in the stall is decided at once.
+- Once the write address is taken, the next write burst is granted by the
+  round robin as before and its own wait count starts from zero, so every
+  write address gets 256 cycles before reads go beside it.
+- A weight change waits for a cycle without a handshake, because a
+  handshake takes the decision cycle. A turn that is under way when the
+  deficits restart goes on with the new read quantum, so the bound below
+  holds for turns that start after the change.
+- Reset clears the grants, the wait count, ``read_turn_reg`` and
+  ``weight_changed_reg``, and loads the weight copies. The deficits reset as
+  before.
+
+The turn reuses the read deficit's compare, subtractor and adder of the round
+robin, adds one flop and a wider enable on ``write_wait_reg``, and needs no new
+arithmetic in the decision cycle. The weight change adds 33 flops and a 32-bit
+compare that ends in a flop. The deficit register stays at 17 bits.
+
+The checker asserts that ARVALID is high beside AWVALID only after AWVALID
+has waited 256 cycles, and that the ARs raised beside one write address since
+it last stood alone for 256 cycles come to less than ``MEM_WEIGHT.READ`` plus
+4 KB. A window in which ``MEM_WEIGHT.READ`` changes, or that opens within 4
+cycles of a change, is not checked.
+
+The ``write_behind_reads`` case models a DRAM controller that takes AR ahead
+of AW. It shares one address beat per cycle between AR and AW, and holds
+AWREADY low while ARVALID is high and for 32 cycles after each AR it takes.
+Writes and reads on every port are kept backlogged, and AWREADY is held low
+for 600 cycles so that a write address stalls. Every write address must then
+be taken within 1,000 cycles of the release, and writes and reads must both go
+on. In the last of five rounds the writes run alone with a read quantum of
+65,535, which they leave in the read deficit, and the quantum drops to 4,096
+during the hold. Without the charge the stalled write was never taken in
+seeds 1 to 3, and without the restart of the deficits the checker stopped the
+last round.
 
 Window tracker and frame state
 ------------------------------
