@@ -629,17 +629,19 @@ test and is not fixed.
        backlog grew faster than the others' and its streams saw XOFF after
        the stall.
      - medium, target
-     - Not built. Proposed: a carry per destination of the shares that
-       frames leaving the history take with them (a leaving frame of
-       ``l`` bytes adds ``l x w_d`` to each backlogged destination and takes
-       ``l x W`` from its own), cleared when the destination leaves the
-       backlogged set, with a quarter of it taken off the excess. A model
-       of the rule alone, run at 2:1:1:1 and the six weight sets of the
-       architecture on three seeds, gives the long-run shares to within
-       0.03 percentage points with the carry (0.96 without it) and a worst
-       64-frame window of 1,461 bytes (1,354 without it) against 1,498.
-     - ``stalled_dest`` (misses, README known issues). The model is not in
-       the repository.
+     - Not built. A carry per destination of the shares that frames
+       leaving the history take with them (a leaving frame of ``l`` bytes
+       adds ``l x w_d`` to each backlogged destination and takes ``l x W``
+       from its own), with a quarter of it taken off the excess, was
+       designed and reviewed (rows 60 to 62). In a copy of the testbench's
+       rule model with the carry, not kept in the repository, the long-run
+       shares came within 0.08 percentage points of the weights (0.93
+       without it), but after a weight change 64-frame windows reached
+       4,930 bytes against the bound of 1,498, and a trial build failed the
+       bound in ``make test-sched``. The figures first given here (0.03 and
+       0.96 points, 1,461 and 1,354 bytes) came from a model that is not in
+       the repository. The rule is kept as it is.
+     - ``stalled_dest`` (misses, README known issues)
 
 The mends of the discarded first copy of an ended session, the staging rule
 that charges streams still holding staged words, and the reads beside a
@@ -702,3 +704,90 @@ simulated for the review. No fault was shown in the staging rule.
        checker without the restart), the checker's ``reads_beside_one_turn``
        bound, and ``write_stall_reads``
 
+The session check at launch, the charged reads beside a stalled write and the
+carry of leaving shares were given with the requirements to one reviewer with
+no part in them, before their RTL was written. The reviewer read the design
+texts, the sections of the interface and architecture that they change, and
+the RTL of the builder, the memory arbiter and the scheduler. Nothing was
+simulated for the review.
+
+.. list-table:: Faults found in the review of the launch check, the read turn and the carry
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 56
+     - A resend of an old session is found stale only at launch, so it does
+       not take the early launch of a resend found stale at issue. Its drain
+       of 45 to 281 words starts after insertion and holds every later
+       resend, so a port with only resends queued idles for up to 281
+       cycles. The architecture said that discards never idle the port.
+     - low
+     - Text. The architecture limits that sentence to discards found at
+       issue and states the idle time of a discard at launch, which needs a
+       session start while a resend waits for launch. Listed in the README
+       known issues.
+     - none
+   * - 57
+     - Session numbers are 8 bits. A first copy is issued, ``tready`` is
+       held while the destination is disabled and enabled 256 times, and the
+       number at launch equals the number at issue, so the frame leaves with
+       the old epoch and address and the new session's base.
+     - text
+     - The interface states the launch check before the caveat of 256
+       session starts while a frame waits, so one caveat covers both checks.
+     - none
+   * - 58
+     - ``MEM_WEIGHT.READ`` is lowered from 65,535 to 4,096 while the read
+       deficit holds about 65,000 and a write address is stalled. The next
+       turn finds the head covered, adds nothing and grants about 65 KB of
+       AR beside the write, above the stated bound of the read quantum plus
+       4 KB.
+     - low
+     - A change of ``MEM_WEIGHT`` restarts both deficits as at reset.
+     - the last round of ``write_behind_reads`` (``make test-mem_if``),
+       which fires ``reads_beside_one_turn`` without the restart
+   * - 59
+     - The ``read_during_write_stall`` figure of 748 cycles was measured
+       with uncharged reads. With the charge the reads of the other ports
+       need several turns about 260 cycles apart.
+     - text
+     - Measured again (1,333, 748 and 1,398 cycles on seeds 1 to 3), and
+       the worst case of about 2,700 of the 3,000 cycles allowed is stated.
+     - ``make test-mem_if``
+   * - 60
+     - The carries keep their value when a change of the backlogged set
+       changes ``W``, although they were counted at the old ``W``. With
+       eight destinations of weight 1 and one of 255 whose server stops,
+       the light destination with the highest carry takes about 14 frames
+       more than its share, 3.5 of them in a 64-frame window.
+     - high, target
+     - Clear every carry of the port on a change of ``W``. A model of the
+       rule that clears at every change still broke the 64-frame bound
+       after the change, so the carry is not built (row 52).
+     - none, not built
+   * - 61
+     - A destination that is not ready for a few cycles after each cut
+       result, as the fairness conditions allow, leaves the backlogged set
+       and has its carry cleared after every frame, so the long-run claim
+       does not follow. Any row commit, of any port, also clears every
+       carry of the port.
+     - medium, target
+     - Hold a destination in the set for the carry for 64 cycles, and clear
+       only on commits that change a weight, enable or port of the port's
+       destinations. Not built (row 52).
+     - none, not built
+   * - 62
+     - The last update stage takes ``l x (W - w)`` from the leaving
+       destination even when it is not in the set that ``W`` was summed
+       from, and the 13-bit difference wraps. The design text also gave the
+       invariant with the wrong sign, named the dropped updates of a row
+       write one cycle short, left part of the cost out, and quoted model
+       figures that disagree with row 52.
+     - medium, text
+     - Gate the debit on the set, and correct the text. Not built (row 52).
+     - none, not built

@@ -204,8 +204,10 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   offers 105% of its share and builds a staging backlog, and destination 0,
   which gets 39.37% of the new-frame bytes against its 40%, builds the
   largest one. The
-  XOFF comes while that backlog drains after the stall. A carry that removes
-  the rounding is proposed and not built.
+  XOFF comes while that backlog drains after the stall. A carry of the
+  shares of leaving frames was designed to remove the rounding and is not
+  built, because in a trial it broke the 64-frame bound after a weight
+  change (design review row 52).
 - With each `RETX_RATE` at a quarter of the share
   (`stalled_retx_isolation_limited`) the last CI run (with coverage
   counters) measured a healthy resend at 2,026 ns on seed 1. Seed 1 without
