@@ -303,9 +303,26 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
 - `make gate`: the reduced `bru_top` (4 destinations, 1,024 slots) was
   synthesized, but in the reset from X in Icarus `m_axi_arvalid` becomes
   unknown 1,046 cycles after reset, with every control output known before.
-  The cause is not found. It may be an unreset control path into the read
-  issue, or pessimism of the gate-level simulation of a RAM macro read. The run was
-  stopped at cycle 1,081 of 4,016 by its memory guard, and `basic` on the
-  netlist was not run because its Verilator build needs more memory than
-  the shared machine had free. At 1,024 slots the free-list banks fall below
-  the macro limit and stay in flip-flops (236,790 cells of `bru_slot_alloc`).
+  The run was stopped at cycle 1,081 of 4,016 by its memory guard, and `basic`
+  on the netlist was not run because its Verilator build needs more memory
+  than the shared machine had free. At 1,024 slots the free-list banks fall
+  below the macro limit and stay in flip-flops (236,790 cells of
+  `bru_slot_alloc`). The cause is not found, and the RTL is unchanged. The
+  netlist was not synthesized or simulated again while we looked for it. We ran
+  three checks at the same size, with the stimulus of `dv/gate/tb_gate_reset.v`
+  for 4,000 cycles after reset:
+  - The RTL from X in Icarus, with and without `BRU_ASAP7_MACROS`. Every control
+    output is known.
+  - The RTL in Verilator with `--x-assign unique --x-initial unique` and random
+    initial state on seeds 1 to 4. Every control output is the same on each seed.
+  - A Yosys elaboration (`proc`, `flatten`, `pmuxtree`, with no cell mapping)
+    simulated from X in Icarus, with every multiplexer giving X on an unknown
+    select. This check also reports any RAM write after reset whose enable or
+    address is unknown. Every control output is known. The only such writes go
+    to the MAC RAMs of `bru_arp_table`, and they come from the `row_next_flip`
+    select while `row_valid_reg` is low. They are pessimism of this model, but
+    in the netlist the macro model turns a whole tile unknown on an unknown
+    write enable. That is the first lead to follow in the netlist, with a pass
+    from the timer wheel's list clear (1,024 cycles) to the read issue.
+  The step from the RTL to cells (ABC restructuring and the macro model) is
+  therefore the remaining suspect.
