@@ -92,7 +92,10 @@ elaboration and two proofs at a time beside the tests, coverage once the tests
 have ended, and the mutants at a lower priority once every test run has
 started. Each testbench is built once with coverage counters, its seeds start
 as soon as it is built (`JOBS`, the core count in CI), and the mutant copies
-share a compiler cache. `make ci` needs GNU make 4.4 or later. `make model`
+share a compiler cache. `make ci` needs GNU make 4.4 or later. The last `.ci/run`
+took 27 minutes on 8 cores, with a warm compiler cache and a synthesis run
+beside it, and the further seeds of the retransmit target runs, about two
+hours of CPU time, run outside it (`make test-figures`). `make model`
 runs the two Murphi protocol models with rumur (Debian package `rumur`),
 `make synth` and `make synth-units` run synthesis on ASAP7, `make pnr` places
 and routes units and `make gate` simulates a synthesized reduced `bru_top`;
@@ -142,7 +145,7 @@ tests on the same RTL.
 | whole block, slow corner, before placement | 1,876 ps period | 197.8 ps of setup slack, no failing end point, 5.9 ps hold, all 22 unit runs linked (2,129,748 cells, 1,275 macros), on the tree before the builder's launch check, the memory arbiter's read turn and the destination-index widths | `make synth` |
 | unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC, 0 unrouted nets, 0 router DRC violations); the other 12 have never been laid out | `make pnr` |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
-| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,071 lines, 99.6% of 7,275 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
+| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,091 lines, 99.6% of 7,298 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
 | planted faults, deliberate test bugs (`dv/mutants/table.tsv`) | each killed, at most two waived with a reason | 28 killed, 2 waived (m12, m31) | `make mutants` |
 
@@ -282,11 +285,6 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   Before placement OpenSTA reports 2,660 slew and 431 capacitance violations
   on unbuffered high-fanout nets, which are left to the buffering of the
   placement step and were not examined one by one.
-- The CI time is above the aim of half an hour. CI now runs lint, elaboration and the proofs beside the
-  tests and starts the mutants as the last tests run (`make ci`), and the
-  further seeds of the retransmit target runs, about two hours of CPU time,
-  run outside it (`make test-figures`). The last `.ci/run` took 50 minutes on
-  8 cores.
 - The layout check is missed. `make pnr` holds all 13 units (sizes in
   syn/README.rst), and only `bru_rtt` has passed it. `bru_loss_monitor`, `bru_arp`,
   `bru_timer_wheel`, `bru_slot_alloc`, `bru_rx_parser`, `bru_pkt_builder`,
