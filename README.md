@@ -142,7 +142,7 @@ tests on the same RTL.
 | timer wheel, expiries later than one tick at the real tick | none | none | `make test-timer_wheel` |
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
 | unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps, the scheduler with 276.3 ps (its weight sums now a pipelined adder tree, 262.9 ps short before), the RTT estimator with 384.8 ps and the loss monitor with 870.3 ps; see syn/README.rst | `make synth-units` |
-| whole block, slow corner, before placement | 1,876 ps period | 197.8 ps of setup slack, no failing end point, 5.9 ps hold, all 22 unit runs linked (2,129,748 cells, 1,275 macros), on the tree before the builder's launch check, the memory arbiter's read turn and the destination-index widths | `make synth` |
+| whole block, slow corner, before placement | 1,876 ps period | 152.4 ps of setup slack, no failing end point, 5.9 ps hold, all 22 unit runs linked (2,137,061 cells, 1,275 macros) | `make synth` |
 | unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC, 0 unrouted nets, 0 router DRC violations); the other 12 have never been laid out | `make pnr` |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
 | line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,091 lines, 99.6% of 7,298 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
@@ -279,12 +279,10 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   test checks the lower bound of a refresh, not its upper bound. ARP frames
   that a parser cannot hand over while the ARP unit waits for a free reply
   slot are dropped without a counter.
-- `make synth` was last completed on the tree before the builder's launch
-  check, the memory arbiter's read turn and the destination-index widths
-  (syn/README.rst). The present tree has no full-block timing of its own.
-  Before placement OpenSTA reports 2,660 slew and 431 capacitance violations
-  on unbuffered high-fanout nets, which are left to the buffering of the
-  placement step and were not examined one by one.
+- `make synth` times the netlist before placement. OpenSTA then reports
+  2,660 slew and 460 capacitance violations on unbuffered high-fanout nets,
+  which are left to the buffering of the placement step and were not
+  examined one by one.
 - The layout check is missed. `make pnr` holds all 13 units (sizes in
   syn/README.rst), and only `bru_rtt` has passed it. `bru_loss_monitor`, `bru_arp`,
   `bru_timer_wheel`, `bru_slot_alloc`, `bru_rx_parser`, `bru_pkt_builder`,
