@@ -3,38 +3,21 @@
     // build, the first copy of frame 3 lost. Ticks are 64 cycles, so its
     // 20 us timeout ends within a few thousand cycles.
     task t_small_slots_port1();
-      bru_dest_cfg dc = env.cfg.dests[1];
+      string tag = "small_slots_port1";
       bru_stream_gen g;
       bit ok;
       bit [31:0] base;
-      longint stats[5];
-      env.cfg.cycles_per_us = 64;
+      small_setup();
       env.cfg.ports[0].enable = 1;
-      dc.enable = 1;
-      dc.port = 1;
-      dc.region_fixed = 1;
-      dc.region_base = 64;
-      dc.region_log2 = 6;
-      dc.window = 64;
-      dc.quota = 8;
-      set_rto(1, 20, 20);
-      dc.loss_backoff = 0;
-      dc.loss_dead = 0;
+      small_dest(1, 1);
+      env.cfg.dests[1].quota = 8;
       env.cfg.streams[0].enable = 1;
       env.cfg.streams[0].dest = 1;
       env.attach_servers();
-      env.net[1].delay_min = 0;
-      env.net[1].delay_max = 0;
-      env.net[1].ack_delay_min = 20;
-      env.net[1].ack_delay_max = 60;
+      small_net(1, 0, 20, 60);
       env.net[1].drop_first[{8'd1, 32'd3}] = 1;
-      env.sb.measure_latency = 1;
-      env.sb.log_tx_times = 1;
-      env.sb.log_ack_times = 1;
-      // a frame waits a few ticks of 64 cycles between header insertion and its first beat
-      env.sb.time_slack_us = 8;
       env.reset(20);
-      dc.epoch = 2;  // enabled with EPOCH 3
+      env.cfg.dests[1].epoch = 2;  // enabled with EPOCH 3
       env.bring_up();
 
       g = gen_of(0);
@@ -43,31 +26,14 @@
       wait_sources_or_fail(20000);
       env.wait_settled(100 * env.cfg.cycles_per_us, ok);
 
-      // frame 3 resent once, at its deadline
-      if (env.sb.retx_lat_seq[1].size() == 0)
-        bru_log::error("small_slots_port1: frame 3 not resent within 100 us");
-      else if (env.sb.retx_lat_seq[1].size() != 1 || env.sb.retx_lat_seq[1][0] != 3)
-        bru_log::error($sformatf("small_slots_port1: %0d resends on port 1, the first of frame %0d",
-                                 env.sb.retx_lat_seq[1].size(), env.sb.retx_lat_seq[1][0]));
-      else if (env.sb.retx_lat_ns[1][0] < -ns_of(4) || env.sb.retx_lat_ns[1][0] > 2000.0)
-        bru_log::error($sformatf("small_slots_port1: frame 3 resent %0.0f ns after its deadline",
-                                 env.sb.retx_lat_ns[1][0]));
-      if (env.sb.tx_retx[1] > 1 || env.sb.tx_spurious[1] != 0)
-        bru_log::error($sformatf("small_slots_port1: %0d retransmissions on port 1, %0d spurious",
-                                 env.sb.tx_retx[1], env.sb.tx_spurious[1]));
-
+      check_one_resend(tag, 1, 3);
       env.regs.rd(BRU_DEST_SEQ_BASE + 1 * BRU_DEST_STRIDE, base);
-      if (base != 8) bru_log::error($sformatf("small_slots_port1: SEQ_BASE %0d, expected 8", base));
+      expect_eq($sformatf("%s: dest 1 SEQ_BASE", tag), base, 8);
 
       // only frame 3's timer matches; frames 4 to 7 are selectively
       // acknowledged and keep their slots and timers until frame 3's resend
       // is acknowledged, so an expiry of theirs at that time is dropped
-      dest_stats(1, stats);
-      expect_eq("small_slots_port1: dest 1 EXPIRIES", stats[0], 1);
-      expect_eq("small_slots_port1: dest 1 RETX_FRAMES", stats[1], 1);
-      check_expiries("small_slots_port1");
-      $display("small_slots_port1: %0d resends on port 1, SEQ_BASE %0d, EXPIRIES %0d",
-               env.sb.tx_retx[1], base, stats[0]);
+      check_expiries(tag);
 
       if (ok) begin
         check_dest_state();
