@@ -42,6 +42,7 @@ bind bru_slot_alloc bru_slot_alloc_chk #(
     .m_cancel_ready   (m_cancel_ready),
     .m_cancel_slot    (m_cancel_slot),
     .occupancy        (m_dest_occupancy),
+    .m_dest_empty     (m_dest_empty),
     .head             (free_list.head_reg),
     .cancel_done      (free_list.cancel_done_reg),
     .cancel_read      (free_list.cancel_read_reg),

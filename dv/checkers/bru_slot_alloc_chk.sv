@@ -46,6 +46,7 @@ module bru_slot_alloc_chk #(
     input logic                       m_cancel_ready,
     input logic [               13:0] m_cancel_slot,
     input logic [   NUM_DESTS*15-1:0] occupancy,
+    input logic [      NUM_DESTS-1:0] m_dest_empty,
     // free list ring
     input logic [$clog2(NUM_SLOTS):0] head,
     input logic [$clog2(NUM_SLOTS):0] cancel_done,
@@ -351,6 +352,19 @@ module bru_slot_alloc_chk #(
     occupancy_not_low :
     assert property (@(posedge clk) disable iff (rst) int'(occupancy[dest*15+:15]) >= held_count[dest])
     else $error("destination %0d occupancy below its held slots", dest);
+
+    // The flag may stay low a few cycles longer than needed, but never rises early.
+    empty_holds_nothing :
+    assert property (@(posedge clk) disable iff (rst)
+        m_dest_empty[dest] |-> held_count[dest] == 0 && occupancy[dest*15+:15] == '0)
+    else
+      $error("destination %0d reads empty holding %0d slots, occupancy %0d", dest,
+             held_count[dest], occupancy[dest*15+:15]);
+
+    grant_clears_empty :
+    assert property (@(posedge clk) disable iff (rst)
+        grant && grant_dest == 5'(dest) |=> !m_dest_empty[dest])
+    else $error("destination %0d reads empty in the cycle after a grant", dest);
 
     held_within_quota :
     assert property (@(posedge clk) disable iff (rst) !lowered[dest] |-> held_count[dest] <= quota_now[dest])

@@ -14,6 +14,7 @@ module bru_window_chk #(
     input logic [NUM_DESTS*COUNT_W-1:0] dest_limit,
     input logic [        NUM_DESTS-1:0] dest_enable,
     input logic [        NUM_DESTS-1:0] session_start,
+    input logic [        NUM_DESTS-1:0] s_dest_empty,
     input logic [      NUM_DESTS*3-1:0] m_dest_state,
     input logic [     NUM_DESTS*32-1:0] m_dest_base,
     input logic [     NUM_DESTS*32-1:0] m_dest_next,
@@ -55,7 +56,10 @@ module bru_window_chk #(
     input logic [                  4:0] update_dest,
     input logic                         update_halt,
     input logic                         replay_accept_valid,
+    input logic                         replay_accept_mark,
     input logic [                  4:0] replay_accept_dest,
+    input logic                         mark_word_issue,
+    input logic [                  4:0] mark_word_dest,
     input logic                         s_replay_restart,
     // read output
     input logic                         m_read_valid,
@@ -63,6 +67,9 @@ module bru_window_chk #(
     input logic [                 13:0] m_read_slot,
     input logic [                 31:0] m_read_seq,
     input logic [                 13:0] m_read_pos,
+    // records dropped at intake
+    input logic                         record_drop_take,
+    input logic [                 13:0] record_drop_slot,
     // releases
     input logic [                  3:0] m_release_valid,
     input logic [             4*14-1:0] m_release_slot,
@@ -106,6 +113,8 @@ module bru_window_chk #(
   localparam logic [2:0] DEST_DISABLED = 3'd0;
   localparam logic [2:0] DEST_ACTIVE = 3'd1;
   localparam logic [2:0] DEST_STANDBY = 3'd3;
+  localparam logic [2:0] DEST_DRAINING = 3'd5;
+  localparam int DROP_RELEASE_BOUND = 4200;  // a full-window walk keeps every lane busy
 
   logic clocked = 1'b0;
   always_ff @(posedge clk) clocked <= 1'b1;
@@ -151,6 +160,12 @@ module bru_window_chk #(
         state == DEST_DISABLED |-> m_dest_base[d*32+:32] == m_dest_next[d*32+:32])
     else $error("bru_window_chk: DISABLED destination %0d has a window", d);
 
+    // A session ends only once the allocator has freed every slot of the destination.
+    disabled_only_when_empty :
+    assert property (@(posedge clk) disable iff (rst)
+        $past(state) == DEST_DRAINING && state == DEST_DISABLED |-> $past(s_dest_empty[d]))
+    else $error("bru_window_chk: destination %0d DISABLED while it holds a slot", d);
+
     reserve_below_limit :
     assert property (@(posedge clk) disable iff (rst)
         reserve_ok && (s_reserve_dest == 5'(d)) |-> count < limit)
@@ -178,6 +193,22 @@ module bru_window_chk #(
       s_halt_dest
   )])
   else $error("bru_window_chk: halt of the current epoch not applied");
+
+  // MARKS AND SESSIONS
+  // A replay loads a mark only in a session, and no mark word with entries to mark issues for
+  // a destination that is DRAINING or DISABLED.
+  replay_mark_in_session :
+  assert property (@(posedge clk) disable iff (rst)
+      replay_accept_valid && replay_accept_mark |-> dest_enable[replay_accept_dest])
+  else $error("bru_window_chk: mark loaded for destination %0d without a session",
+              replay_accept_dest);
+
+  mark_word_in_session :
+  assert property (@(posedge clk) disable iff (rst) mark_word_issue |->
+      m_dest_state[mark_word_dest*3+:3] != DEST_DRAINING &&
+      m_dest_state[mark_word_dest*3+:3] != DEST_DISABLED)
+  else $error("bru_window_chk: mark word for destination %0d after its session ended",
+              mark_word_dest);
 
   // NOCOPY CAUSE
   // Only the frame state sets a no-copy bit, never a halt from the loss monitor, and a restart
@@ -356,6 +387,36 @@ module bru_window_chk #(
       end
     end
   end
+
+  // DROPPED RECORDS
+  // The slot of a record dropped at intake leaves on a free release lane. Lanes may stay busy
+  // for a whole walk, so the bound is that of a 4,096-entry window.
+  longint drop_taken[int];
+  longint oldest_drop_age;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drop_taken.delete();
+      oldest_drop_age <= 0;
+    end else begin
+      automatic longint oldest = 0;
+      foreach (drop_taken[slot]) begin
+        drop_taken[slot]++;
+        if (drop_taken[slot] > oldest) oldest = drop_taken[slot];
+      end
+      oldest_drop_age <= oldest;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (m_release_valid[lane] && drop_taken.exists(int'(m_release_slot[lane*14+:14])))
+          drop_taken.delete(int'(m_release_slot[lane*14+:14]));
+      end
+      if (record_drop_take) drop_taken[int'(record_drop_slot)] = 0;
+    end
+  end
+
+  dropped_record_released :
+  assert property (@(posedge clk) disable iff (rst) oldest_drop_age < DROP_RELEASE_BOUND)
+  else $error("bru_window_chk: slot of a dropped record waited %0d cycles for its release",
+              oldest_drop_age);
 
   release_of_recorded_slot :
   assert property (@(posedge clk) disable iff (rst) !release_error)

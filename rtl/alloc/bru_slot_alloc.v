@@ -33,6 +33,7 @@ module bru_slot_alloc #(
     m_cancel_slot,
     m_dest_room,
     m_dest_occupancy,
+    m_dest_empty,
     m_fill_done
 );
 
@@ -88,6 +89,7 @@ module bru_slot_alloc #(
   output wire [BRU_SLOT_W-1:0] m_cancel_slot;
   output wire [NUM_DESTS-1:0] m_dest_room;
   output wire [NUM_DESTS*QUOTA_W-1:0] m_dest_occupancy;
+  output wire [NUM_DESTS-1:0] m_dest_empty;
   output wire m_fill_done;
 
   // EVENT INPUTS
@@ -310,6 +312,24 @@ module bru_slot_alloc #(
     end
   end
 
+  // EMPTY FLAGS
+  // A destination holds no slot when its count is zero and no request of it is being
+  // decided. The flag falls in the cycle after a grant, before the splicer can reserve the
+  // frame's sequence number, and it rises only once the last free has reached the count.
+  reg [NUM_DESTS-1:0] empty_reg;
+  integer empty_dest;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      empty_reg <= {NUM_DESTS{1'b1}};
+    end else begin
+      for (empty_dest = 0; empty_dest < NUM_DESTS; empty_dest = empty_dest + 1) begin
+        empty_reg[empty_dest] <= occupancy_reg[empty_dest*QUOTA_W+:QUOTA_W] == QUOTA_ZERO &&
+            !(request_valid_reg && request_dest_reg == empty_dest[BRU_DEST_W-1:0]);
+      end
+    end
+  end
+
   assign s_alloc_ready     = !rst;
   assign m_alloc_rsp_valid = response_valid_reg && !rst;
   assign m_alloc_rsp_ok    = response_ok_reg;
@@ -317,6 +337,7 @@ module bru_slot_alloc #(
   // room also needs the fill done and a free write entry, the other reasons for a refusal
   assign m_dest_room       = (pool_ready && !rst) ? room_reg : {NUM_DESTS{1'b0}};
   assign m_dest_occupancy  = occupancy_reg;
+  assign m_dest_empty      = empty_reg;
   assign m_fill_done       = !filling && !rst;
 
 endmodule

@@ -20,7 +20,6 @@ module bru_window (
     m_reserve_rsp_seq,
     m_reserve_rsp_epoch,
     m_reserve_rsp_pos,
-    m_reserve_rsp_session,
     s_record_valid,
     s_record_ready,
     s_record_dest,
@@ -56,6 +55,7 @@ module bru_window (
     s_halt_epoch,
     s_pump_room,
     s_dest_hold,
+    s_dest_empty,
     m_read_valid,
     m_read_ready,
     m_read_port,
@@ -80,7 +80,6 @@ module bru_window (
     m_dest_room,
     m_dest_base,
     m_dest_epoch,
-    m_dest_session,
     m_dest_halted,
     m_dest_nocopy,
     m_dest_state,
@@ -112,7 +111,7 @@ module bru_window (
   localparam LOG2_W = 4;
   localparam COUNT_W = 13;  // frames in a window, up to 4,096
   localparam STATE_W = BRU_DEST_STATE_W;
-  localparam [BRU_SESSION_W-1:0] SESSION_ONE = 1;
+  localparam [GEN_W-1:0] GEN_ONE = 1;
   localparam [BRU_EPOCH_W-1:0] EPOCH_ONE = 1;
   localparam [BRU_SEQ_W-1:0] SEQ_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ZERO = 0;
@@ -139,7 +138,6 @@ module bru_window (
   output reg [BRU_SEQ_W-1:0] m_reserve_rsp_seq;
   output reg [BRU_EPOCH_W-1:0] m_reserve_rsp_epoch;
   output reg [BRU_POS_W-1:0] m_reserve_rsp_pos;
-  output reg [BRU_SESSION_W-1:0] m_reserve_rsp_session;
   // RECORD
   input wire s_record_valid;
   output wire s_record_ready;
@@ -182,6 +180,8 @@ module bru_window (
   // RETRANSMISSION READS
   input wire [NUM_PORTS-1:0] s_pump_room;
   input wire [NUM_DESTS-1:0] s_dest_hold;
+  // SLOT ALLOCATOR
+  input wire [NUM_DESTS-1:0] s_dest_empty;  // the destination holds no DRAM slot
   output wire m_read_valid;
   input wire m_read_ready;
   output wire [BRU_PORT_W-1:0] m_read_port;
@@ -209,7 +209,6 @@ module bru_window (
   output reg [NUM_DESTS-1:0] m_dest_room;
   output wire [NUM_DESTS*BRU_SEQ_W-1:0] m_dest_base;
   output wire [NUM_DESTS*BRU_EPOCH_W-1:0] m_dest_epoch;
-  output wire [NUM_DESTS*BRU_SESSION_W-1:0] m_dest_session;
   output wire [NUM_DESTS-1:0] m_dest_halted;
   output wire [NUM_DESTS-1:0] m_dest_nocopy;
   output wire [NUM_DESTS*STATE_W-1:0] m_dest_state;
@@ -248,7 +247,6 @@ module bru_window (
   wire [NUM_DESTS*COUNT_W-1:0] dest_count;
   wire [NUM_DESTS*BRU_EPOCH_W-1:0] dest_epoch;
   wire [NUM_DESTS*GEN_W-1:0] dest_gen;
-  wire [NUM_DESTS*BRU_SESSION_W-1:0] dest_session;
   wire [NUM_DESTS-1:0] dest_halted;
   wire [NUM_DESTS-1:0] dest_nocopy;
   wire [NUM_DESTS-1:0] dest_replaying;
@@ -258,7 +256,8 @@ module bru_window (
   wire [NUM_DESTS-1:0] dest_clearing;
   wire [NUM_DESTS-1:0] dest_draining;
   wire [NUM_DESTS-1:0] dest_standby;
-  wire [NUM_DESTS-1:0] dest_record_pending;
+  wire [NUM_DESTS-1:0] dest_intake_pending;
+  wire [NUM_DESTS-1:0] dest_pop_pending;
   wire [NUM_DESTS-1:0] dest_pop_hold;
 
   // POP HOLDS
@@ -317,7 +316,6 @@ module bru_window (
     m_reserve_rsp_seq <= reserve_next;
     m_reserve_rsp_epoch <= dest_epoch[s_reserve_dest*BRU_EPOCH_W+:BRU_EPOCH_W];
     m_reserve_rsp_pos   <= (reserve_region & ~reserve_mask) | (reserve_next[BRU_POS_W-1:0] & reserve_mask);
-    m_reserve_rsp_session <= dest_session[s_reserve_dest*BRU_SESSION_W+:BRU_SESSION_W];
   end
 
   // UNIT EVENTS
@@ -330,6 +328,7 @@ module bru_window (
   wire sweep_done_valid;
   wire stat_hold;
   wire replay_accept_valid;
+  wire replay_accept_mark;
   wire [BRU_DEST_W-1:0] replay_accept_dest;
   wire replay_finish_valid;
   wire [BRU_DEST_W-1:0] replay_finish_dest;
@@ -359,6 +358,12 @@ module bru_window (
   assign s_halt_ready = run && !halt_meets_restart;
 
   // PER-DESTINATION STATE
+  // Operations carry the generation of their destination from the cycle they are found live,
+  // and the modify and write stages drop one whose generation has moved. The drain does not
+  // start while an operation of its destination waits ahead of the pipeline, and a pop that
+  // slips past it finds the destination held. An issued operation is written six cycles later,
+  // while two session starts are at least a stop commit, a drain and an enabling commit apart,
+  // so an operation meets at most one start and two bits leave a margin.
   genvar d;
   generate
     for (d = 0; d < NUM_DESTS; d = d + 1) begin : dest_state
@@ -375,7 +380,7 @@ module bru_window (
       reg [COUNT_W-1:0] count_reg;
       reg [COUNT_W-1:0] due_count_reg;
       reg [BRU_EPOCH_W-1:0] epoch_reg;
-      reg [BRU_SESSION_W-1:0] session_reg;
+      reg [GEN_W-1:0] gen_reg;  // session starts modulo four
       reg halted_reg;
       reg nocopy_reg;  // halted by a needed frame without a copy
       reg replaying_reg;
@@ -394,6 +399,7 @@ module bru_window (
       wire [   COUNT_W-1:0] due_delta_down = updated ?
           {{(COUNT_W - 3) {1'b0}}, update_due_removed} : COUNT_ZERO;
       wire replay_accepted = replay_accept_valid && (replay_accept_dest == INDEX);
+      wire replay_marked = replay_accepted && replay_accept_mark;
       wire replay_finished = replay_finish_valid && (replay_finish_dest == INDEX);
       wire drain_finished = drain_finish_valid && (drain_finish_dest == INDEX);
       wire dead_reported = dead_grant_valid && dead_grant[d];
@@ -415,7 +421,7 @@ module bru_window (
           count_reg        <= COUNT_ZERO;
           due_count_reg    <= COUNT_ZERO;
           epoch_reg        <= {BRU_EPOCH_W{1'b0}};
-          session_reg      <= {BRU_SESSION_W{1'b0}};
+          gen_reg          <= {GEN_W{1'b0}};
           halted_reg       <= 1'b0;
           nocopy_reg       <= 1'b0;
           replaying_reg    <= 1'b0;
@@ -452,18 +458,21 @@ module bru_window (
           // A dead report found under an old epoch is dropped, and a replay accepted in the same
           // cycle discards the pending report of the old epoch. A restart also clears a halt
           // raised by the frame state in its take cycle, because the cause stays in the entry
-          // and the mark halts again at the frame that has no copy.
+          // and the mark halts again at the frame that has no copy. A replay taken after the
+          // session has ended only steps the epoch.
           if (replay_accepted) begin
             epoch_reg        <= epoch_reg + EPOCH_ONE;
-            replaying_reg    <= 1'b1;
-            restarting_reg   <= s_replay_restart;
             dead_pending_reg <= 1'b0;
+          end
+          if (replay_marked) begin
+            replaying_reg  <= 1'b1;
+            restarting_reg <= s_replay_restart;
             if (s_replay_restart) begin
               halted_reg  <= 1'b0;
               nocopy_reg  <= 1'b0;
               standby_reg <= 1'b0;
             end
-          end else begin
+          end else if (!replay_accepted) begin
             if (replay_finished) begin
               replaying_reg <= 1'b0;
               standby_reg   <= !restarting_reg;
@@ -492,7 +501,7 @@ module bru_window (
             count_reg        <= COUNT_ZERO;
             due_count_reg    <= COUNT_ZERO;
             epoch_reg        <= cfg_dest_epoch;
-            session_reg      <= session_reg + SESSION_ONE;
+            gen_reg          <= gen_reg + GEN_ONE;
             halted_reg       <= 1'b0;
             nocopy_reg       <= 1'b0;
             replaying_reg    <= 1'b0;
@@ -502,9 +511,12 @@ module bru_window (
           end
 
           // session end
-          // No report is raised for an ended session, and the drain leaves an empty window.
+          // No report is raised for an ended session, a mark under way is abandoned, and the
+          // drain leaves an empty window.
           if (session_stop[d]) begin
             dead_pending_reg <= 1'b0;
+            replaying_reg    <= 1'b0;
+            restarting_reg   <= 1'b0;
           end
           if (drain_finished) begin
             base_reg      <= next_reg;
@@ -526,8 +538,7 @@ module bru_window (
       assign dest_next[d*BRU_SEQ_W+:BRU_SEQ_W] = next_reg;
       assign dest_count[d*COUNT_W+:COUNT_W] = count_reg;
       assign dest_epoch[d*BRU_EPOCH_W+:BRU_EPOCH_W] = epoch_reg;
-      assign dest_gen[d*GEN_W+:GEN_W] = session_reg[GEN_W-1:0];
-      assign dest_session[d*BRU_SESSION_W+:BRU_SESSION_W] = session_reg;
+      assign dest_gen[d*GEN_W+:GEN_W] = gen_reg;
       assign dest_halted[d] = halted_reg;
       assign dest_nocopy[d] = nocopy_reg;
       assign dest_replaying[d] = replaying_reg;
@@ -580,7 +591,6 @@ module bru_window (
   assign m_dest_base = dest_base;
   assign m_dest_next = dest_next;
   assign m_dest_epoch = dest_epoch;
-  assign m_dest_session = dest_session;
   assign m_dest_halted = dest_halted;
   assign m_dest_nocopy = dest_nocopy;
   assign m_dest_state  = state_code;
@@ -768,7 +778,7 @@ module bru_window (
       .nocopy_op_word     (nocopy_op_word),
       .nocopy_op_entry    (nocopy_op_entry),
       .nocopy_op_slot     (nocopy_op_slot),
-      .dest_record_pending(dest_record_pending),
+      .dest_intake_pending(dest_intake_pending),
       .m_err_record       (m_err_record)
   );
 
@@ -794,15 +804,19 @@ module bru_window (
       .s_replay_valid     (s_replay_valid),
       .s_replay_ready     (s_replay_ready),
       .s_replay_dest      (s_replay_dest),
+      .dest_enable        (dest_enable),
+      .dest_empty         (s_dest_empty),
       .dest_base          (dest_base),
       .dest_count         (dest_count),
       .dest_gen           (dest_gen),
       .dest_region_base   (dest_region_base),
       .dest_region_log2   (dest_region_log2),
       .dest_busy          (dest_busy),
-      .dest_record_pending(dest_record_pending),
+      .dest_intake_pending(dest_intake_pending),
+      .dest_pop_pending   (dest_pop_pending),
       .sweep_done_valid   (sweep_done_valid),
       .replay_accept_valid(replay_accept_valid),
+      .replay_accept_mark (replay_accept_mark),
       .replay_accept_dest (replay_accept_dest),
       .replay_finish_valid(replay_finish_valid),
       .replay_finish_dest (replay_finish_dest),
@@ -868,7 +882,8 @@ module bru_window (
       .pop_op_group       (pop_op_group),
       .pop_op_base_group  (pop_op_base_group),
       .pop_op_offset      (pop_op_offset),
-      .pop_op_others      (pop_op_others)
+      .pop_op_others      (pop_op_others),
+      .dest_pop_pending   (dest_pop_pending)
   );
 
   // FRAME-STATE PIPELINE

@@ -56,7 +56,7 @@ module bru_window_intake (
     nocopy_op_word,
     nocopy_op_entry,
     nocopy_op_slot,
-    dest_record_pending,
+    dest_intake_pending,
     m_err_record
 );
 
@@ -139,12 +139,14 @@ module bru_window_intake (
   output wire [WORD_W-1:0] nocopy_op_word;
   output wire [1:0] nocopy_op_entry;
   output wire [BRU_SLOT_W-1:0] nocopy_op_slot;
-  output reg [NUM_DESTS-1:0] dest_record_pending;
+  output reg [NUM_DESTS-1:0] dest_intake_pending;
   output reg m_err_record;
 
   // RECORD
   // A record must fall inside [base, next) of an enabled destination that is not being
-  // cleared. Anything else is dropped and flagged on m_err_record.
+  // cleared. Anything else is dropped and flagged on m_err_record. A dropped record still goes
+  // down the pipeline, not live, so that the write stage releases its slot on a lane of its own
+  // (a frame cut before its session ended holds a slot that no window entry will release).
   reg                   k0_valid;
   reg  [BRU_DEST_W-1:0] k0_dest;
   reg  [ BRU_SEQ_W-1:0] k0_seq;
@@ -184,7 +186,7 @@ module bru_window_intake (
   reg  [    WORD_W-1:0] k3_word;
   reg  [           1:0] k3_entry;
 
-  wire                  k3_advance = k3_valid && (!k3_keep || record_op_ready);
+  wire                  k3_advance = k3_valid && record_op_ready;
   wire                  k2_advance = k2_valid && (!k3_valid || k3_advance);
   wire                  k1_advance = k1_valid && (!k2_valid || k2_advance);
   wire                  k0_advance = k0_valid && (!k1_valid || k1_advance);
@@ -215,7 +217,7 @@ module bru_window_intake (
       if (!k3_valid || k3_advance) begin
         k3_valid <= k2_valid;
       end
-      m_err_record <= k3_valid && !k3_keep;
+      m_err_record <= k3_valid && !k3_keep && record_op_ready;
     end
   end
 
@@ -263,24 +265,10 @@ module bru_window_intake (
     end
   end
 
-  // PENDING RECORDS
-  // Destinations with a record that is still on its way to the pipeline and was or may be
-  // found live. A stage ahead of the snapshot counts whatever its destination.
-  integer d;
-
-  always @* begin
-    for (d = 0; d < NUM_DESTS; d = d + 1) begin
-      dest_record_pending[d] = (k0_valid && (k0_dest == d[BRU_DEST_W-1:0])) ||
-          (k1_valid && k1_live && (k1_dest == d[BRU_DEST_W-1:0])) ||
-          (k2_valid && k2_live && (k2_dest == d[BRU_DEST_W-1:0])) ||
-          (k3_valid && k3_keep && (k3_dest == d[BRU_DEST_W-1:0]));
-    end
-  end
-
-  assign record_op_valid  = k3_valid && k3_keep;
+  assign record_op_valid  = k3_valid;
   assign record_op_dest   = k3_dest;
   assign record_op_gen    = k3_gen;
-  assign record_op_live   = 1'b1;
+  assign record_op_live   = k3_keep;
   assign record_op_word   = k3_word;
   assign record_op_entry  = k3_entry;
   assign record_op_slot   = k3_slot;
@@ -414,5 +402,24 @@ module bru_window_intake (
   assign nocopy_op_word  = n1_pos[BRU_POS_W-1:2];
   assign nocopy_op_entry = n1_pos[1:0];
   assign nocopy_op_slot  = n1_slot;
+
+  // PENDING OPERATIONS
+  // Destinations with a record, expiry or no-copy mark that is still on its way to the
+  // pipeline and was or may be found live. A first stage, ahead of the live snapshot, counts
+  // whatever the state of its destination.
+  integer d;
+
+  always @* begin
+    for (d = 0; d < NUM_DESTS; d = d + 1) begin
+      dest_intake_pending[d] = (k0_valid && (k0_dest == d[BRU_DEST_W-1:0])) ||
+          (k1_valid && k1_live && (k1_dest == d[BRU_DEST_W-1:0])) ||
+          (k2_valid && k2_live && (k2_dest == d[BRU_DEST_W-1:0])) ||
+          (k3_valid && k3_keep && (k3_dest == d[BRU_DEST_W-1:0])) ||
+          (x0_valid && (x0_dest == d[BRU_DEST_W-1:0])) ||
+          (x1_valid && x1_live && (x1_dest == d[BRU_DEST_W-1:0])) ||
+          (n0_valid && (n0_dest == d[BRU_DEST_W-1:0])) ||
+          (n1_valid && n1_live && (n1_dest == d[BRU_DEST_W-1:0]));
+    end
+  end
 
 endmodule

@@ -382,6 +382,8 @@ module bru_window_pipe (
   reg [BRU_SEQ_W-1:0] r5_pop_base;
   reg [BRU_POS_W-1:0] r5_pop_distance;
   reg r5_expire_dropped;
+  reg r5_drop_release;  // a record dropped at intake, whose slot is released here
+  reg [BRU_SLOT_W-1:0] r5_drop_slot;
   reg r5_dead;
   reg r5_halt;
   reg r5_base_write;
@@ -764,6 +766,8 @@ module bru_window_pipe (
     r5_pop_base       <= m_dest_base;
     r5_pop_distance   <= m_distance;
     r5_expire_dropped <= m_expire_dropped;
+    r5_drop_release   <= r4_kind[KIND_RECORD] && !r4_op[OP_LIVE_LSB];
+    r5_drop_slot      <= r4_op[OP_SLOT_LSB+:BRU_SLOT_W];
     r5_dead           <= m_dead;
     r5_halt           <= m_halt;
     r5_base_write     <= m_base_write;
@@ -920,8 +924,13 @@ module bru_window_pipe (
   assign read_done_port = m_read_port;
 
   // OUTPUTS
-  assign m_release_valid = (r5_valid && w_live) ? r5_release : 4'b0000;
-  assign m_release_slot = r5_release_slot;
+  // A dropped record is the only operation of its cycle, so its release has lane 0 to itself.
+  wire w_drop_release = r5_valid && r5_drop_release;
+
+  assign m_release_valid = (r5_valid && w_live) ? r5_release : {3'b000, w_drop_release};
+  assign m_release_slot = {
+    r5_release_slot[4*BRU_SLOT_W-1:BRU_SLOT_W], w_drop_release ? r5_drop_slot : r5_release_slot[BRU_SLOT_W-1:0]
+  };
   assign m_release_dest = {4{r5_dest}};
   assign m_read_ref_valid = read_push;
   assign m_read_ref_slot = r5_pop_slot;

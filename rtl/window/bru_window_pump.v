@@ -26,7 +26,8 @@ module bru_window_pump (
     pop_op_group,
     pop_op_base_group,
     pop_op_offset,
-    pop_op_others
+    pop_op_others,
+    dest_pop_pending
 );
 
   // The shared definitions are included whole, and most of them are not used here.
@@ -75,6 +76,8 @@ module bru_window_pump (
   output wire pop_op_base_group;
   output wire [BIT_W-1:0] pop_op_offset;
   output wire pop_op_others;
+  // DESTINATIONS WITH A POP ON ITS WAY
+  output reg [NUM_DESTS-1:0] dest_pop_pending;
 
   // FIRST SET BIT
   function [BIT_W:0] first_set;
@@ -296,6 +299,15 @@ module bru_window_pump (
       if (pump_redirect_valid && (pump_event_port == p[BRU_PORT_W-1:0])) begin
         redirect_dest_reg[p] <= pump_event_dest;
       end
+    end
+  end
+
+  // PENDING POPS
+  always @* begin
+    for (d = 0; d < NUM_DESTS; d = d + 1) begin
+      dest_pop_pending[d] = (s1_valid && (s1_dest == d[BRU_DEST_W-1:0])) ||
+          (s2_valid && (s2_dest == d[BRU_DEST_W-1:0])) ||
+          (s3_valid && (s3_dest == d[BRU_DEST_W-1:0]));
     end
   end
 

@@ -8,15 +8,19 @@ module bru_window_sweep (
     s_replay_valid,
     s_replay_ready,
     s_replay_dest,
+    dest_enable,
+    dest_empty,
     dest_base,
     dest_count,
     dest_gen,
     dest_region_base,
     dest_region_log2,
     dest_busy,
-    dest_record_pending,
+    dest_intake_pending,
+    dest_pop_pending,
     sweep_done_valid,
     replay_accept_valid,
+    replay_accept_mark,
     replay_accept_dest,
     replay_finish_valid,
     replay_finish_dest,
@@ -71,16 +75,20 @@ module bru_window_sweep (
   output wire s_replay_ready;
   input wire [BRU_DEST_W-1:0] s_replay_dest;
   // DESTINATION STATE
+  input wire [NUM_DESTS-1:0] dest_enable;
+  input wire [NUM_DESTS-1:0] dest_empty;  // the destination holds no DRAM slot
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] dest_base;
   input wire [NUM_DESTS*COUNT_W-1:0] dest_count;
   input wire [NUM_DESTS*GEN_W-1:0] dest_gen;
   input wire [NUM_DESTS*BRU_POS_W-1:0] dest_region_base;
   input wire [NUM_DESTS*LOG2_W-1:0] dest_region_log2;
   input wire [NUM_DESTS-1:0] dest_busy;
-  input wire [NUM_DESTS-1:0] dest_record_pending;
+  input wire [NUM_DESTS-1:0] dest_intake_pending;
+  input wire [NUM_DESTS-1:0] dest_pop_pending;
   input wire sweep_done_valid;
   // EVENTS
   output wire replay_accept_valid;
+  output wire replay_accept_mark;  // the take loads a mark; clear for an ended session
   output wire [BRU_DEST_W-1:0] replay_accept_dest;
   output wire replay_finish_valid;
   output wire [BRU_DEST_W-1:0] replay_finish_dest;
@@ -165,9 +173,10 @@ module bru_window_sweep (
 
   // DRAIN REQUESTS
   // A destination whose session ended waits in drain_pending_reg. It becomes ready once no ack
-  // accepted before the end is open and no record taken before the end is still on its way,
-  // so no operation of the ended session can follow its drain. One ready destination is picked
-  // a cycle ahead of its load.
+  // accepted before the end is open, no record, expiry or no-copy mark taken before the end
+  // and no pop chosen before it is still on its way to the pipeline, and no replay of it is
+  // offered. The pipeline keeps order, so no operation of the ended session can follow the
+  // drain's words. One ready destination is picked a cycle ahead of its load.
   reg [NUM_DESTS-1:0] drain_pending_reg;
   reg [NUM_DESTS-1:0] drain_ready_reg;
   reg drain_pick_valid;
@@ -206,7 +215,17 @@ module bru_window_sweep (
   wire walk_idle = (walk_state == WALK_IDLE) && !walk_empty;
   wire drain_load = run && walk_idle && drain_pick_valid &&
       drain_pending_reg[drain_pick_dest[DEST_INDEX_W-1:0]];
-  wire replay_take = run && s_replay_valid && walk_idle && !drain_load;
+
+  // REPLAY TAKES
+  // A replay of a destination whose session has ended is taken at once, also while a walk
+  // runs. It steps the epoch and marks nothing, so no mark ever runs over a drained window. A
+  // replay offered in the cycle of its destination's stop waits for the next cycle.
+  wire [DEST_INDEX_W-1:0] replay_index = s_replay_dest[DEST_INDEX_W-1:0];
+  wire replay_live = dest_enable[replay_index] && !session_stop[replay_index];
+  wire replay_drop = run && s_replay_valid && !dest_enable[replay_index];
+  wire replay_take = run && s_replay_valid && replay_live && walk_idle && !drain_load;
+  wire [NUM_DESTS-1:0] replay_offered = s_replay_valid ?
+      ({{(NUM_DESTS - 1) {1'b0}}, 1'b1} << replay_index) : {NUM_DESTS{1'b0}};
   wire walk_load = drain_load || replay_take;
   wire [BRU_DEST_W-1:0] load_dest = drain_load ? drain_pick_dest : s_replay_dest;
   wire [NUM_DESTS-1:0] drain_select = drain_load ?
@@ -225,9 +244,18 @@ module bru_window_sweep (
   /* verilator lint_on UNUSEDSIGNAL */
   wire walk_last = walk_step == walk_span_last[SPAN_W-1:2];
 
-  assign s_replay_ready = run && walk_idle && !drain_load;
-  assign replay_accept_valid = replay_take;
+  assign s_replay_ready = run && (!dest_enable[replay_index] || (replay_live && walk_idle && !drain_load));
+  assign replay_accept_valid = replay_take || replay_drop;
+  assign replay_accept_mark = replay_take;
   assign replay_accept_dest = s_replay_dest;
+
+  // ABANDONED MARKS
+  // A stop of the destination under mark ends the mark. Its next word is made the last one
+  // and goes out with an empty mask, so the sequencer still waits for a last word of its own
+  // before it loads the next walk, and the mark reports no finish.
+  reg walk_abandoned_reg;
+  wire walk_stopped = !walk_drain && (walk_state != WALK_IDLE || walk_empty) &&
+      session_stop[walk_dest[DEST_INDEX_W-1:0]];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -238,7 +266,7 @@ module bru_window_sweep (
       walk_empty        <= 1'b0;
     end else begin
       drain_pending_reg <= (drain_pending_reg & ~drain_select) | session_stop;
-      drain_ready_reg   <= ~dest_busy & ~dest_record_pending;
+      drain_ready_reg   <= ~dest_busy & ~dest_intake_pending & ~dest_pop_pending & ~replay_offered;
       drain_pick_valid  <= drain_pick_any && !drain_load;
       walk_empty        <= walk_load && accept_empty;
       case (walk_state)
@@ -273,18 +301,46 @@ module bru_window_sweep (
       walk_word_mask   <= accept_word_mask;
       walk_span_end    <= accept_count + {{(SPAN_W - 2) {1'b0}}, accept_base[1:0]};
       walk_step        <= STEP_ZERO;
+    end else if (walk_stopped && (walk_state == WALK_ACTIVE) && !(walk_issue && walk_last)) begin
+      walk_step <= walk_span_last[SPAN_W-1:2];
     end else if (walk_issue) begin
       walk_step <= walk_step + STEP_ONE;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_abandoned_reg <= 1'b0;
+    end else if (walk_load) begin
+      walk_abandoned_reg <= 1'b0;
+    end else if (walk_stopped) begin
+      walk_abandoned_reg <= 1'b1;
+    end
+  end
+
   wire walk_finish = walk_empty || ((walk_state == WALK_WAIT) && sweep_done_valid);
 
-  assign replay_finish_valid = walk_finish && !walk_drain;
+  // SLOT WAIT
+  // After its walk the destination stays DRAINING until the allocator reports that it holds
+  // no slot, so no frame, record or reference of the ended session is left when the next
+  // session can start.
+  reg [NUM_DESTS-1:0] drain_wait_reg;
+  wire [NUM_DESTS-1:0] drain_end_select = drain_finish_valid ?
+      ({{(NUM_DESTS - 1) {1'b0}}, 1'b1} << walk_dest) : {NUM_DESTS{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_wait_reg <= {NUM_DESTS{1'b0}};
+    end else begin
+      drain_wait_reg <= (drain_wait_reg | drain_end_select) & ~dest_empty;
+    end
+  end
+
+  assign replay_finish_valid = walk_finish && !walk_drain && !walk_abandoned_reg && !walk_stopped;
   assign replay_finish_dest = walk_dest;
   assign drain_finish_valid = walk_finish && walk_drain;
   assign drain_finish_dest = walk_dest;
-  assign dest_draining       = drain_pending_reg |
+  assign dest_draining       = drain_pending_reg | drain_wait_reg |
       ((walk_drain && (walk_state != WALK_IDLE || walk_empty)) ?
       ({{(NUM_DESTS - 1) {1'b0}}, 1'b1} << walk_dest) : {NUM_DESTS{1'b0}});
 
@@ -297,7 +353,7 @@ module bru_window_sweep (
   always @* begin
     for (j = 0; j < 4; j = j + 1) begin
       entry_span = {walk_step, j[1:0]};
-      sweep_op_mask[j] = clear_active ? 1'b1 :
+      sweep_op_mask[j] = clear_active ? 1'b1 : !walk_abandoned_reg &&
           (entry_span >= {{(SPAN_W - 2) {1'b0}}, walk_base_entry}) && (entry_span < walk_span_end);
     end
   end

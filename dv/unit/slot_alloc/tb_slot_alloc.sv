@@ -59,6 +59,7 @@ module tb_slot_alloc;
   logic [             13:0] m_cancel_slot;
   logic [    NUM_DESTS-1:0] m_dest_room;
   logic [ NUM_DESTS*15-1:0] m_dest_occupancy;
+  logic [    NUM_DESTS-1:0] m_dest_empty;
   logic                     m_fill_done;
 
   bru_slot_alloc #(
@@ -95,6 +96,7 @@ module tb_slot_alloc;
       .m_cancel_slot     (m_cancel_slot),
       .m_dest_room       (m_dest_room),
       .m_dest_occupancy  (m_dest_occupancy),
+      .m_dest_empty      (m_dest_empty),
       .m_fill_done       (m_fill_done)
   );
 
@@ -296,6 +298,9 @@ module tb_slot_alloc;
              ));
       end
     end
+    // the charge of a grant is visible in the flag when the response comes out
+    if (m_alloc_rsp_ok && m_dest_empty[request.dest])
+      fail($sformatf("destination %0d reads empty in the cycle of its grant", request.dest));
     if (m_alloc_rsp_ok) begin
       if (request.accept_cycle + 1 < FILL_CYCLES) begin
         fail($sformatf(
@@ -799,6 +804,9 @@ module tb_slot_alloc;
       fail($sformatf("%s: %0d freed slots never got their timer cancel", phase, waiting_total()));
     end
     foreach (held_count[dest]) begin
+      if (m_dest_empty[dest] != (held_count[dest] == 0))
+        fail($sformatf("%s: destination %0d empty %0b with %0d held", phase, dest,
+                       m_dest_empty[dest], held_count[dest]));
       if (occupancy_of(dest) != held_count[dest]) begin
         fail($sformatf(
              "%s: destination %0d occupancy %0d, model %0d",

@@ -81,6 +81,7 @@ module tb_window;
   logic [             7:0] s_halt_epoch = '0;
   logic [   NUM_PORTS-1:0] s_pump_room = '0;
   logic [   NUM_DESTS-1:0] s_dest_hold = '0;
+  logic [   NUM_DESTS-1:0] s_dest_empty = '1;
   logic                    m_read_valid;
   logic                    m_read_ready = 1'b0;
   logic [             1:0] m_read_port;
@@ -173,6 +174,7 @@ module tb_window;
       .s_halt_epoch         (s_halt_epoch),
       .s_pump_room          (s_pump_room),
       .s_dest_hold          (s_dest_hold),
+      .s_dest_empty         (s_dest_empty),
       .m_read_valid         (m_read_valid),
       .m_read_ready         (m_read_ready),
       .m_read_port          (m_read_port),
@@ -338,6 +340,11 @@ module tb_window;
   int releases_seen = 0;
   int record_errors_seen = 0;
   int refs_seen = 0;
+  int record_errors_expected = 0;
+  // Slots the allocator would still charge to each destination: recorded and not released, or
+  // pinned by a case that models a write, a first copy or a read still holding one.
+  int slots_held[NUM_DESTS];
+  bit slots_pinned[NUM_DESTS];
   typedef struct {
     int          dest;
     logic        ok;
@@ -501,6 +508,7 @@ module tb_window;
         dest_allowance[d] = 0;
       end
       foreach (hold_history[i]) hold_history[i] = '0;
+      foreach (slots_held[d]) slots_held[d] = 0;
     endfunction
 
     // SESSION START
@@ -586,6 +594,9 @@ module tb_window;
           break;
         end
       end
+      if (slots_held[d] != 0 || slots_pinned[d])
+        fail($sformatf("dest %0d DISABLED while it holds %0d slots, pinned %0d", d, slots_held[d],
+                       slots_pinned[d]));
       if (m_dest_base[d*32+:32] != dst[d].next || m_dest_next[d*32+:32] != dst[d].next)
         fail($sformatf(
              "dest %0d DISABLED with base %h next %h, expected both %h",
@@ -864,6 +875,7 @@ module tb_window;
           int slot = int'(m_release_slot[lane*14+:14]);
           int d = int'(m_release_dest[lane*5+:5]);
           releases_seen++;
+          slots_held[d]--;
           if (d == trace_dest) $display("trace %0d: release slot %0d", cycle, slot);
           if (!expected_release.exists(slot)) begin
             fail($sformatf("unexpected release of slot %0d dest %0d", slot, d));
@@ -997,16 +1009,29 @@ module tb_window;
       if (hs_record) begin
         int d = int'(s_record_dest);
         int o = offset_of(d, s_record_seq);
-        if (!seq_in(s_record_seq, dst[d].base, dst[d].next, 0))
-          fail("test records outside the window");
-        if (ent[d][o].state != FS_FREE)
-          fail($sformatf("test records dest %0d seq %h over a held entry", d, s_record_seq));
-        ent[d][o] = '{FS_INFLIGHT, s_record_seq, s_record_slot, s_record_length, 0, 1'b0, cycle, 0};
+        slots_held[d]++;
         slot_owner[int'(s_record_slot)] = d;
+        if (!dst[d].enabled) begin
+          // a frame cut before the end: dropped, and its slot released at once
+          if (!dst[d].draining) fail($sformatf("test records dest %0d without a session", d));
+          if (expected_release.exists(int'(s_record_slot)))
+            fail($sformatf("slot %0d expected twice", s_record_slot));
+          expected_release[int'(s_record_slot)] = d;
+          record_errors_expected++;
+        end else begin
+          if (!seq_in(s_record_seq, dst[d].base, dst[d].next, 0))
+            fail("test records outside the window");
+          if (ent[d][o].state != FS_FREE)
+            fail($sformatf("test records dest %0d seq %h over a held entry", d, s_record_seq));
+          ent[d][o] = '{FS_INFLIGHT, s_record_seq, s_record_slot, s_record_length, 0, 1'b0, cycle,
+                        0};
+        end
         if (d == trace_dest)
           $display("trace %0d: record seq %h slot %0d", cycle, s_record_seq, s_record_slot);
-        dst[d].recorded = s_record_seq + 1;
-        record_notes.push_back('{d, s_record_seq, cycle});
+        if (dst[d].enabled) begin
+          dst[d].recorded = s_record_seq + 1;
+          record_notes.push_back('{d, s_record_seq, cycle});
+        end
       end
 
       // acks, then an expiry of the same cycle
@@ -1223,6 +1248,7 @@ module tb_window;
       s_halt_valid = 0;
       row_epoch = -1;
       s_dest_hold = '0;
+      slots_pinned = '{default: 0};
       cfg_dest_we = 0;
       wait_cycles(cycles);
       rst = 0;
@@ -1332,8 +1358,9 @@ module tb_window;
                dest_dropped_expected[d]
                ));
       end
-      if (record_errors_seen != 0)
-        fail($sformatf("%s: %0d records dropped", where, record_errors_seen));
+      if (record_errors_seen != record_errors_expected)
+        fail($sformatf("%s: %0d records dropped, expected %0d", where, record_errors_seen,
+                       record_errors_expected));
     endtask
 
     // Lets every pop and read drain with full room, then checks.
@@ -1374,6 +1401,8 @@ module tb_window;
       test.check_inputs();
       test.update_notes();
     end
+    // the allocator's flag, one register behind the charges
+    for (int d = 0; d < NUM_DESTS; d++) s_dest_empty[d] <= slots_held[d] == 0 && !slots_pinned[d];
     if (cycle > WATCHDOG_CYCLES) begin
       $display("TEST window FAIL watchdog at cycle %0d", cycle);
       $finish;
@@ -1447,6 +1476,9 @@ module tb_window;
     if (selected(only, "replay_resends_acked")) test.case_replay_resends_acked();
     if (selected(only, "disable_drains_window")) test.case_disable_drains_window();
     if (selected(only, "drain_meets_ack")) test.case_drain_meets_ack();
+    if (selected(only, "drain_waits_for_slots")) test.case_drain_waits_for_slots();
+    if (selected(only, "record_after_end")) test.case_record_after_end();
+    if (selected(only, "replay_meets_stop")) test.case_replay_meets_stop();
     if (selected(only, "state_and_statistics")) test.case_state_and_statistics();
     if (selected(only, "hold_pops")) test.case_hold_pops();
     if (selected(only, "halt_without_standby")) test.case_halt_without_standby();

@@ -621,6 +621,191 @@ task automatic case_drain_meets_ack();
   report_case("drain_meets_ack", errors_at_start);
 endtask
 
+// DRAIN WAITS FOR THE SLOTS
+// The walk releases every entry, but a slot of the destination is still charged elsewhere (a
+// write, a first copy or a read), so the destination reads DRAINING with base equal to next.
+// A row write with the enable set meanwhile starts no session and gives no room, and a
+// reservation is refused. Once the last slot is free the destination reads DISABLED within a
+// few cycles, and a new session starts as usual.
+task automatic case_drain_waits_for_slots();
+  int errors_at_start = errors;
+  int d = 15;
+  int released_before;
+  logic [31:0] next;
+  do_reset(4);
+  s_pump_room  = '1;
+  m_read_ready = 1;
+  start_session(d, 1, 4096, 8, 256, 32'd500, 2);
+  fill(d, 40);
+  wait_cycles(RECORD_SETTLE + 10);
+  ack(0, d, dst[d].epoch, 32'd510, 32'd512, 64'h5);
+  wait_cycles(20);
+  next = dst[d].next;
+  released_before = releases_seen;
+  slots_pinned[d] = 1;
+  cfg_write(d, 0, 1, 4096, 8, 256, 32'd0, 2);
+  for (int w = 0; w < 200 && slots_held[d] != 0; w++) step();
+  if (slots_held[d] != 0) fail($sformatf("drain left %0d slots unreleased", slots_held[d]));
+  wait_cycles(100);
+  if (state_of(d) != ST_DRAINING)
+    fail($sformatf("state %0d while a slot is still charged", state_of(d)));
+  if (m_dest_base[d*32+:32] != next || m_dest_next[d*32+:32] != next)
+    fail($sformatf("base %h next %h after the walk, expected both %h", m_dest_base[d*32+:32],
+                   m_dest_next[d*32+:32], next));
+  // an enabling row write while DRAINING is ignored
+  cfg_write(d, 1, 1, 4096, 8, 256, 32'd9000, 2);
+  wait_cycles(20);
+  if (state_of(d) != ST_DRAINING || m_dest_room[d] || m_dest_next[d*32+:32] != next)
+    fail($sformatf("row write with the enable started a session: state %0d room %0d next %h",
+                   state_of(d), m_dest_room[d], m_dest_next[d*32+:32]));
+  reserve(d);
+  wait_cycles(10);
+  slots_pinned[d] = 0;
+  for (int w = 0; w < 8 && dst[d].draining; w++) step();
+  if (dst[d].draining) fail("destination still DRAINING 8 cycles after its last slot was freed");
+  $display("CASE drain_waits_for_slots: %0d slots released by the walk",
+           releases_seen - released_before);
+  start_session(d, 1, 4096, 8, 256, 32'd9000, 2);
+  fill(d, 8);
+  wait_cycles(RECORD_SETTLE + 10);
+  ack(1, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("drain_waits_for_slots", 100);
+  report_case("drain_waits_for_slots", errors_at_start);
+endtask
+
+// RECORD AFTER THE END
+// A frame reserved in the session is recorded only after the session has ended and the walk
+// has passed. The record is dropped, flagged on m_err_record, and its slot is released at once
+// on a free release lane, so the destination can leave DRAINING. The walk meanwhile releases
+// a full word per cycle, so the second part meets a busy write stage.
+task automatic case_record_after_end();
+  int errors_at_start = errors;
+  int d = 16;
+  logic [31:0] late_seq[$];
+  do_reset(4);
+  s_pump_room  = '1;
+  m_read_ready = 1;
+  for (int round = 0; round < 2; round++) begin
+    start_session(d, 3, 4352, 8, 256, 32'd100 + 32'(round * 1000), 2);
+    fill(d, round == 0 ? 3 : 200);
+    for (int k = 0; k < 3; k++) reserve(d);
+    late_seq = reserved[d];
+    wait_cycles(RECORD_SETTLE + 10);
+    slots_pinned[d] = 1;
+    if (round == 0) begin
+      cfg_write(d, 0, 3, 4352, 8, 256, 32'd0, 2);
+      for (int w = 0; w < 200 && slots_held[d] != 0; w++) step();
+      wait_cycles(20);
+    end else begin
+      // the records come while the walk releases four entries a cycle
+      cfg_write(d, 0, 3, 4352, 8, 256, 32'd0, 2);
+      wait_cycles(8);
+    end
+    foreach (late_seq[k]) begin
+      s_record_valid = 1;
+      s_record_dest = 5'(d);
+      s_record_seq = late_seq[k];
+      s_record_slot = 14'(free_slots.pop_front());
+      s_record_length = 14'd100;
+      do step(); while (!hs_record && !rst);
+      s_record_valid = 0;
+    end
+    for (int w = 0; w < 400 && slots_held[d] != 0; w++) step();
+    if (slots_held[d] != 0)
+      fail($sformatf("round %0d: %0d slots of late records never released", round,
+                     slots_held[d]));
+    if (state_of(d) != ST_DRAINING)
+      fail($sformatf("round %0d: state %0d while a slot is pinned", round, state_of(d)));
+    slots_pinned[d] = 0;
+    for (int w = 0; w < 8 && dst[d].draining; w++) step();
+    if (dst[d].draining) fail($sformatf("round %0d: drain did not end", round));
+  end
+  settle("record_after_end", 100);
+  report_case("record_after_end", errors_at_start);
+endtask
+
+// REPLAY MEETS A STOP
+// A replay taken just before the stop loads a mark, and the stop abandons it: the destination
+// reads DRAINING from the stop on, never STANDBY, and the drain releases every slot. A replay
+// offered for a destination that is already DRAINING is taken at once, also while the mark of
+// another destination runs, steps the epoch and marks nothing, and the destination stays
+// DRAINING until its slots are free.
+task automatic case_replay_meets_stop();
+  int errors_at_start = errors;
+  int d = 17;
+  int e = 18;
+  int waited;
+  logic [7:0] epoch;
+  bit other_state_seen;
+  do_reset(4);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  for (int round = 0; round < 3; round++) begin
+    start_session(d, 0, 8192, 10, 1024, 32'd50 + 32'(round * 5000), 2);
+    fill(d, 600);
+    wait_cycles(RECORD_SETTLE + 10);
+    epoch = dst[d].epoch;
+    fork
+      replay(d);
+      begin
+        // stop 0, 5 or 40 cycles after the take, with the mark under way
+        while (!hs_replay) step();
+        wait_cycles(round == 0 ? 0 : (round == 1 ? 5 : 40));
+        cfg_write(d, 0, 0, 8192, 10, 1024, 32'd0, 2);
+      end
+    join
+    other_state_seen = 0;
+    for (waited = 0; waited < 2000 && dst[d].draining; waited++) begin
+      if (state_of(d) != ST_DRAINING && state_of(d) != ST_DISABLED) other_state_seen = 1;
+      step();
+    end
+    if (other_state_seen) fail($sformatf("round %0d: state left DRAINING during the drain", round));
+    if (dst[d].draining) fail($sformatf("round %0d: drain did not end", round));
+    if (m_dest_epoch[d*8+:8] != epoch + 8'd1)
+      fail($sformatf("round %0d: epoch %0d after the replay, expected %0d", round,
+                     m_dest_epoch[d*8+:8], epoch + 8'd1));
+    wait_cycles(100);
+    if (state_of(d) != ST_DISABLED)
+      fail($sformatf("round %0d: state %0d after an abandoned mark", round, state_of(d)));
+  end
+
+  // a replay of a DRAINING destination while another destination's mark runs
+  start_session(e, 1, 12288, 10, 1024, 32'd900, 2);
+  fill(e, 900);
+  start_session(d, 0, 8192, 10, 1024, 32'd7000, 2);
+  fill(d, 20);
+  wait_cycles(RECORD_SETTLE + 10);
+  slots_pinned[d] = 1;
+  cfg_write(d, 0, 0, 8192, 10, 1024, 32'd0, 2);
+  for (int w = 0; w < 200 && slots_held[d] != 0; w++) step();
+  epoch = m_dest_epoch[d*8+:8];
+  replay(e);
+  wait_cycles(4);
+  if (dut.sweep.walk_state == 0) fail("the mark of the other destination is not running");
+  waited = 0;
+  s_replay_valid = 1;
+  s_replay_dest  = 5'(d);
+  do begin
+    step();
+    waited++;
+  end while (!hs_replay && !rst);
+  s_replay_valid = 0;
+  if (waited > 1) fail($sformatf("replay of a DRAINING destination waited %0d cycles", waited));
+  wait_cycles(10);
+  if (m_dest_epoch[d*8+:8] != epoch + 8'd1)
+    fail($sformatf("epoch %0d after a replay of a DRAINING destination, expected %0d",
+                   m_dest_epoch[d*8+:8], epoch + 8'd1));
+  if (state_of(d) != ST_DRAINING)
+    fail($sformatf("state %0d after a replay of a DRAINING destination", state_of(d)));
+  slots_pinned[d] = 0;
+  for (int w = 0; w < 8 && dst[d].draining; w++) step();
+  if (dst[d].draining) fail("drain did not end after the replay");
+  wait_cycles(600);
+  ack(0, e, dst[e].epoch, dst[e].next, dst[e].next - 1, 64'h1);
+  settle("replay_meets_stop", 400);
+  report_case("replay_meets_stop", errors_at_start);
+endtask
+
 // STATES AND STATISTICS
 // Each destination's state follows its session through ACTIVE, HALTED, DEAD, STANDBY, DRAINING
 // and DISABLED. Accepted and ignored acks and dropped and matching expiries are each counted
