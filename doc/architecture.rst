@@ -236,7 +236,9 @@ and to the shared pool. A slot holds references while it is in use.
        window is flushed
 
 A slot returns to the free list when its window reference is released and no
-other reference is left. The allocator then sends the timer cancel, and it
+other reference is left. The allocator also flags each destination that holds
+no slot (``m_dest_empty``), and the window tracker keeps a destination
+DRAINING until its flag is set (see Session end and drain). The allocator then sends the timer cancel, and it
 puts the slot back only once the wheel has accepted the cancel. The number of
 slots with a write, first-copy or read reference is bounded by the write
 buffer, the port queues and the reorder buffer, so these references fit in
@@ -608,7 +610,8 @@ read references and dead reports are pulses that their receivers always take.
      - effect on each entry it covers
    * - record
      - splicer
-     - free to in flight with slot and length, retries and due bit cleared
+     - free to in flight with slot and length, retries and due bit cleared;
+       a record dropped at intake changes nothing and releases its slot
    * - acknowledge range
      - ack engine, cumulative part
      - in flight or acknowledged to free, slot released, due bit cleared
@@ -626,8 +629,8 @@ read references and dead reports are pulses that their receivers always take.
    * - replay mark
      - loss monitor, after a failover
      - in flight or acknowledged to in flight, due bit set, retries cleared
-   * - release
-     - control, at disable or after a halt
+   * - drain
+     - control, at the end of a session
      - as acknowledge range, over the whole window
 
 The ack engine checks an ack's source, epoch and cumulative point, then
@@ -661,6 +664,79 @@ nothing if the frame is no longer in flight and due.
 An ack and an expiry of one frame may arrive in the same cycle, and either
 may enter first. Ack first, the expiry finds the entry acknowledged or freed
 and is dropped. Expiry first, the due bit is set and the ack clears it again.
+
+Session end and drain
+~~~~~~~~~~~~~~~~~~~~~
+
+A commit that clears ``ENABLE`` stops the session in the cycle of the row
+write. ``enable_reg`` falls, so reservations and pops of the destination are
+refused from the next cycle on, and acks, expiries and no-copy marks taken
+from then on are found not live and dropped. The destination waits in
+``drain_pending_reg`` until no operation of it is on its way to the
+pipeline, and then the walk sequencer runs the drain, which releases every
+entry in ``[base, next)`` four per cycle. When the walk has written its last
+word, ``base`` is set to ``next``.
+
+The operations that hold the drain are an ack accepted before the end and
+not yet expanded (``dest_busy``), a record, expiry or no-copy mark in the
+intake that was found live, a pop in the pump's stages and a replay offered
+for the destination. The walk loads only after the last of them has issued,
+and the pipeline keeps order, so every operation of the ended session is
+written before the walk's first word.
+
+After the walk the destination waits in ``drain_wait_reg`` until the
+allocator reports that it holds no slot (``s_dest_empty``), and it reads
+DRAINING until then. Every slot is charged to its destination from its grant
+until it is freed, and it is freed only when its window entry is released and
+no write or read reference is left. The flag therefore covers frames in the
+splicer, in the DRAM write buffer, in the new-frame queues, in reads and in
+the retransmit queues alike. The builder discards the queued frames of a
+DRAINING destination, so the wait ends once the port has passed over them and
+the DRAM has ended their writes and reads. Control refuses an enabling commit
+meanwhile, and the tracker ignores one as well, so no session starts while
+anything of the previous one is left in the block.
+
+A record that comes after the end is found not live and dropped. Its frame was
+cut before the end, so the allocator holds its slot with a write and a
+first-copy reference and no window entry will ever release it. The intake
+therefore sends the dropped record down the pipeline as a record that changes
+nothing, and the write stage releases its slot on lane 0, which no other
+operation of that cycle uses. The record goes ahead of acks and walks, so the
+release never waits for a free lane. The slot is freed when the write has
+ended and the builder has discarded the first copy.
+
+A replay is taken at once when its destination is not enabled, also while a
+walk runs. The take steps the epoch as every replay take does and loads no
+mark, so a replay offered across a stop never marks a drained window or a
+later session. A stop of a destination under mark abandons the mark. Its next
+word becomes its last and issues with an empty mask, because the sequencer
+must see a last word of its own before it loads the next walk, and the mark
+reports no finish, so the destination never reads STANDBY after the stop. The
+state select puts DRAINING ahead of the other states, so the destination
+reads DRAINING from the stop to the end of the slot wait whatever a replay
+take does.
+
+Operations carry a two-bit generation of their destination, sampled when they
+are found live and compared in the modify and write stages, and one whose
+generation has moved is dropped. The generation is a counter of session
+starts modulo four. It covers an operation that is inside the pipeline when a
+session starts. Such an operation issued before the drain's walk loaded and
+is written six cycles after its issue, while two session starts of one
+destination are at least a stop commit, a drain and an enabling commit apart.
+A pop chosen in the cycle of the stop can slip past the drain, but it finds
+the destination held at the modify stage and the next drain waits for it. An
+operation therefore meets at most one session start, and two bits leave a
+margin.
+
+The allocator's flag is registered from the occupancy and from the request in
+its decide stage, so a slot granted in cycle ``t`` clears it from ``t + 1`` on.
+The splicer asks the tracker for a frame's sequence number only after the
+grant has come back, one cycle later at the earliest, so a frame never holds a
+sequence number without a charge that the drain can see. A slot granted after
+the stop, for a cut already past the scheduler, gets its reservation refused
+and is returned. If the drain ends first and a new session starts, the
+reservation is made in the new session and the frame belongs to it, with its
+epoch and sequence number.
 
 Timers and RTT
 --------------

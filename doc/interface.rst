@@ -917,12 +917,35 @@ reset value of ``EPOCH`` is 1, which differs from the current epoch after
 reset.
 
 A commit that clears ``ENABLE`` ends the session. The destination gets no
-more cuts or pops, its acks are ignored, and its state becomes DRAINING while
-the window tracker releases every entry in ``[base, next)``, four entries per
-cycle. Then ``base`` equals ``next`` and the state becomes DISABLED. Released
-slots are freed as their references drop. Events bound to a disabled
-destination wait in staging until it is enabled again, and their streams keep
-their charges in the staging rule meanwhile.
+more cuts or pops, its acks are ignored, and its state becomes DRAINING. The
+window tracker releases every entry in ``[base, next)``, four entries per
+cycle, and ``base`` becomes ``next``. The destination then stays DRAINING
+until it holds no DRAM slot, and only then becomes DISABLED. A slot is held
+until its DRAM write has ended, its first copy and every retransmission read
+of it have been sent or discarded, and it has been released. Events bound to a
+disabled destination wait in staging until it is enabled again, and their
+streams keep their charges in the staging rule meanwhile.
+
+Frames of the ended session that have not entered header insertion when the
+commit takes effect are never sent. The builder discards them, first copies
+and retransmissions alike (see Retransmission), and drops their references.
+The drain therefore lasts as long as the port takes to pass over the queued
+frames of the session and the DRAM takes to end their writes and reads, and
+while the port's ``tready`` is held low the destination stays DRAINING. A
+commit that sets ``ENABLE`` while the destination is DRAINING is refused with
+``DEST_BUSY``, and software commits the row again once ``STATUS.STATE`` reads
+DISABLED. A new session therefore starts only when no frame, record or slot
+reference of the previous session is left in the block, and every frame
+leaves under the epoch and server address of the session in which it was
+cut, however many sessions of its destination follow.
+
+A frame cut before the end whose record reaches the window tracker after the
+end is not entered in the window. Its slot is released at once and freed when
+its write has ended and its first copy has been discarded. A replay that the
+tracker takes after the end, of a failover or of a restart, steps the epoch
+and marks nothing, and a replay mark under way when the session ends stops.
+The destination reads DRAINING from the end until its last slot is free,
+whatever a replay does meanwhile.
 
 .. list-table:: Destination states (``DEST.STATUS.STATE``)
    :header-rows: 1
@@ -948,7 +971,7 @@ their charges in the staging rule meanwhile.
      - no standby left, or a needed frame has no copy
    * - DRAINING
      - 5
-     - session ended, entries being released
+     - session ended, entries and slots being released
 
 Acknowledgments
 ~~~~~~~~~~~~~~~
@@ -1013,7 +1036,8 @@ old timer, and one accepted later may let it fire once. A cancel also
 removes the slot's expiry while it is still inside the wheel. The wheel
 accepts no arm or cancel for 16,384 cycles after reset. A frame's first copy
 in the new-frame queue holds a reference on its slot until the builder has
-sent it and the wheel has accepted its arm, as a retransmission does.
+sent it and the wheel has accepted its arm, or has discarded it, as a
+retransmission does.
 
 An expiry carries slot, destination, position and epoch. It matches when the
 entry at that position holds the same slot, is in flight or without a copy,
@@ -2445,6 +2469,24 @@ free, the tests accept every listed outcome.
    * - a slot request during the free-list fill after reset
      - Refused, not stalled, so the cut is refused and costs the scheduler
        nothing.
+   * - a commit that ends a session and a cut of the destination in flight
+     - A cut whose sequence number was reserved before the commit belongs to
+       the ended session. Its frame is recorded after the end, its slot is
+       released at once, and the builder discards it. A cut whose slot was
+       granted but whose sequence number was not yet reserved is refused
+       and its slot returned, or, if a new session has started meanwhile,
+       it becomes a frame of the new session.
+   * - a commit that ends a session and a retransmission read of it
+     - The read completes or is given up, the builder discards the frame, and
+       the destination stays DRAINING until then.
+   * - a commit that ends a session and a replay of it
+     - A replay taken before the commit loads a mark, which stops at the
+       commit. A replay taken after it steps the epoch and marks nothing. The
+       destination reads DRAINING in both cases.
+   * - a session end while the port's ``tready`` is low
+     - The destination stays DRAINING while frames of the session wait in
+       the port's queues, and an enabling commit is refused with
+       ``DEST_BUSY`` until they have been discarded.
    * - an unexpected B response and an unexpected R beat in the same cycle
      - Both are counted in ``DRAM_UNEXPECTED``.
 

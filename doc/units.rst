@@ -520,6 +520,11 @@ pops. The free list is striped over eight banks and is filled after reset in
      - out
      - ``NUM_DESTS`` x 15
      - slots held per destination
+   * - ``m_dest_empty``
+     - out
+     - ``NUM_DESTS``
+     - destination holds no slot: occupancy zero and no request of it in the
+       decide stage; falls the cycle after a grant
    * - ``m_fill_done``
      - out
      - 1
@@ -687,9 +692,9 @@ below are at 32 destinations.
      - 1, 1, 5
      - sequence number request (splicer side above)
    * - ``m_reserve_rsp_valid``, ``m_reserve_rsp_ok``, ``m_reserve_rsp_seq``,
-       ``m_reserve_rsp_epoch``, ``m_reserve_rsp_pos``, ``m_reserve_rsp_session``
+       ``m_reserve_rsp_epoch``, ``m_reserve_rsp_pos``
      - out
-     - 1, 1, 32, 8, 14, 8
+     - 1, 1, 32, 8, 14
      - sequence number response
    * - ``s_record_valid``, ``s_record_ready``, ``s_record_dest``,
        ``s_record_seq``, ``s_record_slot``, ``s_record_length``
@@ -716,7 +721,8 @@ below are at 32 destinations.
      - in, out, in, in
      - 1, 1, 5, 1
      - replay mark of a failover, or of a restart when ``s_replay_restart``
-       is set; the epoch is bumped by the tracker
+       is set; the epoch is bumped by the tracker; taken at once without a
+       mark when the destination is not enabled
    * - ``s_halt_valid``, ``s_halt_ready``, ``s_halt_dest``, ``s_halt_epoch``
      - in, out, in, in
      - 1, 1, 5, 8
@@ -728,6 +734,11 @@ below are at 32 destinations.
      - in
      - 4
      - per-port room for a popped frame (``m_retx_room``)
+   * - ``s_dest_empty``
+     - in
+     - 32
+     - destination holds no slot (the allocator's ``m_dest_empty``); a
+       destination stays DRAINING after its walk until this is set
    * - ``m_read_valid``, ``m_read_ready``, ``m_read_port``, ``m_read_slot``,
        ``m_read_dest``, ``m_read_seq``, ``m_read_length``, ``m_read_epoch``,
        ``m_read_pos``, ``m_read_retries``
@@ -754,11 +765,10 @@ below are at 32 destinations.
      - out
      - 32
      - window has room for another frame
-   * - ``m_dest_base``, ``m_dest_epoch``, ``m_dest_session``
+   * - ``m_dest_base``, ``m_dest_epoch``
      - out
-     - 32 x 32, 32 x 8, 32 x 8
-     - current ``base``, epoch and session number per destination; the
-       session number counts the session starts and wraps
+     - 32 x 32, 32 x 8
+     - current ``base`` and epoch per destination
    * - ``m_dest_halted``
      - out
      - 32
@@ -775,8 +785,9 @@ below are at 32 destinations.
    * - ``m_err_record``
      - out
      - 1
-     - a record outside ``[base, next)`` of an enabled destination was
-       dropped
+     - a record was dropped: its destination was not enabled (a frame cut
+       before its session ended) or it fell outside ``[base, next)``; its
+       slot is released
 
 An ack and an expiry accepted in the same cycle are applied ack first.
 
