@@ -42,7 +42,6 @@ module bru_splicer (
     s_reserve_rsp_seq,
     s_reserve_rsp_epoch,
     s_reserve_rsp_pos,
-    s_reserve_rsp_session,
     m_record_valid,
     m_record_ready,
     m_record_dest,
@@ -57,8 +56,7 @@ module bru_splicer (
     m_frame_desc_valid,
     m_frame_desc_ready,
     m_frame_desc,
-    m_frame_port,
-    m_frame_session
+    m_frame_port
 );
 
   // The shared table is included whole and only part of it is used here.
@@ -131,7 +129,6 @@ module bru_splicer (
   input wire [BRU_SEQ_W-1:0] s_reserve_rsp_seq;
   input wire [BRU_EPOCH_W-1:0] s_reserve_rsp_epoch;
   input wire [BRU_POS_W-1:0] s_reserve_rsp_pos;
-  input wire [BRU_SESSION_W-1:0] s_reserve_rsp_session;
   output wire m_record_valid;
   input wire m_record_ready;
   output wire [BRU_DEST_W-1:0] m_record_dest;
@@ -149,71 +146,68 @@ module bru_splicer (
   input wire m_frame_desc_ready;
   output wire [BRU_DATA_W-1:0] m_frame_desc;
   output wire [BRU_PORT_W-1:0] m_frame_port;
-  output wire [BRU_SESSION_W-1:0] m_frame_session;
 
   // INTERNAL WIRES
-  wire                     choice_valid;
-  wire                     choice_ready;
-  wire [   BRU_PORT_W-1:0] choice_port;
-  wire [   BRU_DEST_W-1:0] choice_dest;
-  wire                     choice_found;
-  wire [ BRU_STREAM_W-1:0] choice_stream;
-  wire [ BRU_STREAM_W-1:0] choice_pointer;
+  wire                    choice_valid;
+  wire                    choice_ready;
+  wire [  BRU_PORT_W-1:0] choice_port;
+  wire [  BRU_DEST_W-1:0] choice_dest;
+  wire                    choice_found;
+  wire [BRU_STREAM_W-1:0] choice_stream;
+  wire [BRU_STREAM_W-1:0] choice_pointer;
 
-  wire                     accept_valid;
-  wire [ BRU_STREAM_W-1:0] accept_stream;
-  wire                     release_valid;
-  wire [   BRU_DEST_W-1:0] release_dest;
-  wire [ BRU_STREAM_W-1:0] release_stream;
-  wire [ BRU_STREAM_W-1:0] release_pointer;
+  wire                    accept_valid;
+  wire [BRU_STREAM_W-1:0] accept_stream;
+  wire                    release_valid;
+  wire [  BRU_DEST_W-1:0] release_dest;
+  wire [BRU_STREAM_W-1:0] release_stream;
+  wire [BRU_STREAM_W-1:0] release_pointer;
 
-  wire                     issue_valid;
-  wire                     issue_room;
-  wire [   BRU_PORT_W-1:0] issue_port;
-  wire [   BRU_DEST_W-1:0] issue_dest;
-  wire [ BRU_STREAM_W-1:0] issue_stream;
-  wire [   BRU_SLOT_W-1:0] issue_slot;
-  wire [    BRU_SEQ_W-1:0] issue_seq;
-  wire [  BRU_EPOCH_W-1:0] issue_epoch;
-  wire [    BRU_POS_W-1:0] issue_pos;
-  wire [BRU_SESSION_W-1:0] issue_session;
+  wire                    issue_valid;
+  wire                    issue_room;
+  wire [  BRU_PORT_W-1:0] issue_port;
+  wire [  BRU_DEST_W-1:0] issue_dest;
+  wire [BRU_STREAM_W-1:0] issue_stream;
+  wire [  BRU_SLOT_W-1:0] issue_slot;
+  wire [   BRU_SEQ_W-1:0] issue_seq;
+  wire [ BRU_EPOCH_W-1:0] issue_epoch;
+  wire [   BRU_POS_W-1:0] issue_pos;
 
-  wire                     refuse_valid;
-  wire [   BRU_PORT_W-1:0] refuse_port;
-  wire [   BRU_DEST_W-1:0] refuse_dest;
-  wire                     frame_done_valid;
-  wire [   BRU_PORT_W-1:0] frame_done_port;
-  wire [   BRU_DEST_W-1:0] frame_done_dest;
-  wire [    BRU_LEN_W-1:0] frame_done_length;
+  wire                    refuse_valid;
+  wire [  BRU_PORT_W-1:0] refuse_port;
+  wire [  BRU_DEST_W-1:0] refuse_dest;
+  wire                    frame_done_valid;
+  wire [  BRU_PORT_W-1:0] frame_done_port;
+  wire [  BRU_DEST_W-1:0] frame_done_dest;
+  wire [   BRU_LEN_W-1:0] frame_done_length;
 
-  wire                     layout_valid;
-  wire [       LINK_W-1:0] layout_link;
-  wire [      SHIFT_W-1:0] layout_shift;
-  wire [  REMAINDER_W-1:0] layout_remainder;
-  wire                     layout_extra;
+  wire                    layout_valid;
+  wire [      LINK_W-1:0] layout_link;
+  wire [     SHIFT_W-1:0] layout_shift;
+  wire [ REMAINDER_W-1:0] layout_remainder;
+  wire                    layout_extra;
 
-  wire                     meta_valid;
-  wire [   BRU_PORT_W-1:0] meta_port;
-  wire [   BRU_DEST_W-1:0] meta_dest;
-  wire [ BRU_STREAM_W-1:0] meta_stream;
-  wire [ FRAG_FLAGS_W-1:0] meta_flags;
-  wire [    BRU_LEN_W-1:0] meta_length;
-  wire [  BRU_EVENT_W-1:0] meta_event;
-  wire [ BRU_OFFSET_W-1:0] meta_offset;
-  wire [   BRU_SLOT_W-1:0] meta_slot;
-  wire [    BRU_POS_W-1:0] meta_pos;
-  wire [    BRU_SEQ_W-1:0] meta_seq;
-  wire [  BRU_EPOCH_W-1:0] meta_epoch;
-  wire [BRU_SESSION_W-1:0] meta_session;
-  wire                     frame_release;
+  wire                    meta_valid;
+  wire [  BRU_PORT_W-1:0] meta_port;
+  wire [  BRU_DEST_W-1:0] meta_dest;
+  wire [BRU_STREAM_W-1:0] meta_stream;
+  wire [FRAG_FLAGS_W-1:0] meta_flags;
+  wire [   BRU_LEN_W-1:0] meta_length;
+  wire [ BRU_EVENT_W-1:0] meta_event;
+  wire [BRU_OFFSET_W-1:0] meta_offset;
+  wire [  BRU_SLOT_W-1:0] meta_slot;
+  wire [   BRU_POS_W-1:0] meta_pos;
+  wire [   BRU_SEQ_W-1:0] meta_seq;
+  wire [ BRU_EPOCH_W-1:0] meta_epoch;
+  wire                    frame_release;
 
-  wire                     word_valid;
-  wire                     word_ready;
-  wire [   BRU_DATA_W-1:0] word_data;
-  wire                     word_last;
-  wire                     sum_valid;
-  wire                     sum_ready;
-  wire [   BRU_CSUM_W-1:0] sum;
+  wire                    word_valid;
+  wire                    word_ready;
+  wire [  BRU_DATA_W-1:0] word_data;
+  wire                    word_last;
+  wire                    sum_valid;
+  wire                    sum_ready;
+  wire [  BRU_CSUM_W-1:0] sum;
 
   // STREAM CHOICE
   bru_splicer_choice #(
@@ -245,55 +239,53 @@ module bru_splicer (
   wire [DONE_SOURCES-1:0] done_grant;
 
   bru_splicer_reserve reserve (
-      .clk                  (clk),
-      .rst                  (rst),
-      .s_choice_valid       (choice_valid),
-      .s_choice_ready       (choice_ready),
-      .s_choice_port        (choice_port),
-      .s_choice_dest        (choice_dest),
-      .s_choice_found       (choice_found),
-      .s_choice_stream      (choice_stream),
-      .s_choice_pointer     (choice_pointer),
-      .m_alloc_valid        (m_alloc_valid),
-      .m_alloc_ready        (m_alloc_ready),
-      .m_alloc_dest         (m_alloc_dest),
-      .s_alloc_rsp_valid    (s_alloc_rsp_valid),
-      .s_alloc_rsp_ok       (s_alloc_rsp_ok),
-      .s_alloc_rsp_slot     (s_alloc_rsp_slot),
-      .m_alloc_cancel_valid (m_alloc_cancel_valid),
-      .m_alloc_cancel_slot  (m_alloc_cancel_slot),
-      .m_reserve_valid      (m_reserve_valid),
-      .m_reserve_ready      (m_reserve_ready),
-      .m_reserve_dest       (m_reserve_dest),
-      .s_reserve_rsp_valid  (s_reserve_rsp_valid),
-      .s_reserve_rsp_ok     (s_reserve_rsp_ok),
-      .s_reserve_rsp_seq    (s_reserve_rsp_seq),
-      .s_reserve_rsp_epoch  (s_reserve_rsp_epoch),
-      .s_reserve_rsp_pos    (s_reserve_rsp_pos),
-      .s_reserve_rsp_session(s_reserve_rsp_session),
-      .m_link_cut_valid     (m_link_cut_valid),
-      .m_link_cut_ready     (m_link_cut_ready),
-      .m_link_cut_stream    (m_link_cut_stream),
-      .s_issue_room         (issue_room),
-      .m_issue_valid        (issue_valid),
-      .m_issue_port         (issue_port),
-      .m_issue_dest         (issue_dest),
-      .m_issue_stream       (issue_stream),
-      .m_issue_slot         (issue_slot),
-      .m_issue_seq          (issue_seq),
-      .m_issue_epoch        (issue_epoch),
-      .m_issue_pos          (issue_pos),
-      .m_issue_session      (issue_session),
-      .m_refuse_valid       (refuse_valid),
-      .m_refuse_port        (refuse_port),
-      .m_refuse_dest        (refuse_dest),
-      .s_refuse_grant       (done_grant[DONE_REFUSE]),
-      .m_release_valid      (release_valid),
-      .m_release_dest       (release_dest),
-      .m_release_stream     (release_stream),
-      .m_release_pointer    (release_pointer),
-      .m_accept_valid       (accept_valid),
-      .m_accept_stream      (accept_stream)
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_choice_valid      (choice_valid),
+      .s_choice_ready      (choice_ready),
+      .s_choice_port       (choice_port),
+      .s_choice_dest       (choice_dest),
+      .s_choice_found      (choice_found),
+      .s_choice_stream     (choice_stream),
+      .s_choice_pointer    (choice_pointer),
+      .m_alloc_valid       (m_alloc_valid),
+      .m_alloc_ready       (m_alloc_ready),
+      .m_alloc_dest        (m_alloc_dest),
+      .s_alloc_rsp_valid   (s_alloc_rsp_valid),
+      .s_alloc_rsp_ok      (s_alloc_rsp_ok),
+      .s_alloc_rsp_slot    (s_alloc_rsp_slot),
+      .m_alloc_cancel_valid(m_alloc_cancel_valid),
+      .m_alloc_cancel_slot (m_alloc_cancel_slot),
+      .m_reserve_valid     (m_reserve_valid),
+      .m_reserve_ready     (m_reserve_ready),
+      .m_reserve_dest      (m_reserve_dest),
+      .s_reserve_rsp_valid (s_reserve_rsp_valid),
+      .s_reserve_rsp_ok    (s_reserve_rsp_ok),
+      .s_reserve_rsp_seq   (s_reserve_rsp_seq),
+      .s_reserve_rsp_epoch (s_reserve_rsp_epoch),
+      .s_reserve_rsp_pos   (s_reserve_rsp_pos),
+      .m_link_cut_valid    (m_link_cut_valid),
+      .m_link_cut_ready    (m_link_cut_ready),
+      .m_link_cut_stream   (m_link_cut_stream),
+      .s_issue_room        (issue_room),
+      .m_issue_valid       (issue_valid),
+      .m_issue_port        (issue_port),
+      .m_issue_dest        (issue_dest),
+      .m_issue_stream      (issue_stream),
+      .m_issue_slot        (issue_slot),
+      .m_issue_seq         (issue_seq),
+      .m_issue_epoch       (issue_epoch),
+      .m_issue_pos         (issue_pos),
+      .m_refuse_valid      (refuse_valid),
+      .m_refuse_port       (refuse_port),
+      .m_refuse_dest       (refuse_dest),
+      .s_refuse_grant      (done_grant[DONE_REFUSE]),
+      .m_release_valid     (release_valid),
+      .m_release_dest      (release_dest),
+      .m_release_stream    (release_stream),
+      .m_release_pointer   (release_pointer),
+      .m_accept_valid      (accept_valid),
+      .m_accept_stream     (accept_stream)
   );
 
   // FRAGMENT TAGS
@@ -309,7 +301,6 @@ module bru_splicer (
       .s_issue_seq       (issue_seq),
       .s_issue_epoch     (issue_epoch),
       .s_issue_pos       (issue_pos),
-      .s_issue_session   (issue_session),
       .s_link_frag_valid (s_link_frag_valid),
       .s_link_frag_length(s_link_frag_length),
       .s_link_frag_first (s_link_frag_first),
@@ -339,7 +330,6 @@ module bru_splicer (
       .m_meta_pos        (meta_pos),
       .m_meta_seq        (meta_seq),
       .m_meta_epoch      (meta_epoch),
-      .m_meta_session    (meta_session),
       .s_frame_release   (frame_release)
   );
 
@@ -381,7 +371,6 @@ module bru_splicer (
       .s_meta_pos        (meta_pos),
       .s_meta_seq        (meta_seq),
       .s_meta_epoch      (meta_epoch),
-      .s_meta_session    (meta_session),
       .s_word_valid      (word_valid),
       .s_word_ready      (word_ready),
       .s_word_data       (word_data),
@@ -398,7 +387,6 @@ module bru_splicer (
       .m_frame_desc_ready(m_frame_desc_ready),
       .m_frame_desc      (m_frame_desc),
       .m_frame_port      (m_frame_port),
-      .m_frame_session   (m_frame_session),
       .m_record_valid    (m_record_valid),
       .m_record_ready    (m_record_ready),
       .m_record_dest     (m_record_dest),

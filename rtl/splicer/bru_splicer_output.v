@@ -14,7 +14,6 @@ module bru_splicer_output (
     s_meta_pos,
     s_meta_seq,
     s_meta_epoch,
-    s_meta_session,
     s_word_valid,
     s_word_ready,
     s_word_data,
@@ -31,7 +30,6 @@ module bru_splicer_output (
     m_frame_desc_ready,
     m_frame_desc,
     m_frame_port,
-    m_frame_session,
     m_record_valid,
     m_record_ready,
     m_record_dest,
@@ -49,8 +47,7 @@ module bru_splicer_output (
   localparam FRAMES_MAX = 8;
   localparam FRAG_FLAGS_W = 4;
   localparam META_W = BRU_PORT_W + BRU_DEST_W + BRU_STREAM_W + FRAG_FLAGS_W + BRU_LEN_W +
-      BRU_EVENT_W + BRU_OFFSET_W + BRU_SLOT_W + BRU_POS_W + BRU_SEQ_W + BRU_EPOCH_W +
-      BRU_SESSION_W;
+      BRU_EVENT_W + BRU_OFFSET_W + BRU_SLOT_W + BRU_POS_W + BRU_SEQ_W + BRU_EPOCH_W;
   localparam [BRU_LEN_W-1:0] LENGTH_ZERO = 0;
 
   // PHASES
@@ -73,7 +70,6 @@ module bru_splicer_output (
   input wire [BRU_POS_W-1:0] s_meta_pos;
   input wire [BRU_SEQ_W-1:0] s_meta_seq;
   input wire [BRU_EPOCH_W-1:0] s_meta_epoch;
-  input wire [BRU_SESSION_W-1:0] s_meta_session;
   input wire s_word_valid;
   output wire s_word_ready;
   input wire [BRU_DATA_W-1:0] s_word_data;
@@ -90,7 +86,6 @@ module bru_splicer_output (
   input wire m_frame_desc_ready;
   output wire [BRU_DATA_W-1:0] m_frame_desc;
   output wire [BRU_PORT_W-1:0] m_frame_port;
-  output wire [BRU_SESSION_W-1:0] m_frame_session;
   output wire m_record_valid;
   input wire m_record_ready;
   output wire [BRU_DEST_W-1:0] m_record_dest;
@@ -128,8 +123,7 @@ module bru_splicer_output (
         s_meta_slot,
         s_meta_pos,
         s_meta_seq,
-        s_meta_epoch,
-        s_meta_session
+        s_meta_epoch
       }),
       .m_valid(meta_valid),
       .m_ready(meta_pop),
@@ -151,10 +145,9 @@ module bru_splicer_output (
   wire [   BRU_POS_W-1:0] meta_pos;
   wire [   BRU_SEQ_W-1:0] meta_seq;
   wire [ BRU_EPOCH_W-1:0] meta_epoch;
-  wire [BRU_SESSION_W-1:0] meta_session;
 
   assign {meta_port, meta_dest, meta_stream, meta_flags, meta_length, meta_event, meta_offset,
-          meta_slot, meta_pos, meta_seq, meta_epoch, meta_session} = meta;
+          meta_slot, meta_pos, meta_seq, meta_epoch} = meta;
 
   wire meta_empty_payload = meta_length == LENGTH_ZERO;
 
@@ -183,7 +176,6 @@ module bru_splicer_output (
   reg desc_valid_reg;
   reg record_valid_reg;
   reg [BRU_DATA_W-1:0] desc_reg;
-  reg [BRU_SESSION_W-1:0] session_reg;  // session of the destination at the cut
   reg [BRU_PORT_W-1:0] port_reg;
   reg [PHASE_W-1:0] phase_reg;
   reg [PHASE_W-1:0] phase_next;
@@ -264,8 +256,7 @@ module bru_splicer_output (
       data_last_reg <= s_word_last;
     end
     if (load_desc) begin
-      desc_reg    <= descriptor;
-      session_reg <= meta_session;
+      desc_reg <= descriptor;
     end
   end
 
@@ -275,7 +266,6 @@ module bru_splicer_output (
   assign m_frame_desc_valid = desc_valid_reg && !rst;
   assign m_frame_desc = desc_reg;
   assign m_frame_port = port_reg;
-  assign m_frame_session = session_reg;
   assign m_record_valid = record_valid_reg && !rst;
   assign m_record_dest = desc_reg[BRU_META_DEST_LSB+:BRU_DEST_W];
   assign m_record_seq = desc_reg[BRU_META_SEQ_LSB+:BRU_SEQ_W];

@@ -25,7 +25,6 @@ module bru_splicer_reserve (
     s_reserve_rsp_seq,
     s_reserve_rsp_epoch,
     s_reserve_rsp_pos,
-    s_reserve_rsp_session,
     m_link_cut_valid,
     m_link_cut_ready,
     m_link_cut_stream,
@@ -38,7 +37,6 @@ module bru_splicer_reserve (
     m_issue_seq,
     m_issue_epoch,
     m_issue_pos,
-    m_issue_session,
     m_refuse_valid,
     m_refuse_port,
     m_refuse_dest,
@@ -67,7 +65,7 @@ module bru_splicer_reserve (
   localparam CONTEXT_W = BRU_PORT_W + BRU_DEST_W + 2 * BRU_STREAM_W;
   localparam ALLOC_RESPONSE_W = 1 + BRU_SLOT_W;
   localparam RESERVE_CONTEXT_W = CONTEXT_W + BRU_SLOT_W;
-  localparam RESERVE_RESPONSE_W = 1 + BRU_SEQ_W + BRU_EPOCH_W + BRU_POS_W + BRU_SESSION_W;
+  localparam RESERVE_RESPONSE_W = 1 + BRU_SEQ_W + BRU_EPOCH_W + BRU_POS_W;
 
   input wire clk;
   input wire rst;
@@ -94,7 +92,6 @@ module bru_splicer_reserve (
   input wire [BRU_SEQ_W-1:0] s_reserve_rsp_seq;
   input wire [BRU_EPOCH_W-1:0] s_reserve_rsp_epoch;
   input wire [BRU_POS_W-1:0] s_reserve_rsp_pos;
-  input wire [BRU_SESSION_W-1:0] s_reserve_rsp_session;
   output wire [LINKS-1:0] m_link_cut_valid;
   input wire [LINKS-1:0] m_link_cut_ready;
   output wire [TDEST_W-1:0] m_link_cut_stream;
@@ -107,7 +104,6 @@ module bru_splicer_reserve (
   output wire [BRU_SEQ_W-1:0] m_issue_seq;
   output wire [BRU_EPOCH_W-1:0] m_issue_epoch;
   output wire [BRU_POS_W-1:0] m_issue_pos;
-  output wire [BRU_SESSION_W-1:0] m_issue_session;
   output wire m_refuse_valid;
   output wire [BRU_PORT_W-1:0] m_refuse_port;
   output wire [BRU_DEST_W-1:0] m_refuse_dest;
@@ -238,13 +234,7 @@ module bru_splicer_reserve (
       .rst(rst),
       .s_valid(s_reserve_rsp_valid),
       .s_ready(reserve_response_room),
-      .s_data({
-        s_reserve_rsp_ok,
-        s_reserve_rsp_seq,
-        s_reserve_rsp_epoch,
-        s_reserve_rsp_pos,
-        s_reserve_rsp_session
-      }),
+      .s_data({s_reserve_rsp_ok, s_reserve_rsp_seq, s_reserve_rsp_epoch, s_reserve_rsp_pos}),
       .m_valid(reserve_response_valid),
       .m_ready(reserve_pop),
       .m_data(reserve_response),
@@ -255,19 +245,18 @@ module bru_splicer_reserve (
   );
 
   // INGRESS CUT
-  wire [   BRU_PORT_W-1:0] cut_port;
-  wire [   BRU_DEST_W-1:0] cut_dest;
-  wire [ BRU_STREAM_W-1:0] cut_stream;
-  wire [ BRU_STREAM_W-1:0] cut_pointer;
-  wire [   BRU_SLOT_W-1:0] cut_slot;
-  wire                     cut_ok;
-  wire [    BRU_SEQ_W-1:0] cut_seq;
-  wire [  BRU_EPOCH_W-1:0] cut_epoch;
-  wire [    BRU_POS_W-1:0] cut_pos;
-  wire [BRU_SESSION_W-1:0] cut_session;
+  wire [  BRU_PORT_W-1:0] cut_port;
+  wire [  BRU_DEST_W-1:0] cut_dest;
+  wire [BRU_STREAM_W-1:0] cut_stream;
+  wire [BRU_STREAM_W-1:0] cut_pointer;
+  wire [  BRU_SLOT_W-1:0] cut_slot;
+  wire                    cut_ok;
+  wire [   BRU_SEQ_W-1:0] cut_seq;
+  wire [ BRU_EPOCH_W-1:0] cut_epoch;
+  wire [   BRU_POS_W-1:0] cut_pos;
 
   assign {cut_port, cut_dest, cut_stream, cut_pointer, cut_slot} = reserve_context;
-  assign {cut_ok, cut_seq, cut_epoch, cut_pos, cut_session} = reserve_response;
+  assign {cut_ok, cut_seq, cut_epoch, cut_pos} = reserve_response;
 
   // Each ingress reads m_link_cut_stream through its own register, a cycle late, so the
   // port keeps a light load. A head is therefore offered from its second cycle on the port.
@@ -304,7 +293,6 @@ module bru_splicer_reserve (
   assign m_issue_seq = cut_seq;
   assign m_issue_epoch = cut_epoch;
   assign m_issue_pos = cut_pos;
-  assign m_issue_session = cut_session;
 
   assign m_accept_valid = cut_fire;
   assign m_accept_stream = cut_stream;

@@ -11,7 +11,6 @@ module bru_splicer_tag (
     s_issue_seq,
     s_issue_epoch,
     s_issue_pos,
-    s_issue_session,
     s_link_frag_valid,
     s_link_frag_length,
     s_link_frag_first,
@@ -41,7 +40,6 @@ module bru_splicer_tag (
     m_meta_pos,
     m_meta_seq,
     m_meta_epoch,
-    m_meta_session,
     s_frame_release
 );
 
@@ -64,7 +62,7 @@ module bru_splicer_tag (
   localparam FRAG_FLAGS_W = 4;
   localparam FRAG_W = BRU_LEN_W + FRAG_FLAGS_W + SHIFT_W;
   localparam ISSUE_W = BRU_PORT_W + BRU_DEST_W + BRU_STREAM_W + BRU_SLOT_W + BRU_SEQ_W +
-      BRU_EPOCH_W + BRU_POS_W + BRU_SESSION_W;
+      BRU_EPOCH_W + BRU_POS_W;
   localparam STATE_W = BRU_EVENT_W + BRU_OFFSET_W;
   localparam REMAINDER_W = BRU_DATA_BYTES_LOG2;
   localparam [BRU_LEN_W-1:0] LENGTH_ZERO = 0;
@@ -82,7 +80,6 @@ module bru_splicer_tag (
   input wire [BRU_SEQ_W-1:0] s_issue_seq;
   input wire [BRU_EPOCH_W-1:0] s_issue_epoch;
   input wire [BRU_POS_W-1:0] s_issue_pos;
-  input wire [BRU_SESSION_W-1:0] s_issue_session;
   input wire [LINKS-1:0] s_link_frag_valid;
   input wire [LINKS*BRU_LEN_W-1:0] s_link_frag_length;
   input wire [LINKS-1:0] s_link_frag_first;
@@ -112,7 +109,6 @@ module bru_splicer_tag (
   output wire [BRU_POS_W-1:0] m_meta_pos;
   output wire [BRU_SEQ_W-1:0] m_meta_seq;
   output wire [BRU_EPOCH_W-1:0] m_meta_epoch;
-  output wire [BRU_SESSION_W-1:0] m_meta_session;
   input wire s_frame_release;  // a descriptor left the splicer
 
   // ISSUED CUTS
@@ -135,8 +131,7 @@ module bru_splicer_tag (
         s_issue_slot,
         s_issue_seq,
         s_issue_epoch,
-        s_issue_pos,
-        s_issue_session
+        s_issue_pos
       }),
       .m_valid(issued_valid),
       .m_ready(start),
@@ -257,23 +252,22 @@ module bru_splicer_tag (
     end
   end
 
-  wire [   BRU_PORT_W-1:0] frame_port;
-  wire [   BRU_DEST_W-1:0] frame_dest;
-  wire [ BRU_STREAM_W-1:0] frame_stream;
-  wire [   BRU_SLOT_W-1:0] frame_slot;
-  wire [    BRU_SEQ_W-1:0] frame_seq;
-  wire [  BRU_EPOCH_W-1:0] frame_epoch;
-  wire [    BRU_POS_W-1:0] frame_pos;
-  wire [BRU_SESSION_W-1:0] frame_session;
-  wire [    BRU_LEN_W-1:0] frame_length;
-  wire                     frame_first;
-  wire                     frame_last;
-  wire                     frame_trunc;
-  wire                     frame_error;
-  wire [      SHIFT_W-1:0] frame_shift;
+  wire [  BRU_PORT_W-1:0] frame_port;
+  wire [  BRU_DEST_W-1:0] frame_dest;
+  wire [BRU_STREAM_W-1:0] frame_stream;
+  wire [  BRU_SLOT_W-1:0] frame_slot;
+  wire [   BRU_SEQ_W-1:0] frame_seq;
+  wire [ BRU_EPOCH_W-1:0] frame_epoch;
+  wire [   BRU_POS_W-1:0] frame_pos;
+  wire [   BRU_LEN_W-1:0] frame_length;
+  wire                    frame_first;
+  wire                    frame_last;
+  wire                    frame_trunc;
+  wire                    frame_error;
+  wire [     SHIFT_W-1:0] frame_shift;
 
-  assign {frame_port, frame_dest, frame_stream, frame_slot, frame_seq, frame_epoch, frame_pos,
-          frame_session} = frame_issue_reg;
+  assign {frame_port, frame_dest, frame_stream, frame_slot, frame_seq, frame_epoch, frame_pos} =
+      frame_issue_reg;
   assign {frame_length, frame_first, frame_last, frame_trunc, frame_error, frame_shift} =
       frame_frag_reg;
 
@@ -349,7 +343,6 @@ module bru_splicer_tag (
   assign m_meta_pos = frame_pos;
   assign m_meta_seq = frame_seq;
   assign m_meta_epoch = frame_epoch;
-  assign m_meta_session = frame_session;
 
   // DATA LAYOUT
   // The data carries one word more than the payload when the shifted last byte spills over

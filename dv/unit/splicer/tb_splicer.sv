@@ -69,7 +69,6 @@ module tb_splicer;
   logic [BRU_SEQ_W-1:0] s_reserve_rsp_seq;
   logic [BRU_EPOCH_W-1:0] s_reserve_rsp_epoch;
   logic [BRU_POS_W-1:0] s_reserve_rsp_pos;
-  logic [BRU_SESSION_W-1:0] s_reserve_rsp_session;
   logic m_record_valid;
   logic m_record_ready;
   logic [BRU_DEST_W-1:0] m_record_dest;
@@ -85,68 +84,65 @@ module tb_splicer;
   logic m_frame_desc_ready;
   logic [BRU_DATA_W-1:0] m_frame_desc;
   logic [BRU_PORT_W-1:0] m_frame_port;
-  logic [BRU_SESSION_W-1:0] m_frame_session;
 
   bru_splicer dut (
-      .clk                  (clk),
-      .rst                  (rst),
-      .s_cut_valid          (s_cut_valid),
-      .s_cut_ready          (s_cut_ready),
-      .s_cut_dest           (s_cut_dest),
-      .m_cut_done_valid     (m_cut_done_valid),
-      .m_cut_done_ok        (m_cut_done_ok),
-      .m_cut_done_dest      (m_cut_done_dest),
-      .m_cut_done_length    (m_cut_done_length),
-      .s_link_dest_ready    (s_link_dest_ready),
-      .s_link_stream_ready  (s_link_stream_ready),
-      .s_link_stream_dest   (s_link_stream_dest),
-      .m_link_cut_valid     (m_link_cut_valid),
-      .m_link_cut_ready     (m_link_cut_ready),
-      .m_link_cut_stream    (m_link_cut_stream),
-      .s_link_frag_valid    (s_link_frag_valid),
-      .s_link_frag_length   (s_link_frag_length),
-      .s_link_frag_first    (s_link_frag_first),
-      .s_link_frag_last     (s_link_frag_last),
-      .s_link_frag_trunc    (s_link_frag_trunc),
-      .s_link_frag_error    (s_link_frag_error),
-      .s_link_frag_shift    (s_link_frag_shift),
-      .s_link_data_valid    (s_link_data_valid),
-      .s_link_data_ready    (s_link_data_ready),
-      .s_link_data          (s_link_data),
-      .s_link_data_last     (s_link_data_last),
-      .m_alloc_valid        (m_alloc_valid),
-      .m_alloc_ready        (m_alloc_ready),
-      .m_alloc_dest         (m_alloc_dest),
-      .s_alloc_rsp_valid    (s_alloc_rsp_valid),
-      .s_alloc_rsp_ok       (s_alloc_rsp_ok),
-      .s_alloc_rsp_slot     (s_alloc_rsp_slot),
-      .m_alloc_cancel_valid (m_alloc_cancel_valid),
-      .m_alloc_cancel_slot  (m_alloc_cancel_slot),
-      .m_reserve_valid      (m_reserve_valid),
-      .m_reserve_ready      (m_reserve_ready),
-      .m_reserve_dest       (m_reserve_dest),
-      .s_reserve_rsp_valid  (s_reserve_rsp_valid),
-      .s_reserve_rsp_ok     (s_reserve_rsp_ok),
-      .s_reserve_rsp_seq    (s_reserve_rsp_seq),
-      .s_reserve_rsp_epoch  (s_reserve_rsp_epoch),
-      .s_reserve_rsp_pos    (s_reserve_rsp_pos),
-      .s_reserve_rsp_session(s_reserve_rsp_session),
-      .m_record_valid       (m_record_valid),
-      .m_record_ready       (m_record_ready),
-      .m_record_dest        (m_record_dest),
-      .m_record_seq         (m_record_seq),
-      .m_record_slot        (m_record_slot),
-      .m_record_length      (m_record_length),
-      .s_wbuf_room          (s_wbuf_room),
-      .m_frame_data_valid   (m_frame_data_valid),
-      .m_frame_data_ready   (m_frame_data_ready),
-      .m_frame_data         (m_frame_data),
-      .m_frame_data_last    (m_frame_data_last),
-      .m_frame_desc_valid   (m_frame_desc_valid),
-      .m_frame_desc_ready   (m_frame_desc_ready),
-      .m_frame_desc         (m_frame_desc),
-      .m_frame_port         (m_frame_port),
-      .m_frame_session      (m_frame_session)
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_cut_valid         (s_cut_valid),
+      .s_cut_ready         (s_cut_ready),
+      .s_cut_dest          (s_cut_dest),
+      .m_cut_done_valid    (m_cut_done_valid),
+      .m_cut_done_ok       (m_cut_done_ok),
+      .m_cut_done_dest     (m_cut_done_dest),
+      .m_cut_done_length   (m_cut_done_length),
+      .s_link_dest_ready   (s_link_dest_ready),
+      .s_link_stream_ready (s_link_stream_ready),
+      .s_link_stream_dest  (s_link_stream_dest),
+      .m_link_cut_valid    (m_link_cut_valid),
+      .m_link_cut_ready    (m_link_cut_ready),
+      .m_link_cut_stream   (m_link_cut_stream),
+      .s_link_frag_valid   (s_link_frag_valid),
+      .s_link_frag_length  (s_link_frag_length),
+      .s_link_frag_first   (s_link_frag_first),
+      .s_link_frag_last    (s_link_frag_last),
+      .s_link_frag_trunc   (s_link_frag_trunc),
+      .s_link_frag_error   (s_link_frag_error),
+      .s_link_frag_shift   (s_link_frag_shift),
+      .s_link_data_valid   (s_link_data_valid),
+      .s_link_data_ready   (s_link_data_ready),
+      .s_link_data         (s_link_data),
+      .s_link_data_last    (s_link_data_last),
+      .m_alloc_valid       (m_alloc_valid),
+      .m_alloc_ready       (m_alloc_ready),
+      .m_alloc_dest        (m_alloc_dest),
+      .s_alloc_rsp_valid   (s_alloc_rsp_valid),
+      .s_alloc_rsp_ok      (s_alloc_rsp_ok),
+      .s_alloc_rsp_slot    (s_alloc_rsp_slot),
+      .m_alloc_cancel_valid(m_alloc_cancel_valid),
+      .m_alloc_cancel_slot (m_alloc_cancel_slot),
+      .m_reserve_valid     (m_reserve_valid),
+      .m_reserve_ready     (m_reserve_ready),
+      .m_reserve_dest      (m_reserve_dest),
+      .s_reserve_rsp_valid (s_reserve_rsp_valid),
+      .s_reserve_rsp_ok    (s_reserve_rsp_ok),
+      .s_reserve_rsp_seq   (s_reserve_rsp_seq),
+      .s_reserve_rsp_epoch (s_reserve_rsp_epoch),
+      .s_reserve_rsp_pos   (s_reserve_rsp_pos),
+      .m_record_valid      (m_record_valid),
+      .m_record_ready      (m_record_ready),
+      .m_record_dest       (m_record_dest),
+      .m_record_seq        (m_record_seq),
+      .m_record_slot       (m_record_slot),
+      .m_record_length     (m_record_length),
+      .s_wbuf_room         (s_wbuf_room),
+      .m_frame_data_valid  (m_frame_data_valid),
+      .m_frame_data_ready  (m_frame_data_ready),
+      .m_frame_data        (m_frame_data),
+      .m_frame_data_last   (m_frame_data_last),
+      .m_frame_desc_valid  (m_frame_desc_valid),
+      .m_frame_desc_ready  (m_frame_desc_ready),
+      .m_frame_desc        (m_frame_desc),
+      .m_frame_port        (m_frame_port)
   );
 
   // TRAFFIC SETTINGS
@@ -730,7 +726,6 @@ module tb_splicer;
         s_reserve_rsp_seq <= BRU_SEQ_W'(granted.seq);
         s_reserve_rsp_epoch <= BRU_EPOCH_W'(granted.epoch);
         s_reserve_rsp_pos <= BRU_POS_W'(granted.pos);
-        s_reserve_rsp_session <= session_of(granted.dest, granted.seq);
       end else begin
         reserve_refused[dest]++;
         cancel_expected[request.slot] = 1'b1;
@@ -738,7 +733,6 @@ module tb_splicer;
         s_reserve_rsp_seq <= BRU_SEQ_W'($urandom);
         s_reserve_rsp_epoch <= BRU_EPOCH_W'($urandom);
         s_reserve_rsp_pos <= BRU_POS_W'($urandom);
-        s_reserve_rsp_session <= BRU_SESSION_W'($urandom);
       end
     end
     while (release_due.size() != 0 && release_due[0] <= cycle) begin
@@ -747,11 +741,6 @@ module tb_splicer;
     end
     m_alloc_ready   <= chance(p_alloc_ready);
     m_reserve_ready <= chance(p_reserve_ready);
-  endfunction
-
-  // A session number per reservation, so a number that leaves with another frame shows.
-  function automatic logic [BRU_SESSION_W-1:0] session_of(int dest, int seq);
-    return BRU_SESSION_W'(seq * 7 + dest * 29);
   endfunction
 
   // FRAME SINK
@@ -873,15 +862,6 @@ module tb_splicer;
              granted.slot
              ));
       end
-      if (m_frame_session != session_of(granted.dest, granted.seq))
-        fail($sformatf(
-             "%s: session %0d beside the descriptor, expected %0d",
-             name,
-             m_frame_session,
-             session_of(
-                 granted.dest, granted.seq
-             )
-             ));
     end
     if (done_length[dest].size() == 0) begin
       fail($sformatf("%s: frame without a cut result", name));
