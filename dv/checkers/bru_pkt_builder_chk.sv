@@ -2,84 +2,86 @@
 module bru_pkt_builder_chk #(
     parameter int NUM_DESTS = 32
 ) (
-    input logic                 clk,
-    input logic                 rst,
+    input logic                   clk,
+    input logic                   rst,
     // queue inputs
-    input logic                 s_new_data_valid,
-    input logic                 s_new_data_ready,
-    input logic                 s_new_data_last,
-    input logic                 s_new_desc_valid,
-    input logic                 s_new_desc_ready,
-    input logic [        255:0] s_new_desc,
-    input logic                 s_retx_desc_ready,
-    input logic                 s_retx_data_valid,
-    input logic                 s_retx_data_ready,
-    input logic                 s_retx_data_last,
-    input logic                 s_ctl_tready,
+    input logic                   s_new_data_valid,
+    input logic                   s_new_data_ready,
+    input logic                   s_new_data_last,
+    input logic                   s_new_desc_valid,
+    input logic                   s_new_desc_ready,
+    input logic [          255:0] s_new_desc,
+    input logic                   s_retx_desc_ready,
+    input logic                   s_retx_data_valid,
+    input logic                   s_retx_data_ready,
+    input logic                   s_retx_data_last,
+    input logic                   s_ctl_tready,
     // MAC output
-    input logic                 m_mac_tx_tvalid,
-    input logic                 m_mac_tx_tready,
-    input logic [         63:0] m_mac_tx_tdata,
-    input logic [          7:0] m_mac_tx_tkeep,
-    input logic                 m_mac_tx_tlast,
+    input logic                   m_mac_tx_tvalid,
+    input logic                   m_mac_tx_tready,
+    input logic [           63:0] m_mac_tx_tdata,
+    input logic [            7:0] m_mac_tx_tkeep,
+    input logic                   m_mac_tx_tlast,
     // pulses and arms
-    input logic                 m_queue_credit_valid,
-    input logic [          8:0] m_queue_credit_words,
-    input logic                 m_arm_valid,
-    input logic                 m_arm_ready,
-    input logic [         13:0] m_arm_slot,
-    input logic [          4:0] m_arm_dest,
-    input logic [         13:0] m_arm_pos,
-    input logic [          7:0] m_arm_epoch,
-    input logic [          3:0] m_arm_retries,
-    input logic                 m_read_drop_valid,
-    input logic                 m_retx_sent_valid,
-    input logic                 m_stat_frame,
-    input logic                 m_stat_retx,
+    input logic                   m_queue_credit_valid,
+    input logic [            8:0] m_queue_credit_words,
+    input logic                   m_arm_valid,
+    input logic                   m_arm_ready,
+    input logic [           13:0] m_arm_slot,
+    input logic [            4:0] m_arm_dest,
+    input logic [           13:0] m_arm_pos,
+    input logic [            7:0] m_arm_epoch,
+    input logic [            3:0] m_arm_retries,
+    input logic                   m_read_drop_valid,
+    input logic                   m_retx_sent_valid,
+    input logic                   m_stat_frame,
+    input logic                   m_stat_retx,
     // internal
-    input logic                 new_desc_pop,
-    input logic                 new_word_pop,
-    input logic                 retx_words_last,
-    input logic                 drain_pop,
-    input logic                 retx_words_open,
-    input logic                 drain_active,
-    input logic                 drain_start,
-    input logic                 discard_drop_pending,
-    input logic                 skip_start,
-    input logic                 skip_active,
-    input logic                 skip_pop,
-    input logic                 new_words_open,
-    input logic                 job_start,
-    input logic                 job_discard,
-    input logic                 job_active,
-    input logic                 job_data,
-    input logic                 job_retx,
-    input logic                 job_retx_next,
-    input logic                 beat_push,
-    input logic                 data_ready,
-    input logic                 slice_ready,
-    input logic                 slice_out_data,
-    input logic [NUM_DESTS-1:0] m_dest_queued,
-    input logic [          4:0] job_dest_next,
-    input logic [          4:0] slice_out_dest,
+    input logic                   new_desc_pop,
+    input logic                   new_word_pop,
+    input logic                   retx_words_last,
+    input logic                   drain_pop,
+    input logic                   retx_words_open,
+    input logic                   drain_active,
+    input logic                   drain_start,
+    input logic                   discard_drop_pending,
+    input logic                   skip_start,
+    input logic                   skip_active,
+    input logic                   skip_pop,
+    input logic                   new_words_open,
+    input logic                   job_start,
+    input logic                   job_discard,
+    input logic                   job_active,
+    input logic                   job_data,
+    input logic                   job_retx,
+    input logic                   job_retx_next,
+    input logic                   beat_push,
+    input logic                   data_ready,
+    input logic                   slice_ready,
+    input logic                   slice_out_data,
+    input logic [  NUM_DESTS-1:0] m_dest_queued,
+    input logic [            4:0] job_dest_next,
+    input logic [            4:0] slice_out_dest,
     // frame choice
-    input logic                 choice_issue,
-    input logic                 choice_issue_retx,
-    input logic                 choice_withdraw,
-    input logic                 choice_launch,
-    input logic                 choice_valid,
-    input logic                 choice_lookup,
-    input logic                 choice_ready,
-    input logic                 choice_retx,
-    input logic                 choice_sums_valid,
-    input logic                 choice_new_head_chosen,
-    input logic [          7:0] issue_dest_session,
-    input logic [          7:0] issue_cut_session,
-    input logic [          7:0] launch_dest_session,
-    input logic                 job_take,
-    input logic                 retx_desc_valid,
-    input logic                 retx_credit,
-    input logic                 charge_valid
+    input logic                   choice_issue,
+    input logic                   choice_issue_retx,
+    input logic                   choice_withdraw,
+    input logic                   choice_launch,
+    input logic                   choice_valid,
+    input logic                   choice_lookup,
+    input logic                   choice_ready,
+    input logic                   choice_retx,
+    input logic                   choice_sums_valid,
+    input logic                   choice_new_head_chosen,
+    input logic [            4:0] issue_dest,
+    input logic [            4:0] choice_dest,
+    input logic                   insert_valid,
+    input logic [            4:0] insert_dest,
+    input logic [NUM_DESTS*3-1:0] dest_state,
+    input logic                   job_take,
+    input logic                   retx_desc_valid,
+    input logic                   retx_credit,
+    input logic                   charge_valid
 );
 
   // RESET
@@ -308,29 +310,51 @@ module bru_pkt_builder_chk #(
     charge_valid |-> choice_issue && choice_issue_retx)
   else $error("bru_pkt_builder_chk: share charged without a retransmission issued");
 
-  // SESSION OF A FRAME
-  // A frame reaches the engine as a discard when its destination's session at launch differs
-  // from the one at its issue, or for a first copy from the one at its cut. Epoch and address
-  // are read at issue and base at launch, so a frame that is sent has all three of one session.
-  logic [7:0] session_at_issue;
-  logic [7:0] session_at_cut;
-  logic issued_retx;
-  logic session_changed;
+  // FRAMES OF AN ENDED SESSION
+  // A frame whose destination is DRAINING or DISABLED at its issue or at its launch reaches the
+  // engine as a discard. The states are decoded here with the codes of the specification.
+  localparam int STATE_W = 3;
+  localparam logic [STATE_W-1:0] STATE_DISABLED = 3'd0;
+  localparam logic [STATE_W-1:0] STATE_DRAINING = 3'd5;
+
+  function automatic logic [STATE_W-1:0] state_of(logic [4:0] dest);
+    return dest_state[STATE_W*dest+:STATE_W];
+  endfunction
+
+  function automatic logic disabled(logic [4:0] dest);
+    return state_of(dest) == STATE_DISABLED;
+  endfunction
+
+  function automatic logic ended(logic [4:0] dest);
+    return disabled(dest) || state_of(dest) == STATE_DRAINING;
+  endfunction
+
+  logic ended_at_issue;
+  logic ended_by_launch;
 
   always_ff @(posedge clk) begin
-    if (choice_issue) begin
-      session_at_issue <= issue_dest_session;
-      session_at_cut <= issue_cut_session;
-      issued_retx <= choice_issue_retx;
-    end
-    if (choice_launch)
-      session_changed <= launch_dest_session != session_at_issue ||
-          (!issued_retx && launch_dest_session != session_at_cut);
+    if (choice_issue) ended_at_issue <= ended(issue_dest);
+    if (choice_launch) ended_by_launch <= ended_at_issue || ended(choice_dest);
   end
 
-  a_session_at_launch :
-  assert property (@(posedge clk) disable iff (rst) job_take && session_changed |-> job_discard)
-  else $error("bru_pkt_builder_chk: frame sent after a session start between its issue and launch");
+  a_ended_discarded :
+  assert property (@(posedge clk) disable iff (rst) job_take && ended_by_launch |-> job_discard)
+  else $error("bru_pkt_builder_chk: frame sent whose destination was DRAINING or DISABLED");
+
+  // Every frame in the builder holds a slot reference, and the window tracker keeps a
+  // destination DRAINING while it holds a slot, so a waiting frame never sees DISABLED.
+  logic issue_disabled;
+  logic choice_disabled;
+  logic insert_disabled;
+
+  assign issue_disabled  = choice_issue && disabled(issue_dest);
+  assign choice_disabled = choice_valid && disabled(choice_dest);
+  assign insert_disabled = insert_valid && disabled(insert_dest);
+
+  a_waiting_dest_not_disabled :
+  assert property (@(posedge clk) disable iff (rst)
+    !issue_disabled && !choice_disabled && !insert_disabled)
+  else $error("bru_pkt_builder_chk: destination DISABLED while one of its frames waits");
 
   // DISCARD DRAIN
   // Drained words follow those of the retransmission in progress, and the next

@@ -21,7 +21,7 @@ module bru_pkt_builder (
     s_mac_update_mac,
     s_dest_base,
     s_dest_epoch,
-    s_dest_session,
+    s_dest_state,
     s_time_us,
     s_new_data_valid,
     s_new_data_ready,
@@ -30,7 +30,6 @@ module bru_pkt_builder (
     s_new_desc_valid,
     s_new_desc_ready,
     s_new_desc,
-    s_new_session,
     s_retx_desc_valid,
     s_retx_desc_ready,
     s_retx_desc,
@@ -80,6 +79,7 @@ module bru_pkt_builder (
   // The shared table is included whole and only part of it is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "bru_defs.vh"
+  `include "bru_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // WIDTHS
@@ -119,7 +119,7 @@ module bru_pkt_builder (
   // WINDOW STATE AND TIME
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] s_dest_base;
   input wire [NUM_DESTS*BRU_EPOCH_W-1:0] s_dest_epoch;
-  input wire [NUM_DESTS*BRU_SESSION_W-1:0] s_dest_session;
+  input wire [NUM_DESTS*BRU_DEST_STATE_W-1:0] s_dest_state;
   input wire [BRU_TIME_W-1:0] s_time_us;
   // NEW FRAMES
   input wire s_new_data_valid;
@@ -132,7 +132,6 @@ module bru_pkt_builder (
   input wire s_new_desc_valid;
   output wire s_new_desc_ready;
   input wire [BRU_DATA_W-1:0] s_new_desc;
-  input wire [BRU_SESSION_W-1:0] s_new_session;  // session of the destination at the cut
   // RETRANSMISSIONS
   input wire s_retx_desc_valid;
   output wire s_retx_desc_ready;
@@ -251,12 +250,11 @@ module bru_pkt_builder (
       .s_mac_update_mac      (s_mac_update_mac),
       .s_dest_base           (s_dest_base),
       .s_dest_epoch          (s_dest_epoch),
-      .s_dest_session        (s_dest_session),
+      .s_dest_state          (s_dest_state),
       .s_time_us             (s_time_us),
       .s_new_desc_valid      (s_new_desc_valid),
       .s_new_desc_ready      (s_new_desc_ready),
       .s_new_desc            (s_new_desc),
-      .s_new_session         (s_new_session),
       .s_retx_desc_valid     (s_retx_desc_valid),
       .s_retx_desc_ready     (s_retx_desc_ready),
       .s_retx_desc           (s_retx_desc),

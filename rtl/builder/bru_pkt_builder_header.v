@@ -19,12 +19,11 @@ module bru_pkt_builder_header (
     s_mac_update_mac,
     s_dest_base,
     s_dest_epoch,
-    s_dest_session,
+    s_dest_state,
     s_time_us,
     s_new_desc_valid,
     s_new_desc_ready,
     s_new_desc,
-    s_new_session,
     s_retx_desc_valid,
     s_retx_desc_ready,
     s_retx_desc,
@@ -60,6 +59,7 @@ module bru_pkt_builder_header (
   // The shared table is included whole and only part of it is used here.
   /* verilator lint_off UNUSEDPARAM */
   `include "bru_defs.vh"
+  `include "bru_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // WIDTHS
@@ -146,12 +146,11 @@ module bru_pkt_builder_header (
   input wire [MAC_ADDRESS_W-1:0] s_mac_update_mac;
   input wire [NUM_DESTS*BRU_SEQ_W-1:0] s_dest_base;
   input wire [NUM_DESTS*BRU_EPOCH_W-1:0] s_dest_epoch;
-  input wire [NUM_DESTS*BRU_SESSION_W-1:0] s_dest_session;
+  input wire [NUM_DESTS*BRU_DEST_STATE_W-1:0] s_dest_state;
   input wire [BRU_TIME_W-1:0] s_time_us;
   input wire s_new_desc_valid;
   output wire s_new_desc_ready;
   input wire [BRU_DATA_W-1:0] s_new_desc;
-  input wire [BRU_SESSION_W-1:0] s_new_session;
   input wire s_retx_desc_valid;
   output wire s_retx_desc_ready;
   input wire [BRU_DATA_W-1:0] s_retx_desc;
@@ -229,24 +228,22 @@ module bru_pkt_builder_header (
   endfunction
 
   // NEW DESCRIPTOR QUEUE
-  // A new frame keeps the session number of its destination at the cut beside its descriptor.
   wire new_valid;
   wire new_ready;
-  wire [BRU_SESSION_W-1:0] new_session;
   wire [DESC_W-1:0] new_desc;
 
   bru_pkt_builder_inlet #(
-      .WIDTH(BRU_SESSION_W + DESC_W),
+      .WIDTH(DESC_W),
       .DEPTH(QUEUE_FRAMES)
   ) new_descs (
       .clk    (clk),
       .rst    (rst),
       .s_valid(s_new_desc_valid),
       .s_ready(s_new_desc_ready),
-      .s_data ({s_new_session, pack(s_new_desc)}),
+      .s_data (pack(s_new_desc)),
       .m_valid(new_valid),
       .m_ready(new_ready),
-      .m_data ({new_session, new_desc})
+      .m_data (new_desc)
   );
 
   // FRAME CHOICE
@@ -294,20 +291,24 @@ module bru_pkt_builder_header (
   assign m_charge_valid = issue && take_retx && s_retx_credit;
   assign m_charge_length = desc_length;
 
-  // EPOCH AND SESSION AT ISSUE
-  wire [  BRU_EPOCH_W-1:0] epoch_row  [0:NUM_DESTS-1];
-  wire [BRU_SESSION_W-1:0] session_row[0:NUM_DESTS-1];
+  // EPOCH AND STATE AT ISSUE
+  // A destination has ended its session while it is DRAINING or DISABLED.
+  wire [BRU_EPOCH_W-1:0] epoch_row  [0:NUM_DESTS-1];
+  wire [  NUM_DESTS-1:0] dest_ended;
 
   genvar dest;
   generate
-    for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin : epoch_rows_split
-      assign epoch_row[dest]   = s_dest_epoch[dest*BRU_EPOCH_W+:BRU_EPOCH_W];
-      assign session_row[dest] = s_dest_session[dest*BRU_SESSION_W+:BRU_SESSION_W];
+    for (dest = 0; dest < NUM_DESTS; dest = dest + 1) begin : dest_rows_split
+      wire [BRU_DEST_STATE_W-1:0] state = s_dest_state[dest*BRU_DEST_STATE_W+:BRU_DEST_STATE_W];
+
+      assign epoch_row[dest] = s_dest_epoch[dest*BRU_EPOCH_W+:BRU_EPOCH_W];
+      assign dest_ended[dest] = state == BRU_DEST_STATE_DRAINING ||
+          state == BRU_DEST_STATE_DISABLED;
     end
   endgenerate
 
   wire [BRU_EPOCH_W-1:0] issue_epoch = epoch_row[desc_dest[DEST_INDEX_W-1:0]];
-  wire [BRU_SESSION_W-1:0] issue_session = session_row[desc_dest[DEST_INDEX_W-1:0]];
+  wire issue_ended = dest_ended[desc_dest[DEST_INDEX_W-1:0]];
 
   // ADDRESS ENTRIES
   // A frame takes the entry of its epoch's low bit. A row write loads the server address into
@@ -458,10 +459,8 @@ module bru_pkt_builder_header (
   reg [IP_ADDRESS_W-1:0] chosen_ip_reg;
   reg [UDP_PORT_W-1:0] chosen_udp_reg;
   reg [MAC_ADDRESS_W-1:0] chosen_mac_reg;
-  reg [BRU_SESSION_W-1:0] chosen_session_reg;  // the new frame's session at its cut
-  reg [BRU_SESSION_W-1:0] chosen_send_session_reg;  // the destination's session at issue
+  reg chosen_ended_reg;  // the destination was DRAINING or DISABLED at issue
   reg chosen_stale_reg;
-  reg chosen_ended_reg;
   wire static_udp_valid;
   wire static_ip_valid;
   wire [FIELD_W-1:0] static_udp_sum;
@@ -474,19 +473,15 @@ module bru_pkt_builder_header (
   wire [MAC_ADDRESS_W-1:0] row_mac = chosen_parity ? entry_mac[MAC_ADDRESS_W+:MAC_ADDRESS_W] :
       entry_mac[0+:MAC_ADDRESS_W];
 
-  // A retransmission popped under an older epoch is launched without waiting for the end of
-  // the frame on the wire, so its discard passes while that frame is still being sent.
-  // A new frame whose session has ended since its cut is discarded as well. The window has
-  // released its entry, and the epoch and address entries at issue belong to a later session.
-  // The session number tells this from a failover or restart, which changes the epoch but keeps
-  // the window, so a first copy queued across it is still sent.
+  // A retransmission popped under an older epoch, or one whose session has ended, is launched
+  // without waiting for the end of the frame on the wire, so its discard passes while that frame
+  // is still being sent. A new frame whose session has ended is discarded too, but at its turn.
   always @(posedge clk) begin
     if (rst) begin
       chosen_stale_reg <= 1'b0;
-      chosen_ended_reg <= 1'b0;
     end else if (chosen_lookup_reg) begin
-      chosen_stale_reg <= chosen_retx_reg && chosen_epoch_reg != chosen_send_epoch_reg;
-      chosen_ended_reg <= !chosen_retx_reg && chosen_session_reg != chosen_send_session_reg;
+      chosen_stale_reg <= chosen_retx_reg &&
+          (chosen_epoch_reg != chosen_send_epoch_reg || chosen_ended_reg);
     end
   end
 
@@ -512,26 +507,25 @@ module bru_pkt_builder_header (
 
   always @(posedge clk) begin
     if (issue) begin
-      chosen_retx_reg         <= take_retx;
-      chosen_seq_reg          <= desc_seq;
-      chosen_epoch_reg        <= desc_epoch;
-      chosen_send_epoch_reg   <= issue_epoch;
-      chosen_session_reg      <= new_session;
-      chosen_send_session_reg <= issue_session;
-      chosen_dest_reg         <= desc_dest;
-      chosen_stream_reg       <= desc_stream;
-      chosen_flags_reg        <= desc_flags;
-      chosen_length_reg       <= desc_length;
-      chosen_csum_reg         <= desc_csum;
-      chosen_event_reg        <= desc_event;
-      chosen_offset_reg       <= desc_offset;
-      chosen_slot_reg         <= desc_slot;
-      chosen_pos_reg          <= desc_pos;
-      chosen_retries_reg      <= desc_retries;
-      chosen_ip_length_reg    <= desc_length_wide + IP_OVERHEAD;
-      chosen_udp_length_reg   <= desc_length_wide + UDP_OVERHEAD;
-      chosen_tail_beats_reg   <= tail_round[BRU_LEN_W-1:LANE_W];
-      chosen_words_reg        <= word_round[BRU_LEN_W-1:BRU_DATA_BYTES_LOG2];
+      chosen_retx_reg       <= take_retx;
+      chosen_seq_reg        <= desc_seq;
+      chosen_epoch_reg      <= desc_epoch;
+      chosen_send_epoch_reg <= issue_epoch;
+      chosen_ended_reg      <= issue_ended;
+      chosen_dest_reg       <= desc_dest;
+      chosen_stream_reg     <= desc_stream;
+      chosen_flags_reg      <= desc_flags;
+      chosen_length_reg     <= desc_length;
+      chosen_csum_reg       <= desc_csum;
+      chosen_event_reg      <= desc_event;
+      chosen_offset_reg     <= desc_offset;
+      chosen_slot_reg       <= desc_slot;
+      chosen_pos_reg        <= desc_pos;
+      chosen_retries_reg    <= desc_retries;
+      chosen_ip_length_reg  <= desc_length_wide + IP_OVERHEAD;
+      chosen_udp_length_reg <= desc_length_wide + UDP_OVERHEAD;
+      chosen_tail_beats_reg <= tail_round[BRU_LEN_W-1:LANE_W];
+      chosen_words_reg      <= word_round[BRU_LEN_W-1:BRU_DATA_BYTES_LOG2];
     end
     // The last beat holds the two header bytes carried into the tail plus the payload bytes
     // past the last whole beat; one or two bytes means the carry alone.
@@ -613,9 +607,8 @@ module bru_pkt_builder_header (
   // INSERTION
   // Base and time are sampled when the frame is launched, a few beats before the current frame
   // ends, so the time stamp is close to the start of the frame on the wire. The epoch was
-  // sampled at issue with the address entry. The session number is read again beside base,
-  // and a frame whose destination has started a session since its issue is discarded, so its
-  // base never belongs to a later session than its epoch and address.
+  // sampled at issue with the address entry. The state is read again beside base, and a frame
+  // whose session has ended since its issue is discarded as well.
   wire [BRU_SEQ_W-1:0] base_row[0:NUM_DESTS-1];
 
   generate
@@ -629,8 +622,7 @@ module bru_pkt_builder_header (
   reg insert_done_reg;
   reg insert_discard_reg;
   reg insert_retx_reg;
-  reg insert_ended_reg;
-  reg insert_moved_reg;  // a session started between issue and launch
+  reg insert_ended_reg;  // DRAINING or DISABLED at issue or at launch
   reg [BRU_SEQ_W-1:0] insert_seq_reg;
   reg [BRU_EPOCH_W-1:0] insert_desc_epoch_reg;
   reg [BRU_DEST_W-1:0] insert_dest_reg;
@@ -668,14 +660,12 @@ module bru_pkt_builder_header (
   // A retransmission whose frame was acknowledged while its read was in flight is dropped too.
   wire [BRU_SEQ_W-1:0] insert_distance = insert_seq_reg - insert_base_reg;
   wire take_job = m_job_ready && m_job_valid;
-  wire discard = insert_moved_reg || (insert_retx_reg ?
-      (insert_desc_epoch_reg != insert_epoch_reg || insert_distance[BRU_SEQ_W-1]) :
-      insert_ended_reg);
+  wire discard = insert_ended_reg || (insert_retx_reg &&
+      (insert_desc_epoch_reg != insert_epoch_reg || insert_distance[BRU_SEQ_W-1]));
 
   assign launch = chosen_ready_reg && !insert_valid_reg && (s_launch_allowed || chosen_stale_reg);
 
-  wire [BRU_SESSION_W-1:0] launch_session = session_row[chosen_dest_reg[DEST_INDEX_W-1:0]];
-  wire launch_session_moved = launch_session != chosen_send_session_reg;
+  wire launch_ended = dest_ended[chosen_dest_reg[DEST_INDEX_W-1:0]];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -712,8 +702,7 @@ module bru_pkt_builder_header (
   always @(posedge clk) begin
     if (launch) begin
       insert_retx_reg       <= chosen_retx_reg;
-      insert_ended_reg      <= chosen_ended_reg;
-      insert_moved_reg      <= launch_session_moved;
+      insert_ended_reg      <= chosen_ended_reg || launch_ended;
       insert_seq_reg        <= chosen_seq_reg;
       insert_desc_epoch_reg <= chosen_epoch_reg;
       insert_dest_reg       <= chosen_dest_reg;

@@ -95,7 +95,6 @@ package builder_model_pkg;
     int slot;
     int pos;
     int retries;
-    bit [7:0] session;  // of the destination at the cut, new frames only
     bytes_t payload;
     longint offer_cycle;
     bit sent;

@@ -32,6 +32,13 @@ module tb_builder;
   localparam int LATENCY_COMMIT_BEATS = 12;
   localparam int LATENCY_DIRECT_CYCLES = 4;
   localparam int LATENCY_FOLLOW_CYCLES = 635;
+  // Destination states of the specification
+  localparam logic [2:0] STATE_DISABLED = 3'd0;
+  localparam logic [2:0] STATE_ACTIVE = 3'd1;
+  localparam logic [2:0] STATE_DEAD = 3'd2;
+  localparam logic [2:0] STATE_STANDBY = 3'd3;
+  localparam logic [2:0] STATE_HALTED = 3'd4;
+  localparam logic [2:0] STATE_DRAINING = 3'd5;
 
   typedef struct {
     longint cycle;
@@ -69,7 +76,14 @@ module tb_builder;
 
   typedef struct {
     int dest;
+    logic [2:0] state;
+  } state_move_t;
+
+  typedef struct {
+    int dest;
     longint offer_cycle;
+    longint start_cycle;
+    longint end_cycle;
     logic [7:0] epoch;
     logic [31:0] ip;
     logic [47:0] mac;
@@ -100,7 +114,7 @@ module tb_builder;
   logic [47:0] s_mac_update_mac = 0;
   logic [NUM_DESTS*32-1:0] s_dest_base = '0;
   logic [NUM_DESTS*8-1:0] s_dest_epoch = '0;
-  logic [NUM_DESTS*8-1:0] s_dest_session = '0;
+  logic [NUM_DESTS*3-1:0] s_dest_state = '0;
   logic [31:0] s_time_us = 0;
   logic s_new_data_valid = 0;
   logic s_new_data_ready;
@@ -109,7 +123,6 @@ module tb_builder;
   logic s_new_desc_valid = 0;
   logic s_new_desc_ready;
   logic [255:0] s_new_desc = '0;
-  logic [7:0] s_new_session = '0;
   logic s_retx_desc_valid = 0;
   logic s_retx_desc_ready;
   logic [255:0] s_retx_desc = '0;
@@ -174,7 +187,7 @@ module tb_builder;
       .s_mac_update_mac      (s_mac_update_mac),
       .s_dest_base           (s_dest_base),
       .s_dest_epoch          (s_dest_epoch),
-      .s_dest_session        (s_dest_session),
+      .s_dest_state          (s_dest_state),
       .s_time_us             (s_time_us),
       .s_new_data_valid      (s_new_data_valid),
       .s_new_data_ready      (s_new_data_ready),
@@ -183,7 +196,6 @@ module tb_builder;
       .s_new_desc_valid      (s_new_desc_valid),
       .s_new_desc_ready      (s_new_desc_ready),
       .s_new_desc            (s_new_desc),
-      .s_new_session         (s_new_session),
       .s_retx_desc_valid     (s_retx_desc_valid),
       .s_retx_desc_ready     (s_retx_desc_ready),
       .s_retx_desc           (s_retx_desc),
@@ -240,11 +252,11 @@ module tb_builder;
   logic [15:0] row_udp[NUM_DESTS];
   logic [31:0] base_now[NUM_DESTS];
   logic [7:0] epoch_now[NUM_DESTS];
-  logic [7:0] session_now[NUM_DESTS];
+  logic [2:0] state_now[NUM_DESTS];
   change_t time_history[$];
   change_t base_history[NUM_DESTS][$];
   change_t epoch_history[NUM_DESTS][$];
-  change_t session_history[NUM_DESTS][$];
+  change_t state_history[NUM_DESTS][$];
   // Two address entries per destination, selected by the low bit of the epoch a frame is sent
   // under. A row write driven at edge n is used by frames issued from edge n + 2 and a MAC
   // update from edge n + 3 (the unit's timing), so their histories start there. MACs keep
@@ -256,12 +268,19 @@ module tb_builder;
   row_write_t row_writes[$];
   mac_write_t mac_writes[$];
   int epoch_bumps[$];
-  int session_starts[$];
+  int session_stops[$];
+  int session_starts[$];  // each waits until its destination is DISABLED
+  state_move_t state_moves[$];  // between ACTIVE, DEAD, STANDBY and HALTED only
+  bit auto_restart[NUM_DESTS];  // start the next session once drained
   sent_t sent_log[$];
   logic [7:0] last_epoch_sent[NUM_DESTS];
   bit epoch_seen[NUM_DESTS];
   int force_dest = -1;  // destination of generated frames when not negative
   int queued_count[NUM_DESTS];  // frames between descriptor and read drop, per destination
+  // Frames from the writer's pick to the read drop, per destination. They hold slots, so a
+  // DRAINING destination reaches DISABLED only when it has none, as the window tracker's drain
+  // waits for the allocator's occupancy.
+  int held[NUM_DESTS];
   builder_frame new_sent[$];  // new frames sent, read drop not yet seen
 
   // Test knobs, written by the phase sequence and read by the cycle process
@@ -277,7 +296,9 @@ module tb_builder;
   int time_period = 7;
   int base_change_per_mille = 0;
   int epoch_change_per_10k = 0;
-  int session_change_per_10k = 0;  // a new session with the epoch one above
+  int session_change_per_10k = 0;  // a stop, and once drained a start with the epoch one above
+  int state_change_per_10k = 0;  // a move between ACTIVE, DEAD, STANDBY and HALTED
+  bit cut_ended = 0;  // offer frames of DRAINING destinations, cut or popped before the stop
   int stale_percent = 0;
   int mac_change_per_mille = 0;
   int retx_queue_limit = 4;
@@ -321,6 +342,9 @@ module tb_builder;
   int frames_ctl = 0;
   int discards = 0;
   int ended_drops = 0;  // new frames discarded because their session had ended
+  int ended_retx_drops = 0;  // retransmissions discarded for that reason alone
+  int unscheduled = 0;  // generated frames of stopped destinations, never offered
+  int stops = 0;
   int mac_changes = 0;
   int queued_checks = 0;
   bit measure_discard = 0;
@@ -367,19 +391,26 @@ module tb_builder;
     if (history[i].cycle <= to) points.push_back(history[i].cycle);
   endfunction
 
+  function automatic bit is_ended(logic [2:0] state);
+    return state == STATE_DRAINING || state == STATE_DISABLED;
+  endfunction
+
+  function automatic bit ended_at(int dest, longint at);
+    return is_ended(value_at(state_history[dest], at) [2:0]);
+  endfunction
+
   // True when, at one edge e in [from, to], the destination's epoch was `epoch` and the entry of
   // its low bit held `ip` and `mac_low`, and time and base had the given values together at one
-  // edge in [e, to] where the session was still that of e. Epoch and entry are read together at
-  // issue, base and time at launch. A new frame (`session` not negative) must also find its own
-  // session at e.
+  // edge in [e, to]. Epoch and entry are read together at issue, base and time at launch, and
+  // the destination may be neither DRAINING nor DISABLED at either edge.
   function automatic bit sampled_paired(int dest, longint from, longint to, logic [7:0] epoch,
                                         logic [31:0] ip, logic [31:0] mac_low, logic [31:0] time_us,
-                                        logic [31:0] base, int session);
+                                        logic [31:0] base);
     longint points[$];
     int parity = epoch[0];
     points.push_back(from);
     add_points(points, epoch_history[dest], from, to);
-    add_points(points, session_history[dest], from, to);
+    add_points(points, state_history[dest], from, to);
     add_points(points, ip_history[dest][parity], from, to);
     add_points(points, mac_history[dest][parity], from, to);
     foreach (points[p]) begin
@@ -390,21 +421,21 @@ module tb_builder;
               ip_history[dest][parity], points[p]
           ) != ip || value_at(
               mac_history[dest][parity], points[p]
-          ) != mac_low)
+          ) != mac_low || ended_at(
+              dest, points[p]
+          ))
         continue;
-      if (session >= 0 && value_at(session_history[dest], points[p]) [7:0] != 8'(session)) continue;
       later.push_back(points[p]);
       add_points(later, time_history, points[p], to);
       add_points(later, base_history[dest], points[p], to);
+      add_points(later, state_history[dest], points[p], to);
       foreach (later[q])
       if (value_at(
               time_history, later[q]
           ) == time_us && value_at(
               base_history[dest], later[q]
-          ) == base && value_at(
-              session_history[dest], later[q]
-          ) == value_at(
-              session_history[dest], points[p]
+          ) == base && !ended_at(
+              dest, later[q]
           ))
         return 1;
     end
@@ -431,16 +462,11 @@ module tb_builder;
     return 0;
   endfunction
 
-  // True when the destination's session differed from `session` at some edge in [from, to].
-  function automatic bit session_differed(int dest, longint from, longint to, logic [7:0] session);
-    if (value_at(session_history[dest], from) [7:0] != session) return 1;
-    for (
-        int i = session_history[dest].size() - 1;
-        i >= 0 && session_history[dest][i].cycle > from;
-        i--
-    )
-    if (session_history[dest][i].cycle <= to && session_history[dest][i].value[7:0] != session)
-      return 1;
+  // True when the destination was DRAINING or DISABLED at some edge in [from, to].
+  function automatic bit ended_during(int dest, longint from, longint to);
+    if (ended_at(dest, from)) return 1;
+    for (int i = state_history[dest].size() - 1; i >= 0 && state_history[dest][i].cycle > from; i--)
+    if (state_history[dest][i].cycle <= to && is_ended(state_history[dest][i].value[2:0])) return 1;
     return 0;
   endfunction
 
@@ -580,6 +606,7 @@ module tb_builder;
     ident_model = 0;
     new_sent.delete();
     foreach (queued_count[d]) queued_count[d] = 0;
+    foreach (held[d]) held[d] = 0;
   endtask
 
   // RECEIVED FRAMES
@@ -658,20 +685,11 @@ module tb_builder;
       server_ip = get32(frame, 30);
       if (mac[47:32] != {8'h02, 8'(f.dest)}) fail($sformatf("frame %0d server MAC %h", f.id, mac));
       if (!sampled_paired(
-              f.dest,
-              f.offer_cycle,
-              arm.cycle,
-              epoch,
-              server_ip,
-              mac[31:0],
-              time_us,
-              base,
-              retx ? -1 : int'(f.session)
+              f.dest, f.offer_cycle, arm.cycle, epoch, server_ip, mac[31:0], time_us, base
           ))
         fail($sformatf(
-             "frame %0d session %0d epoch %0d with IP %h MAC %h, time %0d base %h not seen in [%0d, %0d]",
+             "frame %0d epoch %0d with IP %h MAC %h, time %0d base %h not seen in [%0d, %0d]",
              f.id,
-             f.session,
              epoch,
              server_ip,
              mac,
@@ -694,6 +712,8 @@ module tb_builder;
       last_epoch_sent[f.dest] = epoch;
       record.dest = f.dest;
       record.offer_cycle = f.offer_cycle;
+      record.start_cycle = start;
+      record.end_cycle = finish;
       record.epoch = epoch;
       record.ip = server_ip;
       record.mac = mac;
@@ -934,8 +954,8 @@ module tb_builder;
       if (index >= 0 && f == null) begin
         f = new_expected[index];
         new_expected.delete(index);
-        if (!session_differed(f.dest, f.offer_cycle, cycle, f.session))
-          fail($sformatf("new frame %0d of the current session %0d discarded", f.id, f.session));
+        if (!ended_during(f.dest, f.offer_cycle, cycle))
+          fail($sformatf("new frame %0d discarded, its destination was never stopped", f.id));
         ended_drops++;
       end else if (index < 0) begin
         foreach (retx_entries[i])
@@ -953,17 +973,23 @@ module tb_builder;
                     f.dest, f.offer_cycle, cycle, f.epoch
                 ) && !base_passed(
                     f.dest, f.offer_cycle, cycle, f.seq
-                ))
-              fail($sformatf(
-                   "retransmission %0d of the current epoch %0d at or after base discarded",
-                   f.id,
-                   f.epoch
-                   ));
+                )) begin
+              if (!ended_during(f.dest, f.offer_cycle, cycle))
+                fail($sformatf(
+                     "retransmission %0d of the current epoch %0d at or after base discarded",
+                     f.id,
+                     f.epoch
+                     ));
+              ended_retx_drops++;
+            end
             discards++;
           end
         end
       end
-      if (index >= 0) queued_count[f.dest]--;
+      if (index >= 0) begin
+        queued_count[f.dest]--;
+        held[f.dest]--;
+      end
     end
 
     // idle wire while a new frame waits whole in the builder, during the discard phase
@@ -977,7 +1003,6 @@ module tb_builder;
   task automatic drive(bit rst_next);
     logic new_data_valid, new_desc_valid, retx_desc_valid, retx_data_valid, ctl_valid;
     logic [255:0] new_data, new_desc, retx_desc, retx_data;
-    logic [7:0] new_session;
     logic new_last, retx_last, ctl_last;
     logic [63:0] ctl_data;
     logic [7:0] ctl_keep;
@@ -992,7 +1017,6 @@ module tb_builder;
     new_data = s_new_data;
     new_last = s_new_data_last;
     new_desc = s_new_desc;
-    new_session = s_new_session;
     retx_desc_valid = 0;
     retx_data_valid = 0;
     retx_desc = s_retx_desc;
@@ -1004,11 +1028,25 @@ module tb_builder;
     ctl_last = s_ctl_tlast;
 
     if (!rst_next) begin
+      // The scheduler cuts no frame of a stopped destination, and the pump pops none.
+      while (!cut_ended && gen_new.size() > 0 && is_ended(
+          state_now[gen_new[0].dest]
+      )) begin
+        void'(gen_new.pop_front());
+        unscheduled++;
+      end
+      while (!cut_ended && gen_retx.size() > 0 && is_ended(
+          state_now[gen_retx[0].dest]
+      )) begin
+        void'(gen_retx.pop_front());
+        unscheduled++;
+      end
+
       // new frames, words then descriptor, within the scheduler's credit
       if (new_current == null && gen_new.size() > 0 &&
           (!credit_mode || (free_words >= gen_new[0].words() + 1 && free_frames > 0))) begin
         new_current = gen_new.pop_front();
-        new_current.session = session_now[new_current.dest];
+        held[new_current.dest]++;
         new_word_index = 0;
         free_words -= new_current.words() + 1;
         free_frames--;
@@ -1021,7 +1059,6 @@ module tb_builder;
         end else begin
           new_desc_valid = desc_held || !chance(new_gap_percent);
           new_desc = new_current.meta();
-          new_session = new_current.session;
         end
       end
 
@@ -1029,6 +1066,7 @@ module tb_builder;
       if (gen_retx.size() > 0 && retx_desc_queue.size() < retx_queue_limit) begin
         builder_frame f = gen_retx.pop_front();
         f.epoch = chance(stale_percent) ? epoch_now[f.dest] - 8'd1 : epoch_now[f.dest];
+        held[f.dest]++;
         retx_desc_queue.push_back(f);
         for (int w = 0; w < f.words(); w++) begin
           word_t word;
@@ -1074,7 +1112,6 @@ module tb_builder;
     s_new_data_last <= new_last;
     s_new_desc_valid <= new_desc_valid;
     s_new_desc <= new_desc;
-    s_new_session <= new_session;
     s_retx_desc_valid <= retx_desc_valid;
     s_retx_desc <= retx_desc;
     s_retx_data_valid <= retx_data_valid;
@@ -1098,10 +1135,20 @@ module tb_builder;
   // Time, base and epoch of the window tracker, and destination row writes.
   int time_count = 0;
 
+  function automatic void set_state(ref logic [NUM_DESTS*3-1:0] state_vector, input int dest,
+                                    input logic [2:0] state);
+    change_t change;
+    change.cycle = cycle + 1;
+    change.value = {29'd0, state};
+    state_now[dest] = state;
+    state_vector[3*dest+:3] = state;
+    state_history[dest].push_back(change);
+  endfunction
+
   task automatic drive_environment();
     logic [NUM_DESTS*32-1:0] base_vector = s_dest_base;
     logic [NUM_DESTS*8-1:0] epoch_vector = s_dest_epoch;
-    logic [NUM_DESTS*8-1:0] session_vector = s_dest_session;
+    logic [NUM_DESTS*3-1:0] state_vector = s_dest_state;
     logic [31:0] time_next = s_time_us;
     change_t change;
     change.cycle = cycle + 1;
@@ -1129,17 +1176,38 @@ module tb_builder;
       change.value = {24'd0, epoch_now[dest]};
       epoch_history[dest].push_back(change);
     end
-    // A session start changes the session, the epoch and base in the same cycle, like the
+    // SESSIONS
+    // A stop makes a destination DRAINING, and it becomes DISABLED once it holds no frame. A
+    // start, from DISABLED only, changes state, epoch and base in the same cycle, like the
     // window. The new base lies more than a window behind the old one, so a resend of the old
-    // session is never behind it.
-    if (rand_range(0, 9999) < session_change_per_10k)
-      session_starts.push_back(rand_range(0, NUM_DESTS - 1));
-    if (session_starts.size() > 0) begin
+    // session is never behind it. The other states change without touching epoch or base.
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      if (state_now[d] == STATE_DRAINING && held[d] == 0)
+        set_state(state_vector, d, STATE_DISABLED);
+    end
+    if (rand_range(0, 9999) < session_change_per_10k) begin
+      int dest = rand_range(0, NUM_DESTS - 1);
+      if (!is_ended(state_now[dest])) begin
+        session_stops.push_back(dest);
+        auto_restart[dest] = 1;
+      end
+    end
+    if (session_stops.size() > 0) begin
+      int dest = session_stops.pop_front();
+      if (!is_ended(state_now[dest])) begin
+        set_state(state_vector, dest, STATE_DRAINING);
+        stops++;
+      end
+    end
+    for (int d = 0; d < NUM_DESTS; d++) begin
+      if (state_now[d] == STATE_DISABLED && auto_restart[d] && chance(5)) begin
+        auto_restart[d] = 0;
+        session_starts.push_back(d);
+      end
+    end
+    if (session_starts.size() > 0 && state_now[session_starts[0]] == STATE_DISABLED) begin
       int dest = session_starts.pop_front();
-      session_now[dest] = session_now[dest] + 8'd1;
-      session_vector[8*dest+:8] = session_now[dest];
-      change.value = {24'd0, session_now[dest]};
-      session_history[dest].push_back(change);
+      set_state(state_vector, dest, STATE_ACTIVE);
       epoch_now[dest] = epoch_now[dest] + 8'd1;
       epoch_vector[8*dest+:8] = epoch_now[dest];
       change.value = {24'd0, epoch_now[dest]};
@@ -1149,10 +1217,20 @@ module tb_builder;
       change.value = base_now[dest];
       base_history[dest].push_back(change);
     end
+    if (rand_range(0, 9999) < state_change_per_10k) begin
+      state_move_t move;
+      move.dest  = rand_range(0, NUM_DESTS - 1);
+      move.state = 3'(rand_range(int'(STATE_ACTIVE), int'(STATE_HALTED)));
+      state_moves.push_back(move);
+    end
+    if (state_moves.size() > 0) begin
+      state_move_t move = state_moves.pop_front();
+      if (!is_ended(state_now[move.dest])) set_state(state_vector, move.dest, move.state);
+    end
     s_time_us <= time_next;
     s_dest_base <= base_vector;
     s_dest_epoch <= epoch_vector;
-    s_dest_session <= session_vector;
+    s_dest_state <= state_vector;
 
     // Row writes, at most one per cycle: the SERVER address goes to the entry of the row's
     // parity and, unless the write restarts the destination, a valid STANDBY to the other.
@@ -1269,6 +1347,8 @@ module tb_builder;
     base_change_per_mille = 0;
     epoch_change_per_10k = 0;
     session_change_per_10k = 0;
+    state_change_per_10k = 0;
+    cut_ended = 0;
     stale_percent = 0;
     mac_change_per_mille = 0;
   endtask
@@ -1478,7 +1558,7 @@ module tb_builder;
 
   task automatic settle();
     while (row_writes.size() > 0 || mac_writes.size() > 0 || epoch_bumps.size() > 0 ||
-           session_starts.size() > 0)
+           session_stops.size() > 0 || session_starts.size() > 0 || state_moves.size() > 0)
       @(posedge clk);
     wait_cycles(4);
   endtask
@@ -1725,89 +1805,126 @@ module tb_builder;
     if (high_cycles != 300) fail($sformatf("queued bit high %0d of 300 cycles", high_cycles));
   endtask
 
-  // ENDED SESSION
-  // Four 1,400-byte frames of one destination wait behind a stalled MAC when its session ends
-  // and the next one starts with the epoch one above. The frame on the wire leaves under the
-  // old epoch, the others are discarded with their slot references, and the two frames of the
-  // new session leave under the new epoch. A failover (address phase) keeps its queued frames.
-  task automatic session_phase();
-    localparam int SESSION_DEST = 10;
-    logic [7:0] epoch;
-    longint since, start_at;
-    int old_count = 0, new_count = 0, drops_before = ended_drops;
-    phase = "frames of an ended session";
-    calm();
-    epoch = epoch_now[SESSION_DEST];
-    mac_ready_percent = 0;
-    since = cycle;
-    send_to(SESSION_DEST, 4);
-    wait_cycles(400);
-    session_starts.push_back(SESSION_DEST);
+  // SESSION HELPERS
+  task automatic stop_dest(int dest);
+    session_stops.push_back(dest);
     settle();
-    start_at = session_history[SESSION_DEST][$].cycle;
-    send_to(SESSION_DEST, 2);
-    wait_cycles(50);
-    mac_ready_percent = 100;
-    drain();
-    foreach (sent_log[i]) begin
-      if (sent_log[i].dest != SESSION_DEST || sent_log[i].offer_cycle < since) continue;
-      if (sent_log[i].offer_cycle < start_at) begin
-        if (sent_log[i].epoch != epoch)
-          fail($sformatf(
-               "frame of the ended session sent under epoch %0d, its session had %0d",
-               sent_log[i].epoch,
-               epoch
-               ));
-        old_count++;
-      end else begin
-        if (sent_log[i].epoch != epoch + 8'd1)
-          fail($sformatf(
-               "frame of the new session sent under epoch %0d, expected %0d",
-               sent_log[i].epoch,
-               epoch + 8'd1
-               ));
-        new_count++;
-      end
-    end
-    $display("INFO %s: %0d frames of the ended session sent, %0d discarded, %0d of the new session",
-             phase, old_count, ended_drops - drops_before, new_count);
-    // the one chosen behind the frame on the wire was issued before the change, not launched
-    if (old_count != 1)
-      fail($sformatf("%0d frames of the ended session sent, 1 expected", old_count));
-    if (old_count + ended_drops - drops_before != 4)
-      fail($sformatf(
-           "%0d of 4 frames of the ended session sent or discarded",
-           old_count + ended_drops - drops_before
-           ));
-    if (new_count != 2) fail($sformatf("%0d of 2 frames of the new session sent", new_count));
   endtask
 
-  // SESSION START BEHIND A FRAME
+  // Waits for the drain of a stopped destination and starts its next session.
+  task automatic start_dest(int dest);
+    longint limit = cycle + DRAIN_CYCLES;
+    while (state_now[dest] != STATE_DISABLED && cycle < limit) @(posedge clk);
+    if (state_now[dest] != STATE_DISABLED) begin
+      fail($sformatf("destination %0d not drained to DISABLED", dest));
+      return;
+    end
+    session_starts.push_back(dest);
+    settle();
+  endtask
+
+  task automatic move_state(int dest, logic [2:0] state);
+    state_move_t move;
+    move.dest  = dest;
+    move.state = state;
+    state_moves.push_back(move);
+    settle();
+  endtask
+
+  // Frames of the destination offered in [from, to) that were sent, and how many of them
+  // under `epoch`.
+  task automatic count_sent(int dest, longint from, longint to, logic [7:0] epoch, output int total,
+                            output int under_epoch);
+    total = 0;
+    under_epoch = 0;
+    foreach (sent_log[i]) begin
+      if (sent_log[i].dest != dest || sent_log[i].offer_cycle < from || sent_log[i].offer_cycle >= to)
+        continue;
+      total++;
+      if (sent_log[i].epoch == epoch) under_epoch++;
+    end
+  endtask
+
+  // ENDED SESSION
+  // Four 1,400-byte frames of one destination, and two of another behind them, wait behind a
+  // stalled MAC when the first destination stops. The frame on the wire leaves under the old
+  // epoch and the other three are discarded with their slot references. The destination stays
+  // DRAINING until the last of them is dropped, and two frames of its next session leave under
+  // the new epoch. The idle wire between the frame on the wire and the other destination's
+  // first frame is the cost of the three discards.
+  task automatic ended_session_phase();
+    localparam int ENDED_DEST = 10;
+    localparam int OTHER_DEST = 14;
+    logic [7:0] epoch;
+    longint since, start_at, wire_end = -1, other_start = -1;
+    int old_count, old_epoch_count, new_count, new_epoch_count, drops_before = ended_drops;
+    phase = "frames of an ended session";
+    calm();
+    epoch = epoch_now[ENDED_DEST];
+    mac_ready_percent = 0;
+    since = cycle;
+    send_to(ENDED_DEST, 4);
+    send_to(OTHER_DEST, 2);
+    wait_cycles(400);
+    stop_dest(ENDED_DEST);
+    wait_cycles(300);
+    if (state_now[ENDED_DEST] != STATE_DRAINING)
+      fail("destination drained while its frames were held");
+    if (ended_drops != drops_before) fail("frame discarded while the MAC was stalled");
+    mac_ready_percent = 100;
+    start_dest(ENDED_DEST);
+    start_at = state_history[ENDED_DEST][$].cycle;
+    send_to(ENDED_DEST, 2);
+    drain();
+    count_sent(ENDED_DEST, since, start_at, epoch, old_count, old_epoch_count);
+    count_sent(ENDED_DEST, start_at, cycle, epoch + 8'd1, new_count, new_epoch_count);
+    foreach (sent_log[i]) begin
+      if (sent_log[i].offer_cycle < since) continue;
+      if (sent_log[i].dest == ENDED_DEST && sent_log[i].offer_cycle < start_at)
+        wire_end = sent_log[i].end_cycle;
+      if (sent_log[i].dest == OTHER_DEST && other_start < 0) other_start = sent_log[i].start_cycle;
+    end
+    $display(
+        "INFO %s: %0d frames of the ended session sent, %0d discarded, %0d of the new session, wire idle %0d cycles for the discards",
+        phase, old_count, ended_drops - drops_before, new_count, other_start - wire_end - 1);
+    // the one chosen behind the frame on the wire was issued before the stop, not launched
+    if (old_count != 1 || old_epoch_count != 1)
+      fail($sformatf("%0d frames of the ended session sent, 1 expected under its epoch", old_count
+           ));
+    if (ended_drops - drops_before != 3)
+      fail($sformatf("%0d of 3 frames of the ended session discarded", ended_drops - drops_before));
+    if (new_count != 2 || new_epoch_count != 2)
+      fail($sformatf("%0d of 2 frames of the new session sent under its epoch", new_epoch_count));
+    if (wire_end < 0 || other_start < wire_end)
+      fail("the other destination's frames did not follow the ended session's frame");
+  endtask
+
+  // SESSION END BEHIND A FRAME
   // A first copy, and in a second round a retransmission, of one destination is issued behind a
-  // 1,400-byte frame held by a stalled MAC. The next session of the destination starts before
-  // the frame behind is launched, and base moves with it. The frame behind must be discarded
-  // with its reference, because its epoch and address are of the old session and its base
-  // would be of the new one. Only the frame on the wire leaves, under its own epoch.
-  task automatic session_start_phase();
-    localparam int START_DEST = 11;
+  // 1,400-byte frame held by a stalled MAC. The destination stops before the frame behind is
+  // launched, and the frame behind is discarded at launch with its reference. Only the frame on
+  // the wire leaves, under its own epoch.
+  task automatic session_end_phase();
+    localparam int END_DEST = 11;
     logic [7:0] epoch;
     longint since;
-    int sent, ended_before, discards_before;
+    int sent, under_epoch, ended_before, discards_before;
 
     for (int round = 0; round < 2; round++) begin
       bit retx = round == 1;
-      phase = retx ? "session start behind a frame: retransmission" :
-          "session start behind a frame: first copy";
+      phase = retx ? "session end behind a frame: retransmission" :
+          "session end behind a frame: first copy";
       calm();
-      epoch = epoch_now[START_DEST];
+      rate_phase = 1;
+      epoch = epoch_now[END_DEST];
       ended_before = ended_drops;
       discards_before = discards;
       since = cycle;
       mac_ready_percent = 0;
-      send_to(START_DEST, retx ? 1 : 2);
+      send_to(END_DEST, retx ? 1 : 2);
       wait_cycles(300);
       if (retx) begin
-        force_dest = START_DEST;
+        force_dest = END_DEST;
         queue_retx(1, 2);
         force_dest = -1;
         wait_cycles(100);
@@ -1815,25 +1932,119 @@ module tb_builder;
       if (!dut.headers.chosen_valid_reg || dut.headers.chosen_retx_reg != retx ||
           dut.headers.launch || dut.headers.insert_valid_reg)
         fail("no frame waiting for launch behind the frame on the wire");
-      session_starts.push_back(START_DEST);
-      settle();
+      stop_dest(END_DEST);
       mac_ready_percent = 100;
       drain();
+      rate_phase = 0;
 
-      sent = 0;
-      foreach (sent_log[i]) begin
-        if (sent_log[i].dest != START_DEST || sent_log[i].offer_cycle < since) continue;
-        sent++;
-        if (sent_log[i].epoch != epoch)
-          fail($sformatf(
-               "frame sent under epoch %0d, the old session had %0d", sent_log[i].epoch, epoch));
-      end
+      count_sent(END_DEST, since, cycle, epoch, sent, under_epoch);
       $display("INFO %s: %0d sent, %0d first copies and %0d retransmissions discarded", phase,
                sent, ended_drops - ended_before, discards - discards_before);
-      if (sent != 1) fail($sformatf("%0d frames sent, only the one on the wire expected", sent));
+      if (sent != 1 || under_epoch != 1)
+        fail($sformatf("%0d frames sent, only the one on the wire expected", sent));
       if (ended_drops - ended_before != (retx ? 0 : 1) || discards - discards_before != (retx ? 1 : 0))
         fail("the frame behind the one on the wire was not discarded");
+      start_dest(END_DEST);
     end
+  endtask
+
+  // STOPPED AT ISSUE
+  // A retransmission popped and a first copy cut before the stop reach the builder after it,
+  // behind a 1,400-byte frame held by a stalled MAC. Both are discarded. The retransmission is
+  // found at issue and dropped while the MAC is still stalled, because its discard does not wait
+  // for the frame on the wire.
+  task automatic stopped_at_issue_phase();
+    localparam int STOPPED_DEST = 12;
+    builder_frame f;
+    logic [7:0] epoch;
+    longint since;
+    int sent, under_epoch, ended_before, discards_before, retx_before;
+    phase = "stopped at issue";
+    calm();
+    epoch = epoch_now[STOPPED_DEST];
+    ended_before = ended_drops;
+    discards_before = discards;
+    retx_before = ended_retx_drops;
+    since = cycle;
+    mac_ready_percent = 0;
+    send_to(STOPPED_DEST, 1);
+    wait_cycles(300);
+    stop_dest(STOPPED_DEST);
+    cut_ended = 1;
+    force_dest = STOPPED_DEST;
+    f = make_frame(1, 1400);
+    force_dest = -1;
+    f.seq = base_now[STOPPED_DEST];
+    gen_retx.push_back(f);
+    wait_cycles(200);
+    if (ended_retx_drops - retx_before != 1)
+      fail("retransmission of a stopped destination not dropped while the MAC was stalled");
+    send_to(STOPPED_DEST, 1);
+    wait_cycles(200);
+    if (ended_drops != ended_before) fail("first copy dropped before the frame on the wire ended");
+    cut_ended = 0;
+    mac_ready_percent = 100;
+    drain();
+    count_sent(STOPPED_DEST, since, cycle, epoch, sent, under_epoch);
+    $display("INFO %s: %0d sent, %0d first copies and %0d retransmissions discarded", phase, sent,
+             ended_drops - ended_before, discards - discards_before);
+    if (sent != 1 || under_epoch != 1)
+      fail($sformatf("%0d frames sent, only the one on the wire expected", sent));
+    if (ended_drops - ended_before != 1 || discards - discards_before != 1)
+      fail("a frame offered after the stop was not discarded");
+    start_dest(STOPPED_DEST);
+  endtask
+
+  // FAILOVER AND RESTART
+  // Both change the epoch within a session and never make the destination DRAINING or
+  // DISABLED, so first copies queued across them behind a stalled MAC are all sent, the older
+  // ones under the old epoch and the rest under the new one.
+  task automatic failover_restart_phase();
+    localparam int MOVE_DEST = 13;
+    logic [7:0] epoch;
+    longint since, bump_at;
+    int total, old_count, new_count, ended_before;
+    for (int round = 0; round < 2; round++) begin
+      bit restart = round == 1;
+      phase = restart ? "queued across a restart" : "queued across a failover";
+      calm();
+      epoch = epoch_now[MOVE_DEST];
+      ended_before = ended_drops;
+      since = cycle;
+      mac_ready_percent = 0;
+      send_to(MOVE_DEST, 4);
+      wait_cycles(400);
+      move_state(MOVE_DEST, restart ? STATE_HALTED : STATE_DEAD);
+      wait_cycles(50);
+      bump_epoch(MOVE_DEST);
+      bump_at = epoch_history[MOVE_DEST][$].cycle;
+      move_state(MOVE_DEST, restart ? STATE_ACTIVE : STATE_STANDBY);
+      send_to(MOVE_DEST, 2);
+      wait_cycles(50);
+      mac_ready_percent = 100;
+      drain();
+      count_sent(MOVE_DEST, since, bump_at, epoch, total, old_count);
+      count_sent(MOVE_DEST, since, cycle, epoch + 8'd1, total, new_count);
+      $display("INFO %s: %0d frames sent, %0d under the old epoch and %0d under the new one",
+               phase, total, old_count, new_count);
+      if (total != 6 || old_count + new_count != 6 || old_count < 1 || ended_drops != ended_before)
+        fail($sformatf("%0d of 6 frames sent across the epoch change", total));
+      move_state(MOVE_DEST, STATE_ACTIVE);
+    end
+  endtask
+
+  // Stops every waiting start and brings every destination back to ACTIVE.
+  task automatic all_active();
+    longint limit = cycle + DRAIN_CYCLES;
+    bit waiting = 1;
+    foreach (auto_restart[d]) if (is_ended(state_now[d])) auto_restart[d] = 1;
+    while (waiting && cycle < limit) begin
+      waiting = 0;
+      foreach (state_now[d]) if (is_ended(state_now[d])) waiting = 1;
+      @(posedge clk);
+    end
+    if (waiting) fail("destinations not restarted");
+    foreach (state_now[d]) if (state_now[d] != STATE_ACTIVE) move_state(d, STATE_ACTIVE);
   endtask
 
   // SEQUENCE
@@ -1850,17 +2061,17 @@ module tb_builder;
       row_udp[d] = 16'(rand_range(1024, 65535));
       base_now[d] = rand32();
       epoch_now[d] = 8'(rand32());
-      session_now[d] = 8'(rand32());
+      state_now[d] = STATE_ACTIVE;
       change.cycle = 0;
       change.value = base_now[d];
       base_history[d].push_back(change);
       change.value = {24'd0, epoch_now[d]};
       epoch_history[d].push_back(change);
-      change.value = {24'd0, session_now[d]};
-      session_history[d].push_back(change);
+      change.value = {29'd0, state_now[d]};
+      state_history[d].push_back(change);
       s_dest_base[32*d+:32] = base_now[d];
       s_dest_epoch[8*d+:8] = epoch_now[d];
-      s_dest_session[8*d+:8] = session_now[d];
+      s_dest_state[3*d+:3] = state_now[d];
       entry_ip_now[d][0] = 0;
       entry_ip_now[d][1] = 0;
     end
@@ -1906,8 +2117,10 @@ module tb_builder;
 
     address_phase();
     queued_phase();
-    session_phase();
-    session_start_phase();
+    ended_session_phase();
+    session_end_phase();
+    stopped_at_issue_phase();
+    failover_restart_phase();
 
     // Frames of up to 1,500 bytes keep the new-frame queue ahead of the wire, so every cycle
     // from the first to the last beat must carry a beat.
@@ -1946,7 +2159,8 @@ module tb_builder;
     time_period = 11;
     base_change_per_mille = 50;
     epoch_change_per_10k = 40;
-    session_change_per_10k = 10;
+    session_change_per_10k = 30;
+    state_change_per_10k = 20;
     stale_percent = 30;
     mac_change_per_mille = 30;
     for (int i = 0; i < 6; i++) begin
@@ -1957,6 +2171,8 @@ module tb_builder;
       while (gen_new.size() > 10) @(posedge clk);
     end
     drain();
+    calm();
+    all_active();
 
     phase = "reset in mid-frame";
     calm();
@@ -1979,15 +2195,18 @@ module tb_builder;
     phase = "end";
     pcap.close();
     $display(
-        "INFO frames: %0d new, %0d retransmitted, %0d control, %0d discarded, %0d new of ended sessions discarded, %0d in pcap",
-        frames_new, frames_retx, frames_ctl, discards, ended_drops, pcap.frames);
+        "INFO frames: %0d new, %0d retransmitted, %0d control, %0d retransmissions discarded (%0d for a stop alone), %0d new of ended sessions discarded, %0d never offered, %0d in pcap",
+        frames_new, frames_retx, frames_ctl, discards, ended_retx_drops, ended_drops, unscheduled,
+        pcap.frames);
     $display("INFO latency: descriptor taken to first beat at least %0d cycles", latency_min);
     $display("INFO control: at most %0d data frames started after a waiting control frame",
              max_overtake);
-    $display("INFO server MAC updates %0d, queued checks %0d", mac_changes, queued_checks);
+    $display("INFO server MAC updates %0d, queued checks %0d, session stops %0d", mac_changes,
+             queued_checks, stops);
     if (mac_changes == 0) fail("no server MAC update under traffic");
     if (discards == 0) fail("no old-epoch retransmission was discarded");
     if (ended_drops == 0) fail("no new frame of an ended session was discarded");
+    if (ended_retx_drops == 0) fail("no retransmission was discarded for a stop alone");
     if (first_cycle_checks != 2)
       fail($sformatf("%0d of 2 resets were followed by a first-cycle offer", first_cycle_checks));
     pcap_status =
