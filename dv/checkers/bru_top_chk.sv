@@ -322,3 +322,31 @@ module bru_top_chk (
     end
   end
 endmodule
+
+// Session end checks across the allocator, the splicer, the window tracker and control.
+module bru_top_drain_chk #(
+    parameter int NUM_DESTS = 32
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   reserve_valid,
+    input logic [            4:0] reserve_dest,
+    input logic [  NUM_DESTS-1:0] dest_empty,
+    input logic                   cfg_dest_we,
+    input logic [            4:0] cfg_dest_index,
+    input logic                   cfg_dest_enable,
+    input logic [NUM_DESTS*3-1:0] dest_state
+);
+  import bru_chk_pkg::fail;
+
+  localparam logic [2:0] DEST_DRAINING = 3'd5;
+
+  // A frame asks for its sequence number only once its slot's charge is visible to the drain.
+  assert property (@(posedge clk) disable iff (rst) reserve_valid |-> !dest_empty[reserve_dest])
+  else fail($sformatf("reservation for destination %0d while it reads empty", reserve_dest));
+
+  // No row write with ENABLE set reaches the units while the destination is DRAINING.
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_dest_we && cfg_dest_enable |-> dest_state[cfg_dest_index*3+:3] != DEST_DRAINING)
+  else fail($sformatf("enabling row write for DRAINING destination %0d", cfg_dest_index));
+endmodule

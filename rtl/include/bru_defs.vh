@@ -24,7 +24,6 @@ localparam BRU_OFFSET_W = 32;
 localparam BRU_CSUM_W = 16;
 localparam BRU_TIME_W = 32;  // microseconds
 localparam BRU_RETRY_W = 4;
-localparam BRU_SESSION_W = 8;  // session number of a destination, counted at each session start
 localparam BRU_SLOT_W = 14;
 localparam BRU_POS_W = 14;  // frame-state RAM entry index
 localparam BRU_BITMAP_W = 64;

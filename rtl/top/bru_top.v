@@ -235,7 +235,6 @@ module bru_top #(
   wire [BRU_SEQ_W-1:0] reserve_rsp_seq;
   wire [BRU_EPOCH_W-1:0] reserve_rsp_epoch;
   wire [BRU_POS_W-1:0] reserve_rsp_pos;
-  wire [BRU_SESSION_W-1:0] reserve_rsp_session;
   wire record_valid;
   wire record_ready;
   wire [BRU_DEST_W-1:0] record_dest;
@@ -243,6 +242,7 @@ module bru_top #(
   wire [BRU_SLOT_W-1:0] record_slot;
   wire [BRU_LEN_W-1:0] record_length;
   wire [NUM_DESTS-1:0] dest_quota_room;
+  wire [NUM_DESTS-1:0] dest_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_DESTS*BRU_DEST_WINDOW_QUOTA_WIDTH-1:0] dest_occupancy;  // read by the testbench
   /* verilator lint_on UNUSEDSIGNAL */
@@ -260,7 +260,6 @@ module bru_top #(
   wire frame_desc_ready;
   wire [BRU_DATA_W-1:0] frame_desc;
   wire [BRU_PORT_W-1:0] frame_port;
-  wire [BRU_SESSION_W-1:0] frame_session;
   wire wbuf_data_valid;
   wire wbuf_data_ready;
   wire [BRU_DATA_W:0] wbuf_data;
@@ -337,7 +336,6 @@ module bru_top #(
   wire [NUM_DESTS-1:0] dest_window_room;
   wire [NUM_DESTS*BRU_SEQ_W-1:0] dest_base;
   wire [NUM_DESTS*BRU_EPOCH_W-1:0] dest_epoch;
-  wire [NUM_DESTS*BRU_SESSION_W-1:0] dest_session;
   wire [NUM_DESTS-1:0] dest_halted;
   wire [NUM_DESTS-1:0] dest_nocopy;
   wire stat_ack;
@@ -736,7 +734,6 @@ module bru_top #(
       .s_reserve_rsp_seq(reserve_rsp_seq),
       .s_reserve_rsp_epoch(reserve_rsp_epoch),
       .s_reserve_rsp_pos(reserve_rsp_pos),
-      .s_reserve_rsp_session(reserve_rsp_session),
       .m_record_valid(record_valid),
       .m_record_ready(record_ready),
       .m_record_dest(record_dest),
@@ -751,8 +748,7 @@ module bru_top #(
       .m_frame_desc_valid(frame_desc_valid),
       .m_frame_desc_ready(frame_desc_ready),
       .m_frame_desc(frame_desc),
-      .m_frame_port(frame_port),
-      .m_frame_session(frame_session)
+      .m_frame_port(frame_port)
   );
 
   // FRAME FORK
@@ -824,6 +820,7 @@ module bru_top #(
       .m_cancel_slot(timer_cancel_slot),
       .m_dest_room(dest_quota_room),
       .m_dest_occupancy(dest_occupancy),
+      .m_dest_empty(dest_empty),
       .m_fill_done(fill_done)
   );
 
@@ -934,7 +931,6 @@ module bru_top #(
       .m_reserve_rsp_seq(reserve_rsp_seq),
       .m_reserve_rsp_epoch(reserve_rsp_epoch),
       .m_reserve_rsp_pos(reserve_rsp_pos),
-      .m_reserve_rsp_session(reserve_rsp_session),
       .s_record_valid(record_valid),
       .s_record_ready(record_ready),
       .s_record_dest(record_dest),
@@ -971,6 +967,7 @@ module bru_top #(
       .s_pump_room(retx_room),
       .s_dest_hold(dest_port_pending | dest_pop_hold | ~dest_resolved |
                    {NUM_DESTS{!cfg_global_enable}}),
+      .s_dest_empty(dest_empty),
       .m_read_valid(read_valid),
       .m_read_ready(read_ready),
       .m_read_port(read_port),
@@ -995,7 +992,6 @@ module bru_top #(
       .m_dest_room(dest_window_room),
       .m_dest_base(dest_base),
       .m_dest_epoch(dest_epoch),
-      .m_dest_session(dest_session),
       .m_dest_halted(dest_halted),
       .m_dest_nocopy(dest_nocopy),
       .m_dest_state(dest_state),
@@ -1195,7 +1191,7 @@ module bru_top #(
           .s_mac_update_mac(mac_update_mac),
           .s_dest_base(dest_base),
           .s_dest_epoch(dest_epoch),
-          .s_dest_session(dest_session),
+          .s_dest_state(dest_state),
           .s_time_us(time_us),
           .s_new_data_valid(queue_data_valid && frame_port == unit),
           .s_new_data_ready(new_data_ready[unit]),
@@ -1204,7 +1200,6 @@ module bru_top #(
           .s_new_desc_valid(queue_desc_valid && frame_port == unit),
           .s_new_desc_ready(new_desc_ready[unit]),
           .s_new_desc(queue_desc),
-          .s_new_session(frame_session),
           .s_retx_desc_valid(retx_desc_valid[unit]),
           .s_retx_desc_ready(retx_desc_ready[unit]),
           .s_retx_desc(retx_desc[unit*BRU_DATA_W+:BRU_DATA_W]),
