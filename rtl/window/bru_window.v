@@ -588,9 +588,9 @@ module bru_window (
   // the top level holds it.
   assign dest_pop_hold = ~dest_enable | dest_halted | dest_replaying | dest_clearing | hold_reg;
 
-  assign m_dest_base = dest_base;
-  assign m_dest_next = dest_next;
-  assign m_dest_epoch = dest_epoch;
+  assign m_dest_base   = dest_base;
+  assign m_dest_next   = dest_next;
+  assign m_dest_epoch  = dest_epoch;
   assign m_dest_halted = dest_halted;
   assign m_dest_nocopy = dest_nocopy;
   assign m_dest_state  = state_code;

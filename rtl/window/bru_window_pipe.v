@@ -929,7 +929,8 @@ module bru_window_pipe (
 
   assign m_release_valid = (r5_valid && w_live) ? r5_release : {3'b000, w_drop_release};
   assign m_release_slot = {
-    r5_release_slot[4*BRU_SLOT_W-1:BRU_SLOT_W], w_drop_release ? r5_drop_slot : r5_release_slot[BRU_SLOT_W-1:0]
+    r5_release_slot[4*BRU_SLOT_W-1:BRU_SLOT_W],
+    w_drop_release ? r5_drop_slot : r5_release_slot[BRU_SLOT_W-1:0]
   };
   assign m_release_dest = {4{r5_dest}};
   assign m_read_ref_valid = read_push;
