@@ -232,8 +232,8 @@ and to the shared pool. A slot holds references while it is in use.
        accepted its arm, or when the memory interface gives the read up
    * - window
      - at the record
-     - when the cumulative point passes the frame (release), or when the
-       window is flushed
+     - when the cumulative point passes the frame (release), when the drain
+       walks over it, or at once when the tracker drops the frame's record
 
 A slot returns to the free list when its window reference is released and no
 other reference is left. The allocator also flags each destination that holds
