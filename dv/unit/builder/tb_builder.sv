@@ -1846,57 +1846,72 @@ module tb_builder;
   endtask
 
   // ENDED SESSION
-  // Four 1,400-byte frames of one destination, and two of another behind them, wait behind a
-  // stalled MAC when the first destination stops. The frame on the wire leaves under the old
-  // epoch and the other three are discarded with their slot references. The destination stays
-  // DRAINING until the last of them is dropped, and two frames of its next session leave under
-  // the new epoch. The idle wire between the frame on the wire and the other destination's
-  // first frame is the cost of the three discards.
+  // Frames of one destination, and two of another behind them, wait behind a stalled MAC when
+  // the first destination stops: four of 1,400 bytes, and in a second round 24 of 64 bytes. The
+  // frame on the wire leaves under the old epoch and the others are discarded with their slot
+  // references. The destination stays DRAINING until the last of them is dropped, and two
+  // frames of its next session leave under the new epoch. The idle wire between the frame on
+  // the wire and the other destination's first frame is the cost of the discards.
   task automatic ended_session_phase();
     localparam int ENDED_DEST = 10;
     localparam int OTHER_DEST = 14;
     logic [7:0] epoch;
-    longint since, start_at, wire_end = -1, other_start = -1;
-    int old_count, old_epoch_count, new_count, new_epoch_count, drops_before = ended_drops;
-    phase = "frames of an ended session";
-    calm();
-    epoch = epoch_now[ENDED_DEST];
-    mac_ready_percent = 0;
-    since = cycle;
-    send_to(ENDED_DEST, 4);
-    send_to(OTHER_DEST, 2);
-    wait_cycles(400);
-    stop_dest(ENDED_DEST);
-    wait_cycles(300);
-    if (state_now[ENDED_DEST] != STATE_DRAINING)
-      fail("destination drained while its frames were held");
-    if (ended_drops != drops_before) fail("frame discarded while the MAC was stalled");
-    mac_ready_percent = 100;
-    start_dest(ENDED_DEST);
-    start_at = state_history[ENDED_DEST][$].cycle;
-    send_to(ENDED_DEST, 2);
-    drain();
-    count_sent(ENDED_DEST, since, start_at, epoch, old_count, old_epoch_count);
-    count_sent(ENDED_DEST, start_at, cycle, epoch + 8'd1, new_count, new_epoch_count);
-    foreach (sent_log[i]) begin
-      if (sent_log[i].offer_cycle < since) continue;
-      if (sent_log[i].dest == ENDED_DEST && sent_log[i].offer_cycle < start_at)
-        wire_end = sent_log[i].end_cycle;
-      if (sent_log[i].dest == OTHER_DEST && other_start < 0) other_start = sent_log[i].start_cycle;
+    longint since, start_at, wire_end, other_start;
+    int count, length, drops_before;
+    int old_count, old_epoch_count, new_count, new_epoch_count;
+    for (int round = 0; round < 2; round++) begin
+      count  = round == 0 ? 4 : 24;
+      length = round == 0 ? 1400 : 64;
+      phase  = $sformatf("frames of an ended session, %0d of %0d bytes", count, length);
+      calm();
+      drops_before = ended_drops;
+      epoch = epoch_now[ENDED_DEST];
+      mac_ready_percent = 0;
+      since = cycle;
+      force_dest = ENDED_DEST;
+      repeat (count) gen_new.push_back(make_frame(0, length));
+      force_dest = -1;
+      send_to(OTHER_DEST, 2);
+      wait_cycles(400);
+      stop_dest(ENDED_DEST);
+      wait_cycles(300);
+      if (state_now[ENDED_DEST] != STATE_DRAINING)
+        fail("destination drained while its frames were held");
+      if (ended_drops != drops_before) fail("frame discarded while the MAC was stalled");
+      mac_ready_percent = 100;
+      start_dest(ENDED_DEST);
+      start_at = state_history[ENDED_DEST][$].cycle;
+      send_to(ENDED_DEST, 2);
+      drain();
+      count_sent(ENDED_DEST, since, start_at, epoch, old_count, old_epoch_count);
+      count_sent(ENDED_DEST, start_at, cycle, epoch + 8'd1, new_count, new_epoch_count);
+      wire_end = -1;
+      other_start = -1;
+      foreach (sent_log[i]) begin
+        if (sent_log[i].offer_cycle < since) continue;
+        if (sent_log[i].dest == ENDED_DEST && sent_log[i].offer_cycle < start_at)
+          wire_end = sent_log[i].end_cycle;
+        if (sent_log[i].dest == OTHER_DEST && other_start < 0)
+          other_start = sent_log[i].start_cycle;
+      end
+      $display(
+          "INFO %s: %0d sent, %0d discarded, %0d of the new session, wire idle %0d cycles for the discards",
+          phase, old_count, ended_drops - drops_before, new_count, other_start - wire_end - 1);
+      // the one chosen behind the frame on the wire was issued before the stop, not launched
+      if (old_count != 1 || old_epoch_count != 1)
+        fail($sformatf("%0d frames of the ended session sent, 1 expected under its epoch", old_count
+             ));
+      if (ended_drops - drops_before != count - 1)
+        fail($sformatf(
+             "%0d of %0d frames of the ended session discarded",
+             ended_drops - drops_before,
+             count - 1
+             ));
+      if (new_count != 2 || new_epoch_count != 2)
+        fail($sformatf("%0d of 2 frames of the new session sent under its epoch", new_epoch_count));
+      if (wire_end < 0 || other_start < wire_end)
+        fail("the other destination's frames did not follow the ended session's frame");
     end
-    $display(
-        "INFO %s: %0d frames of the ended session sent, %0d discarded, %0d of the new session, wire idle %0d cycles for the discards",
-        phase, old_count, ended_drops - drops_before, new_count, other_start - wire_end - 1);
-    // the one chosen behind the frame on the wire was issued before the stop, not launched
-    if (old_count != 1 || old_epoch_count != 1)
-      fail($sformatf("%0d frames of the ended session sent, 1 expected under its epoch", old_count
-           ));
-    if (ended_drops - drops_before != 3)
-      fail($sformatf("%0d of 3 frames of the ended session discarded", ended_drops - drops_before));
-    if (new_count != 2 || new_epoch_count != 2)
-      fail($sformatf("%0d of 2 frames of the new session sent under its epoch", new_epoch_count));
-    if (wire_end < 0 || other_start < wire_end)
-      fail("the other destination's frames did not follow the ended session's frame");
   endtask
 
   // SESSION END BEHIND A FRAME
@@ -2096,10 +2111,11 @@ module tb_builder;
     while (row_writes.size() > 0 || mac_writes.size() > 0) @(posedge clk);
     wait_cycles(10);
 
-    // The queues offer a frame in the first cycle after a reset.
+    // The queues offer a frame in the first cycle after a reset. The new frame has a payload
+    // word, which is what the new-frame queue is offered first.
     phase = "first cycle after reset";
     reset_cycles_left = 8;
-    queue_new(1, 3);
+    gen_new.push_back(make_frame(0, rand_range(1, MAX_PAYLOAD)));
     queue_retx(1, 1);
     gen_ctl.push_back(make_control());
     drain();
@@ -2183,7 +2199,8 @@ module tb_builder;
     gen_new.delete();
     gen_retx.delete();
     gen_ctl.delete();
-    queue_new(1, 1);
+    // a payload word at least, which the first cycle after reset must take
+    gen_new.push_back(make_frame(0, rand_range(1, 1500)));
     queue_retx(1, 1);
     gen_ctl.push_back(make_control());
     reset_cycles_left = 3;
