@@ -1158,54 +1158,76 @@ discard phase).
 Every sent frame drops its slot reference after its last beat, which follows
 the acceptance of its arm.
 
-A first copy waits in the new-frame queue with the session number of its
-destination at its cut. The window tracker counts the number up at each
-session start and hands it to the splicer with the sequence number, and the
-builder reads the current number in the issue cycle together with the epoch.
-A first copy whose number differs is discarded, because its session has ended
-and the epoch and address entries now belong to a later session. Its words
-are taken from the queue without reaching the MAC, one per cycle, once the
-new frame in progress has taken its own, and no new frame starts before they
-are gone. Its queue credit is returned as for a sent frame, its slot reference
-is dropped and no arm is sent. A failover or restart changes the epoch but
-not the session number, so a first copy queued across it is still sent
-(``make test-builder``, ended session phase).
+The builder decodes an ended flag per destination from the window tracker's
+state (``s_dest_state``), set in DRAINING and DISABLED. It reads the flag
+twice, at issue together with the epoch and the address entries, and at
+launch beside base. A frame whose flag is set at either read is discarded,
+first copies and retransmissions alike. The state comes from the tracker's
+registers through its encoder, and each builder decodes the flag and selects
+one of 32 in the issue cycle, beside the epoch select.
+
+A retransmission found ended at issue is handled like one of an old epoch. It
+is launched without waiting for the end of the frame on the wire, and its
+words are drained beside the frames being sent. A first copy found ended at
+issue or at launch is launched at its turn. Its words are then taken from the
+queue without reaching the MAC, one per cycle, once the new frame in progress
+has taken its own, and no new frame starts before they are gone. Its queue
+credit is returned as for a sent frame, its slot reference is dropped and it
+leaves the queued count. A discarded frame drops its reference when its job
+reaches the engine, gets no arm and takes no IPv4 identification.
+
+A stop with first copies of the destination queued idles the port while
+they are skipped. Long frames cost one cycle per payload word, because the
+next frame is issued and launched while the words are skipped, and short
+frames about five cycles each, from one issue to the next (``make
+test-builder``, ended session phase: 132 cycles for three 1,400-byte frames,
+111 cycles for 23 frames of 64 bytes). A full queue of 576 words therefore
+costs about 1.1 µs. A failover or restart changes the epoch but never makes
+the state DRAINING or DISABLED, so a first copy queued across it is still
+sent (``make test-builder``, failover and restart phases).
 
 Base is read at launch, which can come a maximum frame or a held ``tready``
-after the issue, so the destination can be disabled, drained and enabled
-again in between. The builder therefore reads the session number a second
-time at launch, beside base, and compares it with the number read at issue.
-A frame whose number has changed is discarded, a first copy as above and a
-retransmission like one of an old epoch, so every frame leaves with the
-epoch, address and base of one session. The compare sits in the launch cycle
-next to the base multiplexer, and its result is one flag that joins the
-discard decision of the insertion stage. The flag is read only with a
-launched frame, so it needs no reset. A frame discarded at launch takes the
-same path as one found stale at issue. Its words are skipped or drained, a
-first copy returns its queue credit, the slot reference is dropped, the frame
-leaves the queued count, and it gets no arm and no IPv4 identification. A
-retransmission discarded at launch was charged to the share at its issue,
-like one of an old epoch. Sampling base at issue instead would need a second
-base per frame, because the check of a retransmission against an ack
-received during its read must use base at insertion.
+after the issue, so the session can end in between. The flag of the launch
+read sits in the launch cycle next to the base multiplexer, and it is ORed
+with the flag of the issue into one register that joins the discard decision
+of the insertion stage. That register is read only with a launched frame, so
+it needs no reset. A frame discarded at launch takes the same path as one
+found ended at issue. A retransmission discarded at launch was charged to the
+share at its issue, like one of an old epoch. Sampling base at issue instead
+would need a second base per frame, because the check of a retransmission
+against an ack received during its read must use base at insertion.
 
 A retransmission found stale only at launch was launched at 10 beats left
 like a frame that is sent, so its drain cannot run beside the frame on the
 wire. The next retransmission waits for that drain, one cycle per payload
 word and up to 280 cycles, and for about two more cycles, because the next
 frame is issued only after the discarded launch. The wire idles meanwhile
-unless the frame issued next is a new frame. This happens only when a session of the resend's destination
-starts while the resend waits for launch, so we accept the loss.
+unless the frame issued next is a new frame. This happens only when the
+session of the resend's destination ends while the resend waits for launch,
+so we accept the loss.
 
-The window tracker changes base, epoch and session number of a session start
-in one cycle, and the commit writes the new address entry in that same
-cycle, while a read of the entry in that cycle returns the old value. A
-session start in the issue cycle is therefore seen by the epoch, the entry
-and the session number together or by none of them, and one in the launch
-cycle by both base and session number or by neither. A failover or restart
-leaves the session number and base as they are, so frames issued before it
-still leave under the old epoch to the old server (``make test-builder``,
-session start behind a frame phase).
+The tracker keeps a destination DRAINING until its window is empty and it
+holds no slot, and it refuses an enabling commit meanwhile. Every frame in
+the builder holds a reference on its slot, a first copy from its record and
+a retransmission from its pop, until it has been sent or its discard has
+reached the engine. The destination of a waiting frame therefore never reaches DISABLED, and no
+session of it starts while the frame waits. A frame that finds its
+destination neither DRAINING nor DISABLED at launch leaves with the epoch,
+address entry and base of the session it was cut in. The read at issue is
+not needed for that. It lets a retransmission be discarded early, and it
+keeps a frame that meets an ended session at issue from being sent if the
+state changed back before launch. The checker asserts that no frame at
+issue, in the choice stage or in the insertion stage finds its destination
+DISABLED (``a_waiting_dest_not_disabled``), which would break the drain
+rule.
+
+The tracker's state changes in the cycle after the commit that ends a
+session, so a frame launched in the commit cycle or earlier is sent under
+the ended session's epoch with the session's base, and the drain waits for
+its reference like any other. The builder has no port enable, so the frames
+left in a disabled port's queues are still issued, and those of an ended
+destination are discarded. A disabled port holds a drain only while its
+``tready`` is held, like an enabled one.
 
 The transport header carries type, flags, destination, epoch, stream, retry
 count, sequence number, ``base``, event number, fragment offset, payload

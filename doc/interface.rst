@@ -1013,7 +1013,8 @@ old timer, and one accepted later may let it fire once. A cancel also
 removes the slot's expiry while it is still inside the wheel. The wheel
 accepts no arm or cancel for 16,384 cycles after reset. A frame's first copy
 in the new-frame queue holds a reference on its slot until the builder has
-sent it and the wheel has accepted its arm, as a retransmission does.
+sent it and the wheel has accepted its arm, or has discarded it, as a
+retransmission does.
 
 An expiry carries slot, destination, position and epoch. It matches when the
 entry at that position holds the same slot, is in flight or without a copy,
@@ -1077,18 +1078,22 @@ dropped. The replay mark has already marked such a frame again. A
 retransmission whose sequence number precedes the destination's ``base`` at
 header insertion, because an ack arrived while its read was in flight, is
 discarded the same way. Its words are drained while the port goes on sending
-other frames. A new frame is sent under the epoch that is current at its
-issue to header insertion, unless a later session of its destination has
-started before that issue. Such a frame is discarded and its slot reference
-is dropped, so a frame of an ended session never leaves under a later
-session's epoch. A data frame, new or retransmitted, is also discarded when a
-session of its destination starts between its issue and its header
-insertion, and its slot or read reference is dropped, so the epoch, server
-address and base field of every frame belong to one session. Sessions are
-told apart by an 8-bit count of the destination's session starts, so both
-rules hold unless 256 sessions of the destination start while the frame
-waits. A first copy queued across a failover or a restart belongs to the same
-session and is sent.
+other frames.
+
+A data frame, new or retransmitted, whose destination is DRAINING or
+DISABLED when the builder chooses it as the next frame of the port (its
+issue) or when it enters header insertion is discarded. Its slot or read
+reference is dropped and no timer is armed for it. A frame that entered
+header insertion before the commit that ends its session takes effect is
+sent under that session's epoch. A destination stays DRAINING while it holds
+a slot (see Sessions and epochs), so no session of the destination starts
+while one of its frames waits, and the epoch, server address and ``base``
+field of every frame that leaves belong to the session in which the frame
+was cut, whatever the number of sessions that follow. A new frame is sent
+under the epoch current at its issue. A failover or a restart changes the
+epoch within the session and leaves the state out of DRAINING and DISABLED,
+so a first copy queued across it is sent, to the standby or the restarted
+server.
 
 A slot is freed when it is released by an acknowledgment and no DRAM write or
 read reference holds it. The read references are the retransmission pops and

@@ -418,9 +418,9 @@ Parameter ``DESTS`` (32), the destinations of the stream choice, which
      - 1, 1, 5
      - sequence number request
    * - ``s_reserve_rsp_valid``, ``s_reserve_rsp_ok``, ``s_reserve_rsp_seq``,
-       ``s_reserve_rsp_epoch``, ``s_reserve_rsp_pos``, ``s_reserve_rsp_session``
+       ``s_reserve_rsp_epoch``, ``s_reserve_rsp_pos``
      - in
-     - 1, 1, 32, 8, 14, 8
+     - 1, 1, 32, 8, 14
      - sequence number response, in request order
    * - ``m_record_valid``, ``m_record_ready``, ``m_record_dest``,
        ``m_record_seq``, ``m_record_slot``, ``m_record_length``
@@ -444,10 +444,6 @@ Parameter ``DESTS`` (32), the destinations of the stream choice, which
      - out
      - 2
      - port queue of the frame, held from its first word to its descriptor
-   * - ``m_frame_session``
-     - out
-     - 8
-     - session number of the frame's cut, held with its descriptor
 
 At the top level the data and descriptor outputs each pass through a
 ``bru_axis_fork``, whose outputs go to the write buffer and to the queue of
@@ -933,10 +929,11 @@ the new-frame queue inside the builder.
      - a MAC and the IP address it belongs to (``bru_arp``), written into
        every entry of the destination that holds that IP address; the only
        source of the Ethernet destination address
-   * - ``s_dest_base``, ``s_dest_epoch``, ``s_dest_session``
+   * - ``s_dest_base``, ``s_dest_epoch``, ``s_dest_state``
      - in
-     - ``NUM_DESTS`` x 32, ``NUM_DESTS`` x 8, ``NUM_DESTS`` x 8
-     - from the window tracker
+     - ``NUM_DESTS`` x 32, ``NUM_DESTS`` x 8, ``NUM_DESTS`` x 3
+     - from the window tracker; a frame whose destination is DRAINING or
+       DISABLED at its issue or launch is discarded
    * - ``s_time_us``
      - in
      - 32
@@ -946,12 +943,10 @@ the new-frame queue inside the builder.
      - in, out, in, in
      - 1, 1, 256, 1
      - new-frame payload for this port; word counts come from the descriptor
-   * - ``s_new_desc_valid``, ``s_new_desc_ready``, ``s_new_desc``,
-       ``s_new_session``
-     - in, out, in, in
-     - 1, 1, 256, 8
-     - new-frame descriptors for this port, with the session number of the
-       frame's cut
+   * - ``s_new_desc_valid``, ``s_new_desc_ready``, ``s_new_desc``
+     - in, out, in
+     - 1, 1, 256
+     - new-frame descriptors for this port
    * - ``s_retx_desc_valid``, ``s_retx_desc_ready``, ``s_retx_desc``
      - in, out, in
      - 1, 1, 256

@@ -177,16 +177,11 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   `retx_target_10g` misses it, and `ack_during_readahead` cannot reach its
   case. A read given up during a failover replay also still leaves its
   destination without a halt (below), which the read-ahead's design fixes.
-- A resend whose destination starts a new session while the resend waits
-  for launch behind the frame on the wire is discarded at launch (design
-  review row 54). Its drain then cannot run beside that frame, so a resend
-  issued next waits for it, and the wire can idle for up to 280 cycles plus
-  about two. We accept this because it needs a session start.
-- A first copy queued when its destination is disabled and drained, with no
-  new session started before its issue, is still sent under its own epoch to
-  the old server (design review row 53). Its base field then carries the
-  drained window's `base`, which can be ahead of its own sequence number.
-  This was found by reasoning and has no test.
+- A resend whose destination's session ends while the resend waits for
+  launch behind the frame on the wire is discarded at launch. Its drain then
+  cannot run beside that frame, so a resend issued next waits for it, and
+  the wire can idle for up to 280 cycles plus about two. We accept this
+  because it needs the session to end.
 - Reads beside a write address that has waited 256 cycles for `AWREADY` are
   charged to the read deficit and stop at one read turn, after which AW
   stands alone for 256 cycles (design review row 55). A DRAM controller that
