@@ -401,8 +401,8 @@ module tb_builder;
 
   // True when, at one edge e in [from, to], the destination's epoch was `epoch` and the entry of
   // its low bit held `ip` and `mac_low`, and time and base had the given values together at one
-  // edge in [e, to]. Epoch and entry are read together at issue, base and time at launch, and
-  // the destination may be neither DRAINING nor DISABLED at either edge.
+  // edge l in [e, to]. Epoch and entry are read together at issue, base and time at launch, and
+  // the destination may be DRAINING or DISABLED at no edge in [e, l].
   function automatic bit sampled_paired(int dest, longint from, longint to, logic [7:0] epoch,
                                         logic [31:0] ip, logic [31:0] mac_low, logic [31:0] time_us,
                                         logic [31:0] base);
@@ -434,8 +434,8 @@ module tb_builder;
               time_history, later[q]
           ) == time_us && value_at(
               base_history[dest], later[q]
-          ) == base && !ended_at(
-              dest, later[q]
+          ) == base && !ended_during(
+              dest, points[p], later[q]
           ))
         return 1;
     end
