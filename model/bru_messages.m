@@ -1,10 +1,15 @@
 -- Selective repeat of one destination with an active and a standby server.
 
--- Frames are named by their number in the run (0 to FRAMES - 1). The number
--- doubles as the frame's slot, so no slot is ever reused here, and as its
--- payload, so a receiver can check what it delivers. Every decision of the
--- sender and the servers uses only seq_of() of a number, which is what the
--- wire and the frame-state RAM hold. Ghost checks compare the two.
+-- Frames are named by their number in the run (0 to FRAMES - 1), across
+-- sessions. The number doubles as the frame's slot, so no slot is ever reused
+-- here, and as its payload, so a receiver can check what it delivers. Every
+-- decision of the sender and the servers uses only the sequence number of a
+-- number within its session (seq_in), which is what the wire and the
+-- frame-state RAM hold. Ghost checks compare the two.
+
+-- Epochs are numbered in the order the run enters them. The wire carries only
+-- epoch_value[] of an epoch, and every decision compares values. Epoch e
+-- belongs to session e / (FAILOVERS + 1) and to server e % (FAILOVERS + 1).
 
 const
   SEQ_SPACE : 8;
@@ -13,14 +18,19 @@ const
   WINDOW : 2;                          -- window limit, at most REGION
   BITMAP : 2;                          -- selective bits, trigger and trigger - 1
   FRAMES : 3;
-  START_SEQ : 6;                       -- first sequence number, so the run wraps
+  START_SEQ : 6;                       -- first sequence number of every session, so the run wraps
   RETRY_LIMIT : 1;
   NETWORK : 2;                         -- messages in flight
-  SERVERS : 2;
-  EPOCHS : 2;
+  FAILOVERS : 1;                       -- standby servers of a session, 0 or 1
+  SESSION_STARTS : 0;                  -- sessions started after the first
+  EPOCH_VALUES : 2;
+  SESSION_COUNT : 2;                   -- modulus of the old count of session starts
   REPORTS : 2;                         -- dead reports on their way to the loss monitor
   READS : 2;                           -- read references per slot and epoch
   LIFETIME : SEQ_SPACE - HALF_SPACE;   -- frames a message may lag the newest one
+  SERVERS : FAILOVERS + 1;
+  SESSIONS : SESSION_STARTS + 1;
+  EPOCHS : SESSIONS * (FAILOVERS + 1);
 
   -- DESIGN SWITCHES, set as the design is fixed
   -- The queued first copy holds a slot reference until its arm is taken.
@@ -33,6 +43,17 @@ const
   -- The loss monitor accepts one report per epoch, which drops a second report
   -- that arrives before the tracker has taken the replay.
   REPORT_ONCE : true;
+  -- A disabled destination stays DRAINING until it holds no slot. Without the
+  -- fix it is DISABLED as soon as its window is empty.
+  DRAIN_FOR_SLOTS : true;
+  -- The builder discards a frame whose destination is DRAINING or DISABLED.
+  -- Without the fix it discards a frame whose count of session starts
+  -- (modulo SESSION_COUNT) differs from the destination's.
+  DISCARD_WHEN_DRAINING : true;
+  -- A session starts under an epoch value that the session before it never
+  -- used. Without the fix the value only differs from the current epoch, and
+  -- after a failover a leftover of the first epoch passes for the new session.
+  EPOCH_OUTSIDE_SESSION : true;
 
 type
   FrameCount : 0..FRAMES;
@@ -41,6 +62,8 @@ type
   Position : 0..REGION - 1;
   Retry : 0..RETRY_LIMIT;
   Epoch : 0..EPOCHS - 1;
+  EpochValue : 0..EPOCH_VALUES - 1;
+  Session : 0..SESSIONS - 1;
   Server : 0..SERVERS - 1;
   BitIndex : 0..BITMAP - 1;
   BufferIndex : 0..HALF_SPACE - 1;
@@ -75,6 +98,11 @@ type
 var
   -- SENDER
   epoch : Epoch;
+  epoch_value : array [Epoch] of EpochValue;  -- undefined until entered
+  session_index : Session;
+  first : array [Session] of FrameCount;      -- first frame of each session
+  draining : boolean;
+  disabled : boolean;
   server : Server;
   base : FrameCount;
   next : FrameCount;
@@ -103,14 +131,49 @@ var
 
 -- SEQUENCE ARITHMETIC
 
+function session_of_epoch(e : Epoch) : Session;
+begin
+  return e / (FAILOVERS + 1);
+end;
+
+function server_of_epoch(e : Epoch) : Server;
+begin
+  return e % (FAILOVERS + 1);
+end;
+
+function session_of_frame(number : Frame) : Session;
+var
+  found : Session;
+begin
+  found := 0;
+  for s : Session do
+    if s <= session_index & first[s] <= number then
+      found := s;
+    end;
+  end;
+  return found;
+end;
+
+function seq_in(s : Session; number : FrameCount) : Seq;
+begin
+  return (START_SEQ + SEQ_SPACE + number - first[s]) % SEQ_SPACE;
+end;
+
+-- sender side, current session
 function seq_of(number : FrameCount) : Seq;
 begin
-  return (START_SEQ + number) % SEQ_SPACE;
+  return seq_in(session_index, number);
 end;
 
 function position_of(number : FrameCount) : Position;
 begin
   return seq_of(number) % REGION;
+end;
+
+-- sequence number a recorded frame carries on the wire
+function frame_seq(number : Frame) : Seq;
+begin
+  return seq_in(session_of_frame(number), number);
 end;
 
 function distance(from_seq : Seq; to_seq : Seq) : Seq;
@@ -256,21 +319,27 @@ var
 begin
   if message.server != server then
     -- source filter
-  elsif message.epoch < epoch then
-    -- old epoch
+  elsif draining | disabled then
+    -- no session
   elsif message.epoch > epoch then
     error "ack from a later epoch";
+  elsif epoch_value[message.epoch] != epoch_value[epoch] then
+    -- old epoch
   else
-    cum_offset := distance(seq_of(base), seq_of(message.cum));
+    cum_offset := distance(seq_of(base),
+                           seq_in(session_of_epoch(message.epoch), message.cum));
     next_offset := distance(seq_of(base), seq_of(next));
     if cum_offset <= next_offset then
+      if message.epoch != epoch then
+        error "ack of an ended session accepted";
+      end;
       assert message.cum = base + cum_offset "ack cumulative point aliased";
       assert message.echo = epoch "RTT sample from another epoch";
 
       -- selective bits, before the cumulative range frees the entries
       for i : BitIndex do
         if message.bitmap[i] then
-          bit_offset := distance(seq_of(base), back(seq_of(message.trigger), i));
+          bit_offset := distance(seq_of(base), back(frame_seq(message.trigger), i));
           if bit_offset >= cum_offset & bit_offset < next_offset then
             number := base + bit_offset;
             p := position_of(number);
@@ -320,6 +389,7 @@ var
   bit_offset : Seq;
   fresh : boolean;
   start : FrameCount;
+  own : Session;
 begin
   s := message.server;
   if isundefined(session[s]) then
@@ -339,9 +409,12 @@ begin
         error "server delivers a frame twice";
       end;
     end;
-    for f : Frame do
-      if f < start & !delivered_anywhere(f) then
-        error "session starts past an undelivered frame";
+    -- frames of an ended session may be released undelivered
+    if session_of_epoch(message.epoch) = session_index & !draining & !disabled then
+      for f : Frame do
+        if f < start & f >= first[session_index] & !delivered_anywhere(f) then
+          error "session starts past an undelivered frame";
+        end;
       end;
     end;
     session[s] := message.epoch;
@@ -349,8 +422,13 @@ begin
     undefine held[s];
   end;
 
-  if message.epoch = session[s] then
-    offset := distance(seq_of(cum[s]), seq_of(message.frame));
+  if epoch_value[message.epoch] = epoch_value[session[s]] then
+    own := session_of_epoch(session[s]);
+    if session_of_frame(message.frame) != own then
+      error "server takes a frame of an ended session";
+    end;
+    assert message.epoch = session[s] "epoch value aliased at a server";
+    offset := distance(seq_in(own, cum[s]), frame_seq(message.frame));
     if offset < HALF_SPACE then
       assert message.frame = cum[s] + offset "new frame aliased";
       held[s][offset] := message.frame;
@@ -381,7 +459,7 @@ begin
     ack.trigger := message.frame;
     ack.echo := message.epoch;
     for i : BitIndex do
-      bit_offset := distance(seq_of(cum[s]), back(seq_of(message.frame), i));
+      bit_offset := distance(seq_in(own, cum[s]), back(frame_seq(message.frame), i));
       if bit_offset < HALF_SPACE then
         ack.bitmap[i] := !isundefined(held[s][bit_offset]);
       else
@@ -398,6 +476,13 @@ end;
 startstate "reset"
 begin
   epoch := 0;
+  undefine epoch_value;
+  epoch_value[0] := 0;
+  session_index := 0;
+  undefine first;
+  first[0] := 0;
+  draining := false;
+  disabled := false;
   server := 0;
   base := 0;
   next := 0;
@@ -416,7 +501,7 @@ begin
   failing := false;
   undefine report;
   undefine accepted;
-  standby_valid := true;
+  standby_valid := FAILOVERS > 0;
   replaying := false;
   undefine replay_pointer;
   undefine replay_end;
@@ -435,7 +520,7 @@ end;
 -- SENDER RULES
 
 rule "record new frame"
-  !halted & next < FRAMES & distance(seq_of(base), seq_of(next)) < WINDOW
+  !halted & !draining & !disabled & next < FRAMES & distance(seq_of(base), seq_of(next)) < WINDOW
 ==>
 var
   p : Position;
@@ -448,6 +533,11 @@ begin
   entry[p].due := false;
   slot[next] := HELD;
   next := next + 1;
+  cover "a frame is recorded under an epoch value of an ended session"
+    SESSION_STARTS = 0 |
+    exists e : Epoch do
+      e < epoch & !isundefined(epoch_value[e]) & epoch_value[e] = epoch_value[epoch]
+    end;
 end;
 
 rule "builder sends new frame"
@@ -455,10 +545,19 @@ rule "builder sends new frame"
 ==>
 var
   number : Frame;
+  live : boolean;
 begin
   number := queue_head;
-  send_data(number);
-  arm(number);
+  if DISCARD_WHEN_DRAINING then
+    live := !draining & !disabled;
+  else
+    live := session_of_frame(number) % SESSION_COUNT = session_index % SESSION_COUNT;
+  end;
+  cover "a first copy of an ended session is discarded" SESSION_STARTS = 0 | !live;
+  if live then
+    send_data(number);
+    arm(number);
+  end;
   queue_head := queue_head + 1;
   try_free(number);
 end;
@@ -473,13 +572,15 @@ ruleset f : Frame do
   begin
     stamp := timer[f];
     undefine timer[f];
-    p := position_of(f);
-    if stamp != epoch then
+    p := frame_seq(f) % REGION;
+    if epoch_value[stamp] != epoch_value[epoch] then
       -- expiry of an old epoch
     elsif entry[p].state != INFLIGHT then
       -- acknowledged, not yet freed
     elsif entry[p].slot != f then
       -- entry reused
+    elsif stamp != epoch then
+      error "expiry of an ended session matches";
     elsif entry[p].retries = RETRY_LIMIT then
       if replaying then
         error "dead report of the new epoch during replay";
@@ -506,15 +607,21 @@ ruleset r : ReportIndex do
   begin
     stamp := report[r];
     undefine report[r];
-    live := !halted & !replaying;
-    if stamp != epoch then
+    live := !halted & !replaying & !draining & !disabled;
+    cover "a report of the dead server meets the replay"
+      FAILOVERS = 0 | (epoch_value[stamp] != epoch_value[epoch] & replaying);
+    cover "a second report arrives before the tracker takes the replay"
+      FAILOVERS = 0 |
+      (epoch_value[stamp] = epoch_value[epoch] & live & REPORT_ONCE &
+       !isundefined(accepted) & accepted = stamp & failing);
+    if epoch_value[stamp] != epoch_value[epoch] then
       -- report of an old epoch
-      cover "a report of the dead server meets the replay" replaying;
     elsif !live then
-      -- DEAD or HALTED
+      -- DEAD, HALTED, DRAINING or DISABLED
+    elsif stamp != epoch then
+      error "dead report of an ended session accepted";
     elsif REPORT_ONCE & !isundefined(accepted) & accepted = stamp then
       -- second report of one epoch
-      cover "a second report arrives before the tracker takes the replay" failing;
     else
       if failing then
         error "one dead server fails over twice";
@@ -526,7 +633,7 @@ ruleset r : ReportIndex do
       else
         halted := true;                -- no standby left
         cover "a silent standby is declared dead and the destination halts"
-          epoch = 1 & isundefined(session[1]);
+          FAILOVERS = 0 | (epoch = 1 & isundefined(session[1]));
       end;
     end;
   end;
@@ -546,6 +653,7 @@ begin
   if SWITCH_WITH_EPOCH then
     server := server + 1;
   end;
+  epoch_value[epoch + 1] := (epoch_value[epoch] + 1) % EPOCH_VALUES;
   epoch := epoch + 1;
   failing := false;
   replaying := true;
@@ -604,14 +712,87 @@ ruleset f : Frame; e : Epoch do
   rule "builder sends retransmission"
     reading[f][e] > 0
   ==>
+  var
+    live : boolean;
   begin
-    if e = epoch then
+    live := epoch_value[e] = epoch_value[epoch];
+    if DISCARD_WHEN_DRAINING then
+      live := live & !draining & !disabled;
+    else
+      live := live & session_of_epoch(e) % SESSION_COUNT = session_index % SESSION_COUNT;
+    end;
+    if live then
       send_data(f);
       arm(f);
     end;
-    -- a read popped under an old epoch is discarded
+    cover "a resend read returns while its destination drains"
+      SESSION_STARTS = 0 | draining;
+    -- a read popped under an old epoch or session is discarded
     reading[f][e] := reading[f][e] - 1;
     try_free(f);
+  end;
+end;
+
+-- SESSIONS
+
+-- A commit that clears ENABLE ends the session. The tracker's release of
+-- [base, next) is taken as one step, because acks are ignored, pops are held
+-- and no new frame is recorded while it runs. Sessions that end during a
+-- failover are left out.
+rule "software ends the session"
+  session_index < SESSION_STARTS & !draining & !disabled & !failing & !replaying
+==>
+var
+  p : Position;
+begin
+  for k := 1 to WINDOW do
+    if base < next then
+      p := position_of(base);
+      if entry[p].state = INFLIGHT | (entry[p].state = ACKED & !SELECTIVE_RELEASE) then
+        release(entry[p].slot);
+      end;
+      undefine entry[p];
+      entry[p].state := FREE;
+      base := base + 1;
+    end;
+  end;
+  draining := true;
+  halted := false;
+end;
+
+-- A dead report reaches the loss monitor within cycles, so the drain never
+-- outlasts one.
+rule "drain ends"
+  draining &
+  (forall r : ReportIndex do isundefined(report[r]) end) &
+  (!DRAIN_FOR_SLOTS | forall f : Frame do f < next -> slot[f] = FREED end)
+==>
+begin
+  draining := false;
+  disabled := true;
+end;
+
+-- A commit that sets ENABLE starts a session under an epoch value other than
+-- the current one, at START_SEQ, with the SERVER and STANDBY addresses of the
+-- row. It is refused while the destination drains.
+ruleset v : EpochValue do
+  rule "software starts a session"
+    disabled & v != epoch_value[epoch] &
+    (!EPOCH_OUTSIDE_SESSION |
+     forall e : Epoch do
+       (session_of_epoch(e) = session_index & !isundefined(epoch_value[e])) ->
+         epoch_value[e] != v
+     end)
+  ==>
+  begin
+    disabled := false;
+    session_index := session_index + 1;
+    epoch := session_index * (FAILOVERS + 1);
+    epoch_value[epoch] := v;
+    first[session_index] := next;
+    server := 0;
+    standby_valid := FAILOVERS > 0;
+    undefine accepted;
   end;
 end;
 
@@ -642,7 +823,7 @@ ruleset i : NetworkIndex do
     message := network[i];
     undefine network[i];
     if message.kind = DATA then
-      if message.server < message.epoch then
+      if message.server < server_of_epoch(message.epoch) then
         error "dead server receives a frame of the new epoch";
       end;
       take_data(message);
@@ -657,12 +838,16 @@ end;
 -- A frame or ack that lags the newest frame by more than half the sequence
 -- space is gone from the network. With 32-bit sequence numbers that is 2^31
 -- frames, several minutes at the block's rate.
+-- A message also leaves the network before the session after next starts.
+-- Without that bound a message two sessions old could carry the current epoch
+-- value, which the epoch rule allows.
 assume "network lifetime"
   forall i : NetworkIndex do
     !isundefined(network[i].kind) ->
-      ((network[i].kind = DATA & network[i].frame + LIFETIME >= next) |
-       (network[i].kind = ACK & network[i].cum + LIFETIME >= next &
-        network[i].trigger + LIFETIME >= next))
+      (((network[i].kind = DATA & network[i].frame + LIFETIME >= next) |
+        (network[i].kind = ACK & network[i].cum + LIFETIME >= next &
+         network[i].trigger + LIFETIME >= next)) &
+       session_of_epoch(network[i].epoch) + 1 >= session_index)
   end;
 
 -- PROPERTIES
@@ -674,7 +859,14 @@ invariant "window within half the sequence space"
   WINDOW <= REGION;
 
 invariant "acknowledged frames were delivered"
-  forall f : Frame do f < base -> delivered_anywhere(f) end;
+  forall f : Frame do
+    (f < base & f >= first[session_index] & !draining & !disabled) -> delivered_anywhere(f)
+  end;
+
+invariant "a disabled destination holds no slot"
+  DRAIN_FOR_SLOTS & disabled ->
+    (queue_head = next &
+     forall f : Frame do f < next -> slot[f] = FREED end);
 
 invariant "freed slot has no timer or reference"
   forall f : Frame do
@@ -691,4 +883,5 @@ invariant "in-flight frame has a timer, a due bit, a read or a queued copy"
   end;
 
 liveness "every frame is delivered and freed, or the destination halts"
-  halted | (base = FRAMES & forall f : Frame do slot[f] = FREED end);
+  halted |
+  (!draining & !disabled & base = FRAMES & forall f : Frame do slot[f] = FREED end);
