@@ -613,14 +613,14 @@ ruleset r : ReportIndex do
     cover "a second report arrives before the tracker takes the replay"
       FAILOVERS = 0 |
       (epoch_value[stamp] = epoch_value[epoch] & live & REPORT_ONCE &
-       !isundefined(accepted) & accepted = stamp & failing);
+       !isundefined(accepted) & epoch_value[accepted] = epoch_value[stamp] & failing);
     if epoch_value[stamp] != epoch_value[epoch] then
       -- report of an old epoch
     elsif !live then
       -- DEAD, HALTED, DRAINING or DISABLED
     elsif stamp != epoch then
       error "dead report of an ended session accepted";
-    elsif REPORT_ONCE & !isundefined(accepted) & accepted = stamp then
+    elsif REPORT_ONCE & !isundefined(accepted) & epoch_value[accepted] = epoch_value[stamp] then
       -- second report of one epoch
     else
       if failing then
