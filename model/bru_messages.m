@@ -8,8 +8,9 @@
 -- frame-state RAM hold. Ghost checks compare the two.
 
 -- Epochs are numbered in the order the run enters them. The wire carries only
--- epoch_value[] of an epoch, and every decision compares values. Epoch e
--- belongs to session e / (FAILOVERS + 1) and to server e % (FAILOVERS + 1).
+-- epoch_value[] of an epoch, and every decision compares values, except that
+-- a server knows by that order which session is the newest. Epoch e belongs
+-- to session e / (FAILOVERS + 1) and to server e % (FAILOVERS + 1).
 
 const
   SEQ_SPACE : 8;
@@ -18,7 +19,7 @@ const
   WINDOW : 2;                          -- window limit, at most REGION
   BITMAP : 2;                          -- selective bits, trigger and trigger - 1
   FRAMES : 3;
-  START_SEQ : 6;                       -- first sequence number of every session, so the run wraps
+  START_SEQ : 6;                       -- first sequence number of a session
   RETRY_LIMIT : 1;
   NETWORK : 2;                         -- messages in flight
   FAILOVERS : 1;                       -- standby servers of a session, 0 or 1
@@ -520,7 +521,8 @@ end;
 -- SENDER RULES
 
 rule "record new frame"
-  !halted & !draining & !disabled & next < FRAMES & distance(seq_of(base), seq_of(next)) < WINDOW
+  !halted & !draining & !disabled & next < FRAMES &
+  distance(seq_of(base), seq_of(next)) < WINDOW
 ==>
 var
   p : Position;
@@ -620,7 +622,8 @@ ruleset r : ReportIndex do
       -- DEAD, HALTED, DRAINING or DISABLED
     elsif stamp != epoch then
       error "dead report of an ended session accepted";
-    elsif REPORT_ONCE & !isundefined(accepted) & epoch_value[accepted] = epoch_value[stamp] then
+    elsif REPORT_ONCE & !isundefined(accepted) &
+          epoch_value[accepted] = epoch_value[stamp] then
       -- second report of one epoch
     else
       if failing then
@@ -719,7 +722,8 @@ ruleset f : Frame; e : Epoch do
     if DISCARD_WHEN_DRAINING then
       live := live & !draining & !disabled;
     else
-      live := live & session_of_epoch(e) % SESSION_COUNT = session_index % SESSION_COUNT;
+      live := live &
+              session_of_epoch(e) % SESSION_COUNT = session_index % SESSION_COUNT;
     end;
     if live then
       send_data(f);
@@ -748,7 +752,8 @@ begin
   for k := 1 to WINDOW do
     if base < next then
       p := position_of(base);
-      if entry[p].state = INFLIGHT | (entry[p].state = ACKED & !SELECTIVE_RELEASE) then
+      if entry[p].state = INFLIGHT |
+         (entry[p].state = ACKED & !SELECTIVE_RELEASE) then
         release(entry[p].slot);
       end;
       undefine entry[p];
@@ -860,7 +865,8 @@ invariant "window within half the sequence space"
 
 invariant "acknowledged frames were delivered"
   forall f : Frame do
-    (f < base & f >= first[session_index] & !draining & !disabled) -> delivered_anywhere(f)
+    (f < base & f >= first[session_index] & !draining & !disabled) ->
+      delivered_anywhere(f)
   end;
 
 invariant "a disabled destination holds no slot"
