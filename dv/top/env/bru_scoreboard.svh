@@ -98,6 +98,7 @@ class bru_scoreboard extends bru_delivery_sink;
   bit excused[32];  // destination halted on purpose, its events need not arrive
   bit log_cuts = 0;  // keep the epoch at the cut of every fragment, from its metadata
   bit stale_first_ok = 0;  // first copies of an ended session may leave under its epoch
+  bit resume_ok = 0;  // an event cut partly in an ended session goes on in a later one
 
   // PORT STATE
   bit [15:0] ip_id_last[4];
@@ -647,6 +648,28 @@ class bru_scoreboard extends bru_delivery_sink;
     return 1;
   endfunction
 
+  // An event whose cut was cut short by a session end goes on in a later
+  // session, from the fragment after the last one cut. A frame may skip to
+  // that fragment only when every fragment it skips was cut under another
+  // epoch (from the metadata words, so log_cuts must be set), and then the
+  // event goes on from its offset.
+  function bit resumes(bru_exp e, bru_data_hdr h);
+    int from = e.started ? e.next_off : 0;
+    bit ok = 0;
+    if (!resume_ok || !log_cuts || h.offset <= from) return 0;
+    foreach (e.psizes[i]) begin
+      int p = e.psize != 0 ? e.psize : e.psizes[i];
+      bit all = (h.offset - from) % p == 0;
+      for (int o = from; all && o < h.offset; o += p) begin
+        bit [71:0] key = cut_key(e.ev.stream, e.event_no, o);
+        if (!cut_epoch.exists(key) || cut_epoch[key] == h.epoch) all = 0;
+      end
+      if (all) ok = 1;
+    end
+    if (ok) e.next_off = h.offset;
+    return ok;
+  endfunction
+
   function bit has_value(ref int q[$], input int v);
     foreach (q[i]) if (q[i] == v) return 1;
     return 0;
@@ -726,7 +749,7 @@ class bru_scoreboard extends bru_delivery_sink;
     rec.prev_psize = e.psize;
     if (!e.started) begin
       int key = e.ev.stream * 32 + d;
-      if (h.offset != 0) begin
+      if (h.offset != 0 && !resumes(e, h)) begin
         bru_log::error($sformatf("%s: %s starts at offset %0d", who, e.sprint(), h.offset));
         return;
       end
@@ -739,7 +762,7 @@ class bru_scoreboard extends bru_delivery_sink;
         bru_log::error($sformatf(
                        "%s: %s split over destinations %0d and %0d", who, e.sprint(), e.got_dest, d
                        ));
-      if (h.offset != e.next_off) begin
+      if (h.offset != e.next_off && !resumes(e, h)) begin
         bru_log::error(
             $sformatf(
             "%s: %s fragment at offset %0d, expected %0d", who, e.sprint(), h.offset, e.next_off));

@@ -318,3 +318,149 @@
         check_port_counters();
       end
     endtask
+
+    // SESSION STARTS WHILE FIRST COPIES ARE HELD
+    // Destination 0 on port 0 with stream 0 and every other destination
+    // setting at its reset value. Four 1,400-byte events are cut, tready of
+    // port 0 goes low 300 cycles after they start, and from 400 cycles later
+    // software ends and starts the session 256 times while tready stays low.
+    // Start k uses the first session's epoch plus 1 + (k mod 255), which
+    // differs from the current epoch, and each end polls STATE for DISABLED
+    // for up to 300 cycles. The outcome of every commit is recorded, not
+    // assumed. Then tready returns, a session still enabled is ended, and once
+    // STATE reads DISABLED a session starts under a fresh epoch (retried on
+    // DEST_BUSY) and eight more events follow. No frame cut in the first
+    // session may leave once a later session has started, under any epoch,
+    // and the last session's server releases the new events alone, once and
+    // in order from START_SEQ 0.
+    task t_small_session_starts_held();
+      string tag = "small_session_starts_held";
+      bru_dest_cfg dc = env.cfg.dests[0];
+      int reason;
+      int st;
+      bit ok;
+      bit [7:0] first;
+      bit [7:0] fresh;
+      int end_ok = 0;
+      int end_refused = 0;
+      int start_ok = 0;
+      int start_busy = 0;
+      int start_other = 0;
+      int drained = 0;
+      int cut_first;
+      longint sent_first;
+      longint t0;
+      longint t_loop;
+      longint released_before;
+      int new_frames = 0;
+      bit [31:0] next;
+
+      used.delete();
+      used.push_back(0);
+      dc.enable = 1;
+      dc.port = 0;
+      dc.window = 512;
+      dc.quota = 512;
+      env.cfg.streams[0].enable = 1;
+      env.cfg.streams[0].dest = 0;
+      env.attach_servers();
+      env.servers[0].prev_epoch_ok = 1;
+      env.sb.log_cuts = 1;
+      env.sb.resume_ok = 1;
+      // a first copy presented before the hold leaves after it with the time
+      // field of its header insertion
+      env.sb.time_slack_us = 400;
+      env.src[0].idle_ppm = 0;
+      start_block();
+      first = dc.epoch;
+
+      stream_events(0, 1400, 1400, 4);
+      t0 = bru_cycle();
+      repeat (300) @(posedge env.ctl.clk);
+      env.mac[0].tx_ready_ppm = 0;
+      repeat (400) @(posedge env.ctl.clk);
+      while (cuts_of(0, first) < 4 && bru_cycle() - t0 < 6000) @(posedge env.ctl.clk);
+      cut_first = cuts_of(0, first);
+      sent_first = env.sb.dest_tx[0];
+      need(cut_first == 4, $sformatf("%s: %0d of the four events cut within 6000 cycles", tag,
+                                     cut_first));
+      need(sent_first < cut_first, $sformatf(
+           "%s: no first copy of the first session was still queued, the test did not reach its case",
+           tag));
+      if (fail_reason != "") return;
+
+      // 256 session ends and starts with tready low
+      t_loop = bru_cycle();
+      for (int k = 0; k < 256; k++) begin
+        session_end(0, reason);
+        if (reason == 0) end_ok++;
+        else begin
+          end_refused++;
+          bru_log::error($sformatf("%s: end %0d: commit clearing ENABLE refused, reason %0d", tag,
+                                   k, reason));
+        end
+        if (k == 0) void'(mark_abandoned(0));
+        poll_state(0, BRU_DEST_STATE_DISABLED, 300, 0, ok, st);
+        if (ok) drained++;
+        session_start(0, 8'(first + 1 + k % 255), 0, reason);
+        if (reason == 0) start_ok++;
+        else if (reason == BRU_REFUSE_DEST_BUSY) start_busy++;
+        else begin
+          start_other++;
+          bru_log::error($sformatf("%s: start %0d under epoch %0d refused, reason %0d", tag, k,
+                                   8'(first + 1 + k % 255), reason));
+        end
+      end
+      $display("%s: first session epoch %0d, %0d frames cut and %0d sent in it before the hold; 256 ends (%0d accepted, %0d refused) and 256 starts (%0d accepted, %0d refused with DEST_BUSY, %0d otherwise) in %0d cycles, STATE read DISABLED within 300 cycles after %0d ends",
+               tag, first, cut_first, sent_first, end_ok, end_refused, start_ok, start_busy,
+               start_other, bru_cycle() - t_loop, drained);
+
+      // tready returns; a session still enabled is ended
+      env.mac[0].tx_ready_ppm = 1000000;
+      repeat (2000) @(posedge env.ctl.clk);
+      if (dc.enable) begin
+        session_end(0, reason);
+        expect_eq($sformatf("%s: refusal reason of the last session end", tag), reason, 0);
+      end
+      poll_state(0, BRU_DEST_STATE_DISABLED, 20000, 100, ok, st);
+      need(ok, $sformatf("%s: destination 0 still in state %0d 20000 cycles after tready returned",
+                         tag, st));
+      if (fail_reason != "") return;
+
+      // a fresh session and more events
+      fresh = dc.epoch + 1;
+      if (fresh == first) fresh++;
+      void'(mark_abandoned(0));
+      for (int tries = 0; ; tries++) begin
+        session_start(0, fresh, 0, reason);
+        if (reason == 0) break;
+        bru_log::error($sformatf("%s: start under epoch %0d refused after STATE read DISABLED, reason %0d",
+                                 tag, fresh, reason));
+        if (reason != BRU_REFUSE_DEST_BUSY || tries >= 20) begin
+          need(0, $sformatf("%s: destination 0 could not be enabled again", tag));
+          return;
+        end
+        repeat (200) @(posedge env.ctl.clk);
+      end
+      released_before = env.sb.dest_frames[0];
+      stream_events(0, 0, 4000, 8);
+      wait_sources_or_fail(100000);
+      if (fail_reason != "") return;
+      env.wait_settled(100000, ok);
+      need(ok, $sformatf("%s: traffic did not settle (%0d frames unacknowledged)", tag,
+                         env.sb.unacked_total()));
+      if (fail_reason != "") return;
+
+      foreach (env.ref_model.order[0][i]) begin
+        bru_exp e = env.ref_model.order[0][i];
+        if (e.event_no >= 4) new_frames += e.frame_count(env.cfg.payload_size);
+      end
+      expect_eq($sformatf("%s: frames released by the server of the session under epoch %0d", tag,
+                          fresh), env.sb.dest_frames[0] - released_before, new_frames);
+      expect_eq($sformatf("%s: server epoch", tag), env.servers[0].epoch, fresh);
+      env.regs.rd(BRU_DEST_SEQ_NEXT, next);
+      expect_eq($sformatf("%s: SEQ_NEXT of the last session", tag), next, new_frames);
+      check_sessions_end(tag);
+      check_port_counters();
+      check_link_counters();
+    endtask

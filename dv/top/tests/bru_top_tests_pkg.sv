@@ -45,6 +45,8 @@ package bru_top_tests_pkg;
         "nocopy_dead_report", "nocopy_lost_copy": return 100000;
         "staging_quota_disabled": return 200000;
         "small_random_loss": return 400000;
+        "small_session_starts_held": return 400000;
+        "session_churn": return 800000;
         default: return 300000;
       endcase
     endfunction
@@ -100,6 +102,8 @@ package bru_top_tests_pkg;
         "small_lost_port3": t_small_lost_port(3);
         "small_four_ports": t_small_four_ports();
         "small_random_loss": t_small_random_loss();
+        "small_session_starts_held": t_small_session_starts_held();
+        "session_churn": t_session_churn();
         "stalled_retx_isolation": t_stalled_retx_isolation(0);
         "stalled_retx_isolation_limited": t_stalled_retx_isolation(1);
         "reset_retx": t_reset_retx();
@@ -834,5 +838,6 @@ package bru_top_tests_pkg;
 `include "bru_top_arp_tests.svh"
 `include "bru_top_failover_tests.svh"
 `include "bru_top_defect_tests.svh"
+`include "bru_top_churn_tests.svh"
   endclass
 endpackage
