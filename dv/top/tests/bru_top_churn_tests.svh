@@ -159,11 +159,12 @@
     // 4,000 cycles at random on both ports. At random times software ends the
     // session of a random destination, polls STATE until DISABLED and starts
     // the next session under the next epoch with a random START_SEQ, retrying
-    // on DEST_BUSY. Half of the session ends fall inside a hold of the port.
-    // When first copies of the ended session are still held there, the
-    // destination stays DRAINING until the hold ends, so an enabling commit
-    // at once must be refused with DEST_BUSY; other session ends try one at
-    // once half of the time.
+    // on DEST_BUSY. Four in ten session ends fall inside a hold of the port
+    // and four in ten inside an event of the destination that is partly cut.
+    // When first copies of the ended session are still held behind tready,
+    // the destination stays DRAINING until the hold ends, so an enabling
+    // commit at once must be refused with DEST_BUSY. Other session ends try
+    // one at once half of the time.
     //
     // Epochs rise by one per session and repeat within no run, so the cut
     // epoch in each metadata word names the session a fragment was cut in.
