@@ -128,26 +128,58 @@
 
     // FIRST COPIES QUEUED ACROSS THE END OF A SESSION
     // Four 1,400-byte events are cut while the MAC holds tready low, so
-    // their first copies wait in the new-frame queue. The session ends
-    // (ENABLE clear, drained to DISABLED) and a new one starts at once under
-    // the next epoch with the same START_SEQ. No frame cut in the ended
-    // session may leave under the new epoch. The block may drop such a frame
-    // or send it under its old epoch, which the server takes as the old
-    // session until the new epoch reaches it. Events cut in the ended
-    // session may be lost with it; events still in staging wait for the new
-    // session, and everything cut there arrives once and in order.
+    // their first copies wait in the new-frame queue, and the session ends
+    // (ENABLE clear) while they wait. A queued first copy keeps its slot, so
+    // the destination stays DRAINING until tready returns. Meanwhile the row
+    // is committed again and again, with ENABLE set under a new epoch, which
+    // is refused (DEST_BUSY), and with ENABLE clear, which is accepted. Once
+    // tready returns the queued copies are discarded, and only a frame whose
+    // header was inserted before the stop may still leave, under the old
+    // epoch. Then the destination reads DISABLED with an empty window, a new
+    // session starts under the next epoch with the same START_SEQ, and
+    // everything cut there arrives once and in order.
+    task stale_commit_ctrl(bit enable, bit [7:0] epoch, output bit [31:0] status);
+      int reason;
+      bit [31:0] ctrl = env.regs.dest_ctrl(env.cfg.dests[0]);
+      ctrl &= ~(BRU_DEST_CTRL_ENABLE_MASK | BRU_DEST_CTRL_EPOCH_MASK);
+      ctrl |= (32'(enable) << BRU_DEST_CTRL_ENABLE_LSB) | (32'(epoch) << BRU_DEST_CTRL_EPOCH_LSB);
+      env.regs.wr(BRU_DEST_CTRL, ctrl);
+      env.regs.commit(BRU_COMMIT_KIND_DEST, 0, reason);
+      status = env.regs.last_commit_status;
+    endtask
+
+    function int stale_reason(bit [31:0] status);
+      return int'((status & BRU_GLOBAL_COMMIT_STATUS_REASON_MASK) >> BRU_GLOBAL_COMMIT_STATUS_REASON_LSB);
+    endfunction
+
+    function int stale_queued(bit [7:0] epoch);
+      int cut = 0;
+      foreach (env.sb.cut_epoch[key]) if (env.sb.cut_epoch[key] == epoch) cut++;
+      return cut - int'(env.sb.dest_tx[0]);
+    endfunction
+
     task t_stale_session_frames();
+      string tag = "stale_session_frames";
       bit ok;
       int st;
       int ep;
       int lost;
       int queued;
+      int attempts = 0;
+      int left_after_stop = 0;
       bit [31:0] raw;
+      bit [31:0] status;
+      bit [31:0] v;
       bit [31:0] base;
       bit [31:0] next;
       bit [63:0] frames;
       bit [7:0] old_epoch;
+      bit [7:0] epoch_try;
       longint t0;
+      longint stop_commit;
+      longint stop_seen = -1;
+      longint stop_us;
+      longint ready_back;
       longint cut_old = 0;
       used.delete();
       used.push_back(0);
@@ -162,11 +194,13 @@
       env.cfg.streams[0].enable = 1;
       env.cfg.streams[0].dest = 0;
       env.attach_servers();
-      // the server learns the new session from its epoch
+      // the server learns the new session from its epoch, and frames of the
+      // old epoch still in the network finish the old session
       env.servers[0].keep_state = 1;
       env.servers[0].prev_epoch_ok = 1;
       env.sb.log_cuts = 1;
-      env.sb.stale_first_ok = 1;
+      env.sb.probe = 1;
+      // a frame inserted before the stop leaves about 7 us later
       env.sb.time_slack_us = 10;
       env.src[0].idle_ppm = 0;
       start_block();
@@ -177,50 +211,138 @@
       env.mac[0].tx_ready_ppm = 0;
       repeat (400) @(posedge env.ctl.clk);
 
-      // end of the session, written as CTRL alone so that the model ends it
-      // once the block has taken the commit
-      env.regs.wr(BRU_DEST_CTRL, env.regs.dest_ctrl(env.cfg.dests[0]) & ~BRU_DEST_CTRL_ENABLE_MASK);
-      env.regs.commit_ok(BRU_COMMIT_KIND_DEST, 0);
+      // END OF THE SESSION
+      // CTRL alone is written, so the models end the session only once the
+      // block has taken the commit
+      stale_commit_ctrl(0, old_epoch, status);
+      stop_commit = bru_cycle();
+      need(!status[BRU_GLOBAL_COMMIT_STATUS_REFUSED_LSB],
+           $sformatf("%s: the commit that clears ENABLE was refused, COMMIT_STATUS %08h", tag, status));
+      if (fail_reason != "") return;
       env.cfg.dests[0].enable = 0;
       env.sb.end_session(0);
+      do begin
+        env.regs.dest_status(0, st, ep, raw);
+        if (st == BRU_DEST_STATE_DRAINING) stop_seen = bru_cycle();
+      end while (stop_seen < 0 && st != BRU_DEST_STATE_DISABLED && bru_cycle() < stop_commit + 400);
+      queued = stale_queued(old_epoch);
+      if (st == BRU_DEST_STATE_DISABLED)
+        need(0, $sformatf(
+             "%s: destination 0 reads DISABLED at cycle %0d, %0d cycles after the stop, with %0d first copies of the ended session held behind the low tready; it must stay DRAINING until they are sent or discarded",
+             tag, bru_cycle(), bru_cycle() - stop_commit, queued));
+      else
+        need(stop_seen >= 0, $sformatf("%s: destination 0 still reads state %0d 400 cycles after the stop",
+                                       tag, st));
+      if (fail_reason != "") return;
+      stop_us = (stop_seen - env.sb.time_origin) / env.sb.cycles_per_us;
+
+      // ENABLE REFUSED WHILE DRAINING
+      // The row alternates between an enable under a new epoch and ENABLE
+      // clear, as software that does not wait for DISABLED would commit it.
+      while (bru_cycle() < t0 + 4300) begin
+        epoch_try = 8'(old_epoch + 1 + attempts % 255);
+        env.regs.wr(BRU_GLOBAL_INT_STATUS, BRU_GLOBAL_INT_STATUS_REFUSED_MASK);
+        env.regs.rd(BRU_GLOBAL_INT_STATUS, v);
+        expect_eq($sformatf("%s: INT_STATUS.REFUSED after its clear", tag),
+                  v[BRU_GLOBAL_INT_STATUS_REFUSED_LSB], 0);
+        stale_commit_ctrl(1, epoch_try, status);
+        env.regs.rd(BRU_GLOBAL_INT_STATUS, v);
+        env.regs.dest_status(0, st, ep, raw);
+        if (!status[BRU_GLOBAL_COMMIT_STATUS_REFUSED_LSB]) begin
+          need(0, $sformatf(
+               "%s: enable %0d under epoch %0d accepted at cycle %0d while first copies of the ended session wait behind the low tready (COMMIT_STATUS %08h, state %0d, epoch %0d)",
+               tag, attempts, epoch_try, bru_cycle(), status, st, ep));
+          return;
+        end
+        expect_eq($sformatf("%s: COMMIT_STATUS.REASON of the enable while DRAINING", tag),
+                  stale_reason(status), BRU_REFUSE_DEST_BUSY);
+        expect_eq($sformatf("%s: COMMIT_STATUS.KIND of the refused enable", tag),
+                  (status & BRU_GLOBAL_COMMIT_STATUS_KIND_MASK) >> BRU_GLOBAL_COMMIT_STATUS_KIND_LSB,
+                  BRU_COMMIT_KIND_DEST);
+        expect_eq($sformatf("%s: COMMIT_STATUS.INDEX of the refused enable", tag),
+                  (status & BRU_GLOBAL_COMMIT_STATUS_INDEX_MASK) >> BRU_GLOBAL_COMMIT_STATUS_INDEX_LSB, 0);
+        expect_eq($sformatf("%s: INT_STATUS.REFUSED after the refused enable", tag),
+                  v[BRU_GLOBAL_INT_STATUS_REFUSED_LSB], 1);
+        expect_eq($sformatf("%s: state after the refused enable", tag), st, BRU_DEST_STATE_DRAINING);
+        expect_eq($sformatf("%s: epoch after the refused enable", tag), ep, old_epoch);
+
+        stale_commit_ctrl(0, old_epoch, status);
+        env.regs.dest_status(0, st, ep, raw);
+        expect_eq($sformatf("%s: COMMIT_STATUS.REFUSED of ENABLE clear while DRAINING", tag),
+                  status[BRU_GLOBAL_COMMIT_STATUS_REFUSED_LSB], 0);
+        expect_eq($sformatf("%s: COMMIT_STATUS.REASON of ENABLE clear while DRAINING", tag),
+                  stale_reason(status), 0);
+        expect_eq($sformatf("%s: state after ENABLE clear while DRAINING", tag), st,
+                  BRU_DEST_STATE_DRAINING);
+        attempts++;
+        if (st != BRU_DEST_STATE_DRAINING) break;
+        repeat (100) @(posedge env.ctl.clk);
+      end
+      queued = stale_queued(old_epoch);
+      $display("%s: session of epoch %0d ended at cycle %0d (DRAINING read at cycle %0d, TIME_US %0d), %0d enables refused, %0d first copies still queued when tready returns",
+               tag, old_epoch, stop_commit, stop_seen, stop_us, attempts, queued);
+      need(queued > 0, $sformatf(
+           "%s: no first copy of the ended session was still queued, the test did not reach its case", tag));
+      if (fail_reason != "") return;
+      env.mac[0].tx_ready_ppm = 1000000;
+      ready_back = bru_cycle();
+
+      // DRAIN ENDS
       wait_state(0, BRU_DEST_STATE_DISABLED, 20000, ok);
-      need(ok, "stale_session_frames: destination 0 did not drain to DISABLED");
+      need(ok, $sformatf("%s: destination 0 did not drain to DISABLED within 20,000 cycles after tready returned",
+                         tag));
       if (fail_reason != "") return;
       foreach (env.sb.cut_epoch[key]) if (env.sb.cut_epoch[key] == old_epoch) cut_old++;
-      queued = int'(cut_old) - int'(env.sb.dest_tx[0]);
+      env.regs.rd(BRU_DEST_SEQ_BASE, base);
+      env.regs.rd(BRU_DEST_SEQ_NEXT, next);
+      expect_eq($sformatf("%s: SEQ_NEXT at DISABLED against the frames cut in the ended session", tag),
+                next, 32'(env.cfg.dests[0].init_seq + cut_old));
+      expect_eq($sformatf("%s: SEQ_BASE at DISABLED", tag), base, next);
+      foreach (env.sb.tx_probe[0][i]) begin
+        bru_tx_probe t = env.sb.tx_probe[0][i];
+        if (t.dest != 0 || t.stop < stop_commit) continue;
+        left_after_stop++;
+        if (t.time_us > stop_us + 1)
+          bru_log::error($sformatf(
+              "%s: seq %0h of the ended session left at cycle %0d with time field %0d, so its header was inserted after the stop (TIME_US %0d), when the destination was DRAINING",
+              tag, t.seq, t.start, t.time_us, stop_us));
+      end
       lost = env.sb.lose_ended_session(0);
+      $display("%s: DISABLED %0d cycles after tready returned; of %0d frames cut in the ended session %0d left after the stop, %0d events lost with it",
+               tag, bru_cycle() - ready_back, cut_old, left_after_stop, lost);
 
-      // new session, next epoch, same START_SEQ
+      // NEW SESSION, NEXT EPOCH, SAME START_SEQ
+      env.regs.wr(BRU_GLOBAL_INT_STATUS, BRU_GLOBAL_INT_STATUS_REFUSED_MASK);
       env.enable_dest(0);
+      status = env.regs.last_commit_status;
+      need(!status[BRU_GLOBAL_COMMIT_STATUS_REFUSED_LSB],
+           $sformatf("%s: enable of the DISABLED destination refused, COMMIT_STATUS %08h", tag, status));
+      if (fail_reason != "") return;
+      expect_eq($sformatf("%s: COMMIT_STATUS.REASON of the new enable", tag), stale_reason(status), 0);
+      env.regs.rd(BRU_GLOBAL_INT_STATUS, v);
+      expect_eq($sformatf("%s: INT_STATUS.REFUSED after the accepted enable", tag),
+                v[BRU_GLOBAL_INT_STATUS_REFUSED_LSB], 0);
       env.regs.dest_status(0, st, ep, raw);
-      expect_eq("stale_session_frames: state after the new enable", st, BRU_DEST_STATE_ACTIVE);
-      expect_eq("stale_session_frames: epoch after the new enable", ep, 8'(old_epoch + 1));
-      $display("stale_session_frames: session of epoch %0d ended with %0d frames cut, %0d of them still queued; epoch %0d enabled at cycle %0d, %0d cycles into the tready stall",
-               old_epoch, cut_old, queued, ep, bru_cycle(), bru_cycle() - t0 - 300);
-      need(bru_cycle() < t0 + 4300, "stale_session_frames: the new session started after tready returned");
-      need(queued > 0, "stale_session_frames: no first copy of the ended session was still queued, the test did not reach its case");
-      while (bru_cycle() < t0 + 4300) @(posedge env.ctl.clk);
-      env.mac[0].tx_ready_ppm = 1000000;
+      expect_eq($sformatf("%s: state after the new enable", tag), st, BRU_DEST_STATE_ACTIVE);
+      expect_eq($sformatf("%s: epoch after the new enable", tag), ep, 8'(old_epoch + 1));
 
       repeat (2000) @(posedge env.ctl.clk);
       stream_events(0, 0, 4000, 8);
       wait_sources_or_fail(100000);
       if (fail_reason != "") return;
-      lost += env.sb.lose_ended_session(0);
       env.wait_settled(100000, ok);
-      need(ok, $sformatf("stale_session_frames: traffic did not settle (%0d frames unacknowledged)",
+      need(ok, $sformatf("%s: traffic did not settle (%0d frames unacknowledged)", tag,
                          env.sb.unacked_total()));
       if (fail_reason != "") return;
 
-      $display("stale_session_frames: %0d frames of the ended session left under its epoch after it ended, %0d events lost with it; the server saw %0d frames of an older epoch",
-               env.sb.tx_stale[0], lost, env.servers[0].old_epoch);
+      $display("%s: the server saw %0d frames of an older epoch", tag, env.servers[0].old_epoch);
       env.regs.rd(BRU_DEST_SEQ_BASE, base);
       env.regs.rd(BRU_DEST_SEQ_NEXT, next);
       env.regs.stat_dest(0, BRU_STAT_DEST_FRAMES_LO_OFFSET, frames);
-      expect_eq("stale_session_frames: SEQ_NEXT against the server", next, env.servers[0].cum);
-      expect_eq("stale_session_frames: SEQ_BASE", base, next);
-      expect_eq("stale_session_frames: server epoch", env.servers[0].epoch, 8'(old_epoch + 1));
-      expect_eq("stale_session_frames: FRAMES against the frames cut in both sessions", frames,
+      expect_eq($sformatf("%s: SEQ_NEXT against the server", tag), next, env.servers[0].cum);
+      expect_eq($sformatf("%s: SEQ_BASE", tag), base, next);
+      expect_eq($sformatf("%s: server epoch", tag), env.servers[0].epoch, 8'(old_epoch + 1));
+      expect_eq($sformatf("%s: FRAMES against the frames cut in both sessions", tag), frames,
                 env.sb.cut_epoch.size());
       check_link_counters();
       check_port_counters();
