@@ -180,6 +180,7 @@
       longint stop_seen = -1;
       longint stop_us;
       longint ready_back;
+      longint disabled_at;
       longint cut_old = 0;
       used.delete();
       used.push_back(0);
@@ -292,6 +293,7 @@
       need(ok, $sformatf("%s: destination 0 did not drain to DISABLED within 20,000 cycles after tready returned",
                          tag));
       if (fail_reason != "") return;
+      disabled_at = bru_cycle();
       foreach (env.sb.cut_epoch[key]) if (env.sb.cut_epoch[key] == old_epoch) cut_old++;
       env.regs.rd(BRU_DEST_SEQ_BASE, base);
       env.regs.rd(BRU_DEST_SEQ_NEXT, next);
@@ -307,9 +309,11 @@
               "%s: seq %0h of the ended session left at cycle %0d with time field %0d, so its header was inserted after the stop (TIME_US %0d), when the destination was DRAINING",
               tag, t.seq, t.start, t.time_us, stop_us));
       end
+      // frames that left after the stop reach the server before the rest is excused
+      while (env.net[0].busy() && bru_cycle() - ready_back < 40000) @(posedge env.ctl.clk);
       lost = env.sb.lose_ended_session(0);
       $display("%s: DISABLED %0d cycles after tready returned; of %0d frames cut in the ended session %0d left after the stop, %0d events lost with it",
-               tag, bru_cycle() - ready_back, cut_old, left_after_stop, lost);
+               tag, disabled_at - ready_back, cut_old, left_after_stop, lost);
 
       // NEW SESSION, NEXT EPOCH, SAME START_SEQ
       env.regs.wr(BRU_GLOBAL_INT_STATUS, BRU_GLOBAL_INT_STATUS_REFUSED_MASK);
