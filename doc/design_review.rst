@@ -791,3 +791,81 @@ simulated for the review.
      - medium, text
      - Gate the debit on the set, and correct the text. Not built (row 52).
      - none, not built
+
+A session end that waits for every slot of the destination replaced the
+session number of rows 53, 54 and 57, whose checks are gone
+(``a_session_at_launch``) or rewritten (``stale_session_frames``). Its design
+texts for the window tracker, the allocator, the builder and the splicer were
+given with the requirements to one reviewer with no part in them, before
+their RTL was written. The reviewer read the texts, the interface and
+architecture documents, the design review and the unit notes, and no RTL body.
+Nothing was simulated for the review. The selective-repeat model was extended
+with session ends and starts at the same time (model/README.rst).
+
+.. list-table:: Faults found in the review of the drain rule
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 63
+     - Destination D is stopped with first copies queued for port 0, and
+       port 0 is then disabled, which ``PORT_DISABLED`` allows because D's
+       ``ENABLE`` is clear. If a disabled port started no frame, the first
+       copies would keep their slots and D would stay DRAINING until the
+       port is enabled again.
+     - high, hang
+     - None in the RTL. The builder has no port enable, so a disabled
+       port's queued frames are still issued and those of an ended session
+       are discarded. The interface now says what a disabled port does with
+       queued frames.
+     - none, found by reading the builder
+   * - 64
+     - The loss monitor offers a replay of D, D is stopped, and the tracker
+       takes the replay before the drain. The mark runs over the freed
+       entries after the drain, sets STANDBY on a destination with
+       ``ENABLE`` clear, or marks frames of a new session due. A replay
+       still offered when a new session starts fails it over with no dead
+       report.
+     - high
+     - The tracker takes an offered replay of a destination whose session
+       has ended at once, steps the epoch and loads no mark. A stop
+       abandons a mark of the destination that is queued or running, and
+       the drain waits while a replay of the destination is offered.
+     - ``replay_meets_stop`` in ``make test-window``, checkers
+       ``replay_mark_in_session`` and ``mark_word_in_session``
+   * - 65
+     - A DRAM write of D is given up during the drain. Its write reference
+       drops at once while the no-copy report waits in the memory interface,
+       so the slot is freed, D becomes DISABLED and a new session starts. The
+       slot is handed out again and recorded at the same position, and the
+       late report then marks the new frame as having no copy. A read given
+       up drops its reference the same way.
+     - high, rare
+     - Not built: the reference would have to drop when the tracker takes
+       the report, which needs a second write-done lane in the allocator.
+       Listed in the README known issues.
+     - none
+   * - 66
+     - A record that reaches the tracker after its destination's stop is
+       dropped, and nothing releases its slot, so the slot leaks and the
+       drain never ends. The design text put the slot into a one-entry
+       register that could wait a whole walk for a free release lane, and
+       did not say what a second dropped record meets.
+     - low, then high with the slot wait
+     - A dropped record goes down the pipeline as an operation that
+       changes no entry, and the write stage releases its slot on lane 0,
+       which no other operation of that cycle uses.
+     - ``record_after_end`` in ``make test-window``, checker
+       ``dropped_record_released`` (bound 4,200 cycles)
+   * - 67
+     - The state table still described DRAINING as the release alone, the
+       discard rule stood in two sections, and the requests that meet did
+       not cover a stop against a cut, a record, a pop, a replay or a held
+       ``tready``.
+     - low, text
+     - Text in the interface, the architecture and the README.
+     - none

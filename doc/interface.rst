@@ -907,9 +907,14 @@ belong to.
 
 The epoch of a new session is ``DEST.CTRL.EPOCH``. Control refuses the commit
 that enables a DISABLED destination when ``EPOCH`` equals the destination's
-current epoch (``EPOCH_REUSED``), so a frame, ack, expiry or dead report left
-over from the last session can never pass for one of the new session within
-one block lifetime. A block reset sets every current epoch to 0, and the
+current epoch (``EPOCH_REUSED``), so a frame, ack, expiry or dead report of
+the last epoch of the last session can never pass for one of the new session
+within one block lifetime. The check does not cover the earlier epochs of the
+last session, those it had before a failover or restart, nor the epochs of
+sessions before it. A new session may take such an epoch, and an ack of it
+still in the network then passes for one of the new session. Software must
+therefore give a new session an epoch that no frame or ack in the network can
+still carry. A block reset sets every current epoch to 0, and the
 block keeps no record of the epochs used before it. After a reset, software
 must give each destination an epoch that differs from the one its last session
 used before the reset, because the server may still hold that session. The
@@ -1785,8 +1790,10 @@ on the wire is bits 47:40, so 02:11:22:33:44:55 is ``MAC_HI`` 0x0211 and
      - 0
      - own IPv4 address
 
-A disabled port starts no frame (a frame in progress finishes) and drops
-every received frame. A destination can be enabled only on an enabled port.
+A disabled port is given no new frames, because a destination can be enabled
+only on an enabled port, and it drops every received frame. Frames already
+queued for the port when it is disabled are still sent, or discarded when
+their destination's session has ended.
 
 Stream rows
 ~~~~~~~~~~~

@@ -114,7 +114,7 @@ module bru_window_chk #(
   localparam logic [2:0] DEST_ACTIVE = 3'd1;
   localparam logic [2:0] DEST_STANDBY = 3'd3;
   localparam logic [2:0] DEST_DRAINING = 3'd5;
-  localparam int DROP_RELEASE_BOUND = 4200;  // a full-window walk keeps every lane busy
+  localparam int DROP_RELEASE_BOUND = 4200;  // cycles, a full-window walk
 
   logic clocked = 1'b0;
   always_ff @(posedge clk) clocked <= 1'b1;
@@ -389,8 +389,9 @@ module bru_window_chk #(
   end
 
   // DROPPED RECORDS
-  // The slot of a record dropped at intake leaves on a free release lane. Lanes may stay busy
-  // for a whole walk, so the bound is that of a 4,096-entry window.
+  // The slot of a record dropped at intake is released on lane 0 when the record reaches the
+  // write stage. Records yield only to continuations, so the bound of a whole 4,096-entry walk
+  // is loose.
   longint drop_taken[int];
   longint oldest_drop_age;
 
