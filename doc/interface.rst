@@ -2654,3 +2654,12 @@ We took the following rules from the models:
   frame less than half the sequence space ahead of its cumulative point as
   new. No frame or ack may stay in the network for 2^31 frames, which is the
   usual limit of selective repeat.
+- A destination whose session has ended stays DRAINING until it holds no
+  slot, and its queued frames are discarded, so no frame of an ended session
+  leaves in a later one however many sessions start. A session start clears
+  the loss monitor's record of the epoch whose dead report it accepted.
+- Epoch values are chosen by software and carry no order that the block
+  keeps, and a value can come back after one session. A server therefore
+  learns the epoch of a new session from software, and software gives a new
+  session an epoch that no frame or ack in the network can still carry (see
+  Sessions and epochs).
