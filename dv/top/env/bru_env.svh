@@ -250,6 +250,45 @@ class bru_env;
     sb.end_session(d);
   endtask
 
+  // Commits destination d with ENABLE set under the given epoch and starts
+  // the models' session only when the block accepts the commit; reason is
+  // the refusal reason, 0 when accepted. Nothing of the new session may
+  // leave before the commit's response, as in a test that holds the port.
+  task try_enable_dest(int d, bit [7:0] epoch, output int reason);
+    bru_dest_cfg dc = cfg.dests[d];
+    bit was_enabled = dc.enable;
+    bit [7:0] old_epoch = dc.epoch;
+    dc.enable = 1;
+    dc.epoch = epoch;
+    regs.wr(bru_regs_pkg::BRU_DEST_START_SEQ + d * bru_regs_pkg::BRU_DEST_STRIDE, dc.init_seq);
+    regs.wr(bru_regs_pkg::BRU_DEST_CTRL + d * bru_regs_pkg::BRU_DEST_STRIDE, regs.dest_ctrl(dc));
+    regs.commit(bru_regs_pkg::BRU_COMMIT_KIND_DEST, d, reason);
+    if (reason != 0) begin
+      dc.enable = was_enabled;
+      dc.epoch = old_epoch;
+      return;
+    end
+    if (was_enabled) return;
+    if (!servers[d].keep_state || !servers[d].active) servers[d].start_session();
+    sb.start_session(d);
+    if (dc.standby_valid) standbys[d].start_standby(dc.standby_mac, dc.standby_ip, dc.server_udp);
+  endtask
+
+  // Commits destination d with ENABLE clear and ends the models' session
+  // when the block accepts the commit; reason as above
+  task try_disable_dest(int d, output int reason);
+    bru_dest_cfg dc = cfg.dests[d];
+    bit was_enabled = dc.enable;
+    dc.enable = 0;
+    regs.wr(bru_regs_pkg::BRU_DEST_CTRL + d * bru_regs_pkg::BRU_DEST_STRIDE, regs.dest_ctrl(dc));
+    regs.commit(bru_regs_pkg::BRU_COMMIT_KIND_DEST, d, reason);
+    if (reason != 0) begin
+      dc.enable = was_enabled;
+      return;
+    end
+    if (was_enabled) sb.end_session(d);
+  endtask
+
   task remap_stream(int s, int d);
     cfg.streams[s].dest = d;
     regs.config_stream(s);

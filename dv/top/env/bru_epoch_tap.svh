@@ -14,6 +14,9 @@ class bru_tx_note;
   bit        retx;
   int        retries;
   int        length;
+  int        stream;
+  bit [31:0] event_no;
+  bit [31:0] offset;
 endclass
 
 class bru_epoch_tap extends bru_frame_sink;
@@ -43,6 +46,9 @@ class bru_epoch_tap extends bru_frame_sink;
     n.retx = h.flags[BRU_FLAG_RETX];
     n.retries = h.retries;
     n.length = h.length;
+    n.stream = h.stream;
+    n.event_no = h.event_no;
+    n.offset = h.offset;
     notes.push_back(n);
   endfunction
 endclass

@@ -93,6 +93,10 @@ package bru_top_tests_pkg;
         "loss_backoff": t_loss_backoff();
         "reset_keep_state": t_reset_keep_state();
         "epoch_reused": t_epoch_reused();
+        "session_starts_held": t_session_starts_held();
+        "session_starts_held_one": t_session_starts_held_one();
+        "session_resend_inflight": t_session_resend_inflight();
+        "session_resend_queued": t_session_resend_queued();
         "small_slots_port1": t_small_slots_port1();
         "small_lost_port0": t_small_lost_port(0);
         "small_lost_port1": t_small_lost_port(1);
@@ -834,5 +838,6 @@ package bru_top_tests_pkg;
 `include "bru_top_arp_tests.svh"
 `include "bru_top_failover_tests.svh"
 `include "bru_top_defect_tests.svh"
+`include "bru_top_session_tests.svh"
   endclass
 endpackage
