@@ -98,6 +98,7 @@ class bru_scoreboard extends bru_delivery_sink;
   bit excused[32];  // destination halted on purpose, its events need not arrive
   bit log_cuts = 0;  // keep the epoch at the cut of every fragment, from its metadata
   bit stale_first_ok = 0;  // first copies of an ended session may leave under its epoch
+  bit stale_cut_ok = 0;  // the same for any ended session, under the epoch of the cut
 
   // PORT STATE
   bit [15:0] ip_id_last[4];
@@ -404,6 +405,7 @@ class bru_scoreboard extends bru_delivery_sink;
       hook.failover(d, h.base);
     stale = stale_first_ok && ended_valid[d] && h.epoch == ended_epoch[d] &&
         h.epoch != cfg.dests[d].epoch && !h.flags[BRU_FLAG_RETX];
+    if (stale_cut_ok && !stale) stale = stale_cut(d, h);
     if (log_cuts) check_cut_session(port, d, h);
     if (cfg.dests[d].port_moving && port == cfg.dests[d].port) cfg.dests[d].port_moving = 0;
     if (cfg.dests[d].port != port && !(cfg.dests[d].port_moving && cfg.dests[d].prev_port == port))
@@ -951,6 +953,14 @@ class bru_scoreboard extends bru_delivery_sink;
                           st.offset));
       cut_pending.delete(key);
     end
+  endfunction
+
+  // A first copy that leaves after its session ended, under the epoch it
+  // was cut in, which is no longer current. Needs log_cuts.
+  function bit stale_cut(int d, bru_data_hdr h);
+    bit [71:0] key = cut_key(h.stream, h.event_no, h.offset);
+    if (!ended_valid[d] || h.epoch == cfg.dests[d].epoch || h.flags[BRU_FLAG_RETX]) return 0;
+    return cut_epoch.exists(key) && cut_epoch[key] == h.epoch;
   endfunction
 
   // Events with a fragment cut in the ended session of destination d that

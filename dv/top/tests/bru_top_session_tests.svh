@@ -3,7 +3,8 @@
     // it, the row otherwise at its reset values. The tap keeps every data
     // frame of port 0 with the event it carries.
     bru_epoch_tap ss_tap;
-    bit           ss_old_events[bit [31:0]];  // events of stream 0 cut in the first session
+    bit           ss_first_events[bit [31:0]];  // events of stream 0 cut in the first session
+    bit           ss_ended_events[bit [31:0]];  // events of stream 0 cut before the last session
 
     function void ss_setup();
       used.delete();
@@ -21,6 +22,7 @@
       env.servers[0].prev_epoch_ok = 1;
       env.sb.log_cuts = 1;
       env.sb.stale_first_ok = 1;
+      env.sb.stale_cut_ok = 1;
       env.src[0].idle_ppm = 0;
       ss_tap = new(env.mac[0]);
       env.mac[0].sinks.push_back(ss_tap);
@@ -37,12 +39,30 @@
       end while (state != BRU_DEST_STATE_DISABLED && bru_cycle() - t0 < cycles);
     endtask
 
-    // Events of stream 0 with a fragment cut under the given epoch, from the
-    // metadata words the block wrote
-    function void ss_note_old_events(bit [7:0] epoch);
-      ss_old_events.delete();
+    // Waits until port 0 has offered no frame for 100 cycles and the network
+    // carries nothing
+    task ss_wait_port_idle(longint cycles, output bit ok);
+      longint t0 = bru_cycle();
+      int quiet = 0;
+      while (quiet < 100 && bru_cycle() - t0 < cycles) begin
+        @(posedge env.ctl.clk);
+        if (env.mac_vif[0].tx_tvalid === 1'b1 || env.mac[0].tx_frame.size() != 0 || env.net[0].busy())
+          quiet = 0;
+        else quiet++;
+      end
+      ok = quiet >= 100;
+    endtask
+
+    // Events of stream 0 with a fragment cut so far, from the metadata words
+    // the block wrote: under the first session's epoch, and under any epoch
+    function void ss_note_cut_events(bit [7:0] first_epoch);
+      ss_first_events.delete();
+      ss_ended_events.delete();
       foreach (env.sb.cut_epoch[key])
-        if (key[71:64] == 0 && env.sb.cut_epoch[key] == epoch) ss_old_events[key[63:32]] = 1;
+        if (key[71:64] == 0) begin
+          ss_ended_events[key[63:32]] = 1;
+          if (env.sb.cut_epoch[key] == first_epoch) ss_first_events[key[63:32]] = 1;
+        end
     endfunction
 
     // Data frames of destination 0 on the wire under the given epoch that
@@ -59,10 +79,10 @@
       end
     endfunction
 
-    // The ended session's events that have not arrived may be lost with it
-    function int ss_lose_old_events();
+    // Events of ended sessions that have not arrived may be lost with them
+    function int ss_lose_ended_events();
       int lost = 0;
-      foreach (ss_old_events[no]) begin
+      foreach (ss_ended_events[no]) begin
         bru_exp e = env.ref_model.lookup(0, no);
         if (e == null || e.done || e.may_lose) continue;
         e.may_lose = 1;
@@ -76,12 +96,12 @@
     function void ss_check_old_data(string tag, bit [7:0] first_epoch);
       foreach (ss_tap.notes[i]) begin
         bru_tx_note n = ss_tap.notes[i];
-        if (n.dest != 0 || n.stream != 0 || !ss_old_events.exists(n.event_no)) continue;
+        string kind = n.retx ? "resend" : "first copy";
+        if (n.dest != 0 || n.stream != 0 || !ss_first_events.exists(n.event_no)) continue;
         if (n.epoch != first_epoch)
           bru_log::error($sformatf(
-              "%s: port 0 TX at cycle %0d: stream 0 event %0d offset %0d, cut in the first session under epoch %0d, left as seq %0h%s under epoch %0d",
-              tag, n.start, n.event_no, n.offset, first_epoch, n.seq, n.retx ? " (resend)" : "",
-              n.epoch));
+              "%s: port 0 TX at cycle %0d: stream 0 event %0d offset %0d, cut in the first session under epoch %0d, left as seq %0h (%s) under epoch %0d",
+              tag, n.start, n.event_no, n.offset, first_epoch, n.seq, kind, n.epoch));
       end
     endfunction
 
@@ -113,8 +133,8 @@
     endtask
 
     // The last session: its first frame carries START_SEQ, every event of
-    // stream 0 not cut in the first session arrives, and its server took
-    // each of their frames once and in order from START_SEQ
+    // stream 0 not cut before it arrives, and its server took each of their
+    // frames once and in order from START_SEQ
     task ss_check_last_session(string tag, bit [7:0] last_epoch, int notes_from,
                                longint released_from);
       bit [31:0] seq0 = env.cfg.dests[0].init_seq;
@@ -125,18 +145,19 @@
       bit [31:0] next;
       foreach (env.ref_model.order[0][i]) begin
         bru_exp e = env.ref_model.order[0][i];
-        if (ss_old_events.exists(e.event_no)) continue;
+        if (ss_ended_events.exists(e.event_no)) continue;
         frames += e.frame_count(env.cfg.payload_size);
         if (!e.done)
           bru_log::error($sformatf("%s: %s of the last session did not arrive", tag, e.sprint()));
       end
       for (int i = notes_from; i < ss_tap.notes.size(); i++) begin
         bru_tx_note n = ss_tap.notes[i];
+        string kind = n.retx ? "resend" : "first copy";
         if (n.dest != 0 || n.epoch != last_epoch) continue;
         if (first && (n.seq != seq0 || n.retx))
           bru_log::error($sformatf(
-              "%s: first frame of the last session at cycle %0d is seq %0h%s, START_SEQ is %0h",
-              tag, n.start, n.seq, n.retx ? " (resend)" : "", seq0));
+              "%s: first frame of the last session at cycle %0d is seq %0h (%s), START_SEQ is %0h",
+              tag, n.start, n.seq, kind, seq0));
         first = 0;
         if (n.retx) continue;
         if (copies.exists(n.seq)) copies[n.seq]++;
@@ -206,6 +227,9 @@
       t0 = bru_cycle();
       repeat (300) @(posedge env.ctl.clk);
       env.mac[0].tx_ready_ppm = 0;
+      ss_sent_after(first_epoch, -1, first_copies, resends);
+      $display("%s: four events from cycle %0d, tready low at cycle %0d after %0d first copies",
+               tag, t0, bru_cycle(), first_copies);
       repeat (400) @(posedge env.ctl.clk);
 
       // session ends and starts
@@ -243,7 +267,7 @@
         end
       end
       env.regs.dest_status(0, st_low, ep, raw);
-      ss_note_old_events(first_epoch);
+      ss_note_cut_events(first_epoch);
       ss_sent_after(first_epoch, -1, first_copies, resends);
       queued = 0;
       foreach (env.sb.cut_epoch[key]) if (env.sb.cut_epoch[key] == first_epoch) queued++;
@@ -252,9 +276,10 @@
                tag, starts, t_end, bru_cycle(), bru_cycle() - t0 - 300, starts - dis_refused,
                dis_refused, en_accepted, en_busy, en_other, st_low, ep);
       $display("%s: the first session under epoch %0d cut %0d events, %0d of its first copies still queued",
-               tag, first_epoch, ss_old_events.size(), queued);
+               tag, first_epoch, ss_first_events.size(), queued);
       need(queued > 0, $sformatf(
            "%s: no first copy of the first session was queued, the test did not reach its case", tag));
+      lost = ss_lose_ended_events();
 
       // port released; a frame stamped before the stall may leave with an old time field
       env.sb.time_slack_us = int'((bru_cycle() - t0) / env.sb.cycles_per_us) + 10;
@@ -274,10 +299,12 @@
       wait_state(0, BRU_DEST_STATE_DISABLED, 20000, ok);
       need(ok, $sformatf("%s: destination 0 did not drain to DISABLED after tready returned", tag));
       if (fail_reason != "") return;
-      while (env.net[0].busy()) @(posedge env.ctl.clk);
-      repeat (200) @(posedge env.ctl.clk);
+      ss_wait_port_idle(20000, ok);
+      need(ok, $sformatf("%s: port 0 still sends after destination 0 read DISABLED", tag));
+      if (fail_reason != "") return;
       env.sb.time_slack_us = 10;
-      lost = ss_lose_old_events();
+      ss_note_cut_events(first_epoch);
+      lost += ss_lose_ended_events();
 
       // last session
       released_from = env.servers[0].released;
@@ -403,8 +430,9 @@
       t_disabled = bru_cycle();
       need(ok, $sformatf("%s: destination 0 did not drain to DISABLED within 4,000 cycles of tready's return", tag));
       if (fail_reason != "") return;
-      while (env.net[0].busy()) @(posedge env.ctl.clk);
-      repeat (200) @(posedge env.ctl.clk);
+      ss_wait_port_idle(20000, ok);
+      need(ok, $sformatf("%s: port 0 still sends after destination 0 read DISABLED", tag));
+      if (fail_reason != "") return;
       env.sb.time_slack_us = 8;
       ss_sent_after(first_epoch, t_end, first_copies, resends);
       $display("%s: state %0d before tready returned at cycle %0d, DISABLED read by cycle %0d; %0d first copies and %0d resends of the ended session began after it ended",
@@ -417,8 +445,8 @@
           bru_log::error($sformatf("%s: port 0 TX at cycle %0d: seq %0h under epoch %0d st_before a new session started",
                                    tag, ss_tap.notes[i].start, ss_tap.notes[i].seq,
                                    ss_tap.notes[i].epoch));
-      ss_note_old_events(first_epoch);
-      lost = ss_lose_old_events();
+      ss_note_cut_events(first_epoch);
+      lost = ss_lose_ended_events();
 
       // next session
       released_from = env.servers[0].released;
