@@ -216,6 +216,8 @@
       longint t_end = -1;
       longint t_high;
       longint released_from;
+      longint offered;
+      longint t_low;
       int notes_from;
       ss_setup();
       start_block();
@@ -227,6 +229,8 @@
       t0 = bru_cycle();
       repeat (300) @(posedge env.ctl.clk);
       env.mac[0].tx_ready_ppm = 0;
+      t_low = bru_cycle();
+      offered = env.mac[0].tx_stall_cycles;
       ss_sent_after(first_epoch, -1, first_copies, resends);
       $display("%s: four events from cycle %0d, tready low at cycle %0d after %0d first copies",
                tag, t0, bru_cycle(), first_copies);
@@ -285,6 +289,8 @@
       env.sb.time_slack_us = int'((bru_cycle() - t0) / env.sb.cycles_per_us) + 10;
       env.mac[0].tx_ready_ppm = 1000000;
       t_high = bru_cycle();
+      $display("%s: tready low for %0d cycles, tvalid high in %0d of them", tag, t_high - t_low,
+               env.mac[0].tx_stall_cycles - offered);
       repeat (2000) @(posedge env.ctl.clk);
       env.regs.dest_status(0, st_high, ep, raw);
       ss_sent_after(first_epoch, t_end, first_copies, resends);
@@ -367,6 +373,7 @@
       longint t_high;
       longint t_disabled;
       longint released_from;
+      longint offered;
       int notes_from;
       ss_setup();
       env.cfg.cycles_per_us = 64;
@@ -392,6 +399,7 @@
       need(probe_at >= 0, $sformatf("%s: no read of frame 1 within 40 us", tag));
       if (fail_reason != "") return;
       env.mac[0].tx_ready_ppm = 0;
+      offered = env.mac[0].tx_stall_cycles;
       t_ar = env.sb.rd_probe[probe_at].ar;
       need(env.sb.tx_retx[0] == 0, $sformatf(
            "%s: a resend left before tready went low, the test did not reach its case", tag));
@@ -426,6 +434,8 @@
       env.sb.time_slack_us = int'((bru_cycle() - t0) / env.sb.cycles_per_us) + 8;
       env.mac[0].tx_ready_ppm = 1000000;
       t_high = bru_cycle();
+      $display("%s: tready low from the AR for %0d cycles, tvalid high in %0d of them", tag,
+               t_high - t_ar, env.mac[0].tx_stall_cycles - offered);
       wait_state(0, BRU_DEST_STATE_DISABLED, 4000, ok);
       t_disabled = bru_cycle();
       need(ok, $sformatf("%s: destination 0 did not drain to DISABLED within 4,000 cycles of tready's return", tag));
