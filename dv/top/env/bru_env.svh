@@ -252,8 +252,9 @@ class bru_env;
 
   // Commits destination d with ENABLE set under the given epoch and starts
   // the models' session only when the block accepts the commit; reason is
-  // the refusal reason, 0 when accepted. Nothing of the new session may
-  // leave before the commit's response, as in a test that holds the port.
+  // the refusal reason, 0 when accepted. The models start after the commit's
+  // response, so a test calls it only while no frame of the new session can
+  // leave earlier (port held, or nothing staged for the destination).
   task try_enable_dest(int d, bit [7:0] epoch, output int reason);
     bru_dest_cfg dc = cfg.dests[d];
     bit was_enabled = dc.enable;
