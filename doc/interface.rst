@@ -2604,8 +2604,15 @@ frame-state pipeline. Their sizes and what they leave out are in
 ``model/README.rst``. They found two faults of the first plan, which the rules
 above now avoid: a slot freed by a selective ack before a failover leaves the
 standby without that frame and the destination hangs, and a first copy still
-queued across a failover can arm a timer on a freed slot. Each counterexample
-is a directed case in ``dv/tests/cases/``.
+queued across a failover can arm a timer on a freed slot. The session runs of
+the message model found three more. A count of session starts lets a queued
+first copy or a returning resend of an ended session leave in a later session
+once the count wraps, and a drain that ends with the window empty lets a
+queued first copy leave in the next session. The drain rule of Sessions and
+epochs avoids both. A late ack of an earlier epoch of the last session passes
+in a new session that takes that epoch, which ``EPOCH_REUSED`` does not
+prevent (Sessions and epochs). Each counterexample is a directed case in
+``dv/tests/cases/``.
 
 We took the following rules from the models:
 
