@@ -182,6 +182,19 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   cannot run beside that frame, so a resend issued next waits for it, and
   the wire can idle for up to 280 cycles plus about two. We accept this
   because it needs the session to end.
+- `EPOCH_REUSED` refuses only the current epoch of the destination. After a
+  failover or restart, a new session may take an epoch that the ended session
+  had before, and a late ack of that epoch from its server then acknowledges a
+  frame of the new session that no server has received
+  (`epoch_reuse_after_failover`, the message model's
+  `EPOCH_OUTSIDE_SESSION` case). The interface leaves the choice of a safe
+  epoch to software.
+- A DRAM write or read of a destination that is given up drops its slot
+  reference at once, while its no-copy report may still wait in the memory
+  interface. If the destination ends its session meanwhile, the slot can be
+  freed, the next session can start and reuse the slot at the same position,
+  and the late report then marks the new frame as having no copy (design
+  review row 65). This was found by review and has no test.
 - Reads beside a write address that has waited 256 cycles for `AWREADY` are
   charged to the read deficit and stop at one read turn, after which AW
   stands alone for 256 cycles (design review row 55). A DRAM controller that
