@@ -47,6 +47,7 @@ package bru_top_tests_pkg;
         "small_random_loss": return 400000;
         "small_session_starts_held": return 400000;
         "session_churn": return 800000;
+        "port_disabled_drain", "epoch_reuse_after_failover": return 200000;
         default: return 300000;
       endcase
     endfunction
@@ -126,6 +127,8 @@ package bru_top_tests_pkg;
         "nocopy_dead_report": t_nocopy_dead_report();
         "nocopy_lost_copy": t_nocopy_lost_copy();
         "staging_quota_disabled": t_staging_quota_disabled();
+        "port_disabled_drain": t_port_disabled_drain();
+        "epoch_reuse_after_failover": t_epoch_reuse_after_failover();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
@@ -844,5 +847,6 @@ package bru_top_tests_pkg;
 `include "bru_top_defect_tests.svh"
 `include "bru_top_churn_tests.svh"
 `include "bru_top_session_tests.svh"
+`include "bru_top_session_edge_tests.svh"
   endclass
 endpackage
