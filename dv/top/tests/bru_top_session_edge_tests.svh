@@ -286,7 +286,8 @@
            "%s: SEQ_BASE reads %0h after the failover, the standby's ack of the replayed frame %0h did not arrive",
            tag, base, seq));
       if (fail_reason != "") return;
-      foreach (env.net[0].rev[i]) if (env.net[0].rev[i].t > bru_cycle() + EDGE_HOLD / 2) late.push_back(env.net[0].rev[i]);
+      foreach (env.net[0].rev[i])
+        if (env.net[0].rev[i].t > bru_cycle() + EDGE_HOLD / 2) late.push_back(env.net[0].rev[i]);
       need(late.size() > 0, $sformatf(
            "%s: no ack of server A is held in the network, the test did not reach its case", tag));
       if (fail_reason != "") return;
@@ -309,8 +310,8 @@
       set_rto(0, 100, 100);
       env.regs.wr(BRU_DEST_SERVER_IP, a_ip);
       env.regs.wr(BRU_DEST_SERVER_MAC_LO, a_mac[31:0]);
-      env.regs.wr(BRU_DEST_SERVER_MAC_HI,
-                  32'(a_mac[47:32]) | (32'(env.cfg.dests[0].server_udp) << BRU_DEST_SERVER_MAC_HI_UDP_PORT_LSB));
+      env.regs.wr(BRU_DEST_SERVER_MAC_HI, 32'(a_mac[47:32]) |
+                  (32'(env.cfg.dests[0].server_udp) << BRU_DEST_SERVER_MAC_HI_UDP_PORT_LSB));
       env.regs.wr(BRU_DEST_RTO, 32'(100) | (32'(100) << BRU_DEST_RTO_MAX_LSB));
       a.retired = 0;
       a.ack_delay_min = 0;
