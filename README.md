@@ -40,7 +40,10 @@ AXI4-Lite --> control (registers, shadow rows, counters, interrupt) --> every un
   arbitration by `MEM_WEIGHT`.
 - Window tracker with 16,384 frame-state entries, cumulative and anchored
   selective acks four frames per cycle, expiry, per-port retransmit pumps
-  and the failover replay mark.
+  and the failover replay mark. A session end drains the window and holds
+  the destination until every DRAM slot of the session is free, and the
+  builders discard the session's queued frames, so no frame of an ended
+  session leaves in a later one.
 - Timer wheel with one timer per slot (three levels, about 1 s of range,
   cascades ahead of the boundary, bucket heads and tails in RAM with walk
   caches, one expiry per cycle) and a per-destination RTT estimator with
