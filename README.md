@@ -96,7 +96,7 @@ have ended, and the mutants at a lower priority once every test run has
 started. Each testbench is built once with coverage counters, its seeds start
 as soon as it is built (`JOBS`, the core count in CI), and the mutant copies
 share a compiler cache. `make ci` needs GNU make 4.4 or later. The last `.ci/run`
-took 27 minutes on 8 cores, with a warm compiler cache and a synthesis run
+took 32 minutes on 8 cores, with a warm compiler cache and a layout run
 beside it, and the further seeds of the retransmit target runs, about two
 hours of CPU time, run outside it (`make test-figures`). `make model`
 runs the two Murphi protocol models with rumur (Debian package `rumur`),
@@ -124,7 +124,11 @@ none of these five is part of CI.
 The simulation figures come from runs with coverage counters, seed 1 unless
 seeds are named: the last `.ci/run`, and for the further seeds of the
 retransmit target runs (`make test-figures`, outside CI) a run of the same
-tests on the same RTL.
+tests on the RTL before the session-end change, which was not repeated. That
+change touches only the paths of a session end, and every figure of the
+table that the last `.ci/run` measured came out the same as before it. The
+synthesis figures (`make synth-units`, `make synth`) are also of the RTL
+before that change (syn/README.rst names the tree).
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -148,7 +152,7 @@ tests on the same RTL.
 | whole block, slow corner, before placement | 1,876 ps period | 152.4 ps of setup slack, no failing end point, 5.9 ps hold, all 22 unit runs linked (2,137,061 cells, 1,275 macros) | `make synth` |
 | unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC) and `bru_loss_monitor` at full size (270.6 ps setup at WC, 7.5 ps hold at BC), each with 0 unrouted nets and 0 router DRC violations; `bru_arp` stopped in clock tree synthesis at its first attempt; the other 10 have never been laid out | `make pnr` (`syn/pnr_unit.sh <unit>`) |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
-| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,091 lines, 99.6% of 7,298 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
+| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,118 lines, 99.6% of 7,332 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
 | planted faults, deliberate test bugs (`dv/mutants/table.tsv`) | each killed, at most two waived with a reason | 28 killed, 2 waived (m12, m31) | `make mutants` |
 
