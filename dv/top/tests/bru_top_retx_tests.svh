@@ -1837,8 +1837,13 @@
       retx_breakdown("stalled_retx_isolation healthy destinations", 0, 32'h7, t_stall);
       retx_breakdown("stalled_retx_isolation stalled destination", 0, 32'h8, t_stall);
       latency_report("stalled_retx_isolation healthy destinations", 4'b0001, 32'h7, 2000.0, 20);
+      // The server comes back with its loss rate far above LOSS_BACKOFF, so
+      // its intake stays at the floor (INTAKE.RATE >> 6, 48 bytes per us)
+      // until some 90 more frames have lowered the rate. Its last pops leave
+      // the intake bucket near -9,038, and two streams' events and staging
+      // then drain at that floor, which takes about 400,000 cycles.
       env.servers[3].silent_from = -1;
-      drain(300000, "stalled_retx_isolation");
+      drain(1000000, "stalled_retx_isolation");
     endtask
 
     // RESET WITH RETRANSMISSIONS OUTSTANDING
