@@ -243,7 +243,7 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   setting and does not explain the CI miss, whose breakdown was not rerun. The 10 Gb/s port of the 15% stress run (`retx_latency_10g` seed 2)
   reached 2,049 ns.
 - Built without coverage counters, the top testbench sends another traffic
-  sequence for the same seed than the CI build does; the cause of the
+  sequence for the same seed from the one of the CI build; the cause of the
   difference was not isolated, and random initial state was ruled out.
   `stalled_retx_isolation` seed 1 then misses 2 µs: a healthy destination
   whose five resends within 15 µs have spent its pop part, while the spare is
