@@ -96,8 +96,7 @@ have ended, and the mutants at a lower priority once every test run has
 started. Each testbench is built once with coverage counters, its seeds start
 as soon as it is built (`JOBS`, the core count in CI), and the mutant copies
 share a compiler cache. `make ci` needs GNU make 4.4 or later. The last `.ci/run`
-took 32 minutes on 8 cores, with a warm compiler cache and a layout run
-beside it, and the further seeds of the retransmit target runs, about two
+took 23 minutes on 8 cores, with a warm compiler cache, and the further seeds of the retransmit target runs, about two
 hours of CPU time, run outside it (`make test-figures`). `make model`
 runs the two Murphi protocol models with rumur (Debian package `rumur`),
 `make synth` and `make synth-units` run synthesis on ASAP7, `make pnr` places
