@@ -280,6 +280,22 @@ begin
   timer[number] := epoch;
 end;
 
+-- The entry at base leaves the window. A selectively acknowledged entry has
+-- released its slot already unless SELECTIVE_RELEASE is off.
+procedure retire_base();
+var
+  p : Position;
+begin
+  p := position_of(base);
+  if entry[p].state = INFLIGHT |
+     (entry[p].state = ACKED & !SELECTIVE_RELEASE) then
+    release(entry[p].slot);
+  end;
+  undefine entry[p];
+  entry[p].state := FREE;
+  base := base + 1;
+end;
+
 -- SERVER VIEW (ghost)
 
 function holds(s : Server; number : Frame) : boolean;
@@ -368,12 +384,8 @@ begin
           assert delivered_anywhere(number) "frame acknowledged before delivery";
           if entry[p].state = FREE then
             error "cumulative ack of a free entry";
-          elsif entry[p].state = INFLIGHT | !SELECTIVE_RELEASE then
-            release(entry[p].slot);
           end;
-          undefine entry[p];
-          entry[p].state := FREE;
-          base := base + 1;
+          retire_base();
         end;
       end;
     end;
@@ -746,19 +758,10 @@ end;
 rule "software ends the session"
   session_index < SESSION_STARTS & !draining & !disabled & !failing & !replaying
 ==>
-var
-  p : Position;
 begin
   for k := 1 to WINDOW do
     if base < next then
-      p := position_of(base);
-      if entry[p].state = INFLIGHT |
-         (entry[p].state = ACKED & !SELECTIVE_RELEASE) then
-        release(entry[p].slot);
-      end;
-      undefine entry[p];
-      entry[p].state := FREE;
-      base := base + 1;
+      retire_base();
     end;
   end;
   draining := true;
