@@ -3,8 +3,11 @@ set clock_port clk
 set clk_period 1876
 
 # Each side of a unit boundary gets a fifth of the period; the minimum delays check hold.
+# A driving register in the next unit sits behind a clock tree like this unit's own, so
+# the minimum input delay adds that tree's latency to the 20 ps of its clock to output.
+set clock_tree_latency 150
 set input_delay_max [expr {$clk_period * 0.2}]
-set input_delay_min 20
+set input_delay_min [expr {20 + $clock_tree_latency}]
 set output_delay_max [expr {$clk_period * 0.2}]
 set output_delay_min 20
 
