@@ -3,8 +3,8 @@ module bru_slot_alloc_chk #(
     parameter int NUM_SLOTS  = 16384,
     parameter int NUM_DESTS  = 32,
     parameter int WRITE_REFS = 64,
-    parameter int READ_REFS  = 164,
-    parameter int FIRST_REFS = 132
+    parameter int READ_REFS  = 249,
+    parameter int FIRST_REFS = 212
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -58,7 +58,7 @@ module bru_slot_alloc_chk #(
   localparam int TAKE_LANES = 2;
   localparam int DROP_LANES = 5;
   localparam int FREE_LANES = 6;
-  localparam int READS_MAX = 3;
+  localparam int READS_MAX = 7;
   localparam int POINTER_W = $clog2(NUM_SLOTS) + 1;
 
   // SHADOW STATE

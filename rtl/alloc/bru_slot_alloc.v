@@ -3,8 +3,8 @@ module bru_slot_alloc #(
     parameter NUM_SLOTS  = 16384,
     parameter NUM_DESTS  = 32,
     parameter WRITE_REFS = 64,
-    parameter READ_REFS  = 164,
-    parameter FIRST_REFS = 132
+    parameter READ_REFS  = 249,
+    parameter FIRST_REFS = 212
 ) (
     clk,
     rst,
@@ -43,13 +43,23 @@ module bru_slot_alloc #(
   /* verilator lint_on UNUSEDPARAM */
 
   // PARAMETERS
-  // WRITE_REFS covers the frames held in the DRAM write buffer (32 records) and the few that
-  // the splicer holds between allocation and descriptor. A request is refused while no write
-  // entry is free, so that half cannot overflow. The read half has a stripe per take lane.
-  // FIRST_REFS covers every first copy that a builder still holds: four new-frame queues of
-  // QUEUE_FRAMES (32) plus the frame in progress on each port. The other READ_REFS - FIRST_REFS
-  // entries (32) cover the pops: 16 reads, the retransmit queues of the four ports and the four
-  // frames being sent, which the read path must keep to 32 or fewer.
+  // A slot's entry starts in the write part at allocation and moves to the first-copy part at
+  // the record of its frame, with the write reference, so WRITE_REFS covers only the frames the
+  // splicer holds between allocation and record. A request is refused while no write entry is
+  // free, so that part cannot overflow. Each read part holds its references and 8 entries more
+  // for the free candidate and for entries that wait for their drain.
+  //
+  // FIRST_REFS (212) holds the entries moved at the record: 132 first copies (four new-frame
+  // queues of QUEUE_FRAMES 32 and the frame in progress on each port), 43 write references
+  // whose first copy has left (32 write-buffer frames, one metadata word offered, 8 writes given
+  // up whose no-copy report is not yet back and 2 completions on their way here) and 29 pops
+  // that find the entry still there.
+  //
+  // READ_REFS - FIRST_REFS (37) holds the other pops: 16 contexts and read no-copy reports of
+  // the memory interface, which stop pops while they are full, 4 reads in the tracker's read
+  // queue, 4 frames being sent and 5 read reports past the read no-copy queue (two tracker
+  // intake stages, the taken output, the memory interface's drop register and the drop input
+  // here).
   localparam QUOTA_W = 15;
   localparam LANES = 4;
   localparam TAKE_LANES = 2;

@@ -1,8 +1,8 @@
 // Reference table of the slots that a DRAM write or a read of the frame still holds.
 module bru_slot_alloc_refs #(
     parameter WRITE_REFS = 64,
-    parameter READ_REFS  = 164,
-    parameter FIRST_REFS = 132
+    parameter READ_REFS  = 249,
+    parameter FIRST_REFS = 212
 ) (
     clk,
     rst,
@@ -41,7 +41,9 @@ module bru_slot_alloc_refs #(
   localparam POP_REFS = READ_REFS - FIRST_REFS;
   localparam ENTRIES = WRITE_REFS + READ_REFS;
   localparam FIRST_BASE = WRITE_REFS + POP_REFS;
-  localparam READS_W = 2;
+  // A slot holds a first copy or one pop of its expiries, and one pop per replay mark that
+  // passed it. A read given up keeps its pop until its report is back, so more marks can meet.
+  localparam READS_W = 3;
   localparam COUNT_W = 4;  // reads plus two takes, less up to five drops
   localparam [COUNT_W-1:0] COUNT_ZERO = 0;
   localparam [READS_W-1:0] READS_ONE = 1;

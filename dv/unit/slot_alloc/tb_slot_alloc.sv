@@ -6,8 +6,8 @@ module tb_slot_alloc;
   localparam int NUM_SLOTS = 16384;
   localparam int NUM_DESTS = 32;
   localparam int WRITE_REFS = 64;
-  localparam int READ_REFS = 164;
-  localparam int FIRST_REFS = 132;
+  localparam int READ_REFS = 249;
+  localparam int FIRST_REFS = 212;
   localparam int POP_REFS = READ_REFS - FIRST_REFS;
   localparam int LANES = 4;
   localparam int TAKE_LANES = 2;
@@ -676,6 +676,90 @@ module tb_slot_alloc;
     $display("directed ack while read held: 3 variants run");
   endtask
 
+  // WRITE GIVEN UP AFTER ITS FIRST COPY LEFT
+  // The record moves the slot's entry into the first-copy part with its write reference. The
+  // first copy is sent, a pop takes a read, the frame is acknowledged and the read is given up
+  // and returned first (lane 4). The write reference, held until its no-copy report is back,
+  // keeps the slot; the returned write then frees it.
+  task automatic case_write_returned_last();
+    int slot;
+    int granted_before;
+    directed = 1'b1;
+    granted_before = granted_slots.size();
+    task_op(OP_ALLOC, 0, 1);
+    run_ops(6);
+    if (granted_slots.size() != granted_before + 1) begin
+      fail("write returned last: allocation refused");
+      directed = 1'b0;
+      return;
+    end
+    slot = granted_slots[$];
+    task_op(OP_TAKE, 1, slot);
+    run_ops();
+    task_op(OP_DROP, 1, slot);
+    run_ops(20);
+    if (entry_kind[slot] != FIRST_ENTRY)
+      fail($sformatf("write returned last: slot %0d entry kind %0d", slot, entry_kind[slot]));
+    task_op(OP_TAKE, 0, slot);
+    task_op(OP_RELEASE, 2, slot);
+    run_ops(20);
+    task_op(OP_DROP, 4, slot);
+    run_ops(40);
+    expect_state("write returned last, read dropped", slot, HELD);
+    task_op(OP_WRITE_DONE, 0, slot);
+    run_ops(1);
+    if (state[slot] == HELD) fail($sformatf("write returned last: slot %0d not freed", slot));
+    run_ops(20);
+    expect_state("write returned last after the cancel", slot, FREE);
+    directed = 1'b0;
+    $display("directed write returned last: run");
+  endtask
+
+  // FIRST-COPY PART FULL
+  // Every slot of the part is recorded and keeps a reference: half keep their write reference
+  // alone (their first copy sent, their write given up and its report not yet back), half keep
+  // their first copy. One entry is left for the free candidate. Then every reference drops and
+  // every slot comes back.
+  task automatic case_first_part_full();
+    int slots[$];
+    int granted_before;
+    write_quota(1, FIRST_REFS + 8);
+    directed = 1'b1;
+    for (int index = 0; index < FIRST_REFS - 1; index++) begin
+      granted_before = granted_slots.size();
+      task_op(OP_ALLOC, 0, 1);
+      run_ops(4);
+      if (granted_slots.size() != granted_before + 1) begin
+        fail($sformatf("first part full: allocation %0d refused", index));
+        break;
+      end
+      slots.push_back(granted_slots[$]);
+      task_op(OP_TAKE, 1, granted_slots[$]);
+      if (index % 2 == 0) task_op(OP_DROP, 1, granted_slots[$]);
+      run_ops(1);
+    end
+    run_ops(10);
+    if (entries_in_use(FIRST_ENTRY) != slots.size())
+      fail($sformatf("first part full: %0d entries in the model for %0d slots",
+                     entries_in_use(FIRST_ENTRY), slots.size()));
+    foreach (slots[index]) begin
+      task_op(OP_RELEASE, index % 4, slots[index]);
+      if (index % 2 == 0) task_op(OP_WRITE_DONE, 0, slots[index], 1'b1);
+      else task_op(OP_DROP, 1, slots[index], 1'b1);
+    end
+    run_ops(20);
+    foreach (slots[index]) begin
+      if (write_ref[slots[index]]) task_op(OP_WRITE_DONE, 0, slots[index]);
+    end
+    run_ops(40);
+    foreach (slots[index]) begin
+      if (state[slots[index]] == HELD)
+        fail($sformatf("first part full: slot %0d not freed", slots[index]));
+    end
+    directed = 1'b0;
+    $display("directed first-copy part full: %0d slots", slots.size());
+  endtask
+
   task automatic drive_request();
     request_t request;
     int dest = $urandom_range(dest_span - 1);
@@ -921,6 +1005,12 @@ module tb_slot_alloc;
     set_quotas(200, 2000);
     case_ack_while_read_held();
     quiet("ack while read held");
+
+    // A WRITE REFERENCE HELD IN THE FIRST-COPY PART
+    case_write_returned_last();
+    quiet("write returned last");
+    case_first_part_full();
+    quiet("first-copy part full");
 
     // RANDOM TRAFFIC WITH ROOMY QUOTAS
     dest_span = 8;
