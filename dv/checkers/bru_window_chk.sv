@@ -42,6 +42,14 @@ module bru_window_chk #(
     input logic                         s_nocopy_valid,
     input logic                         s_nocopy_ready,
     input logic [                 13:0] s_nocopy_pos,
+    input logic [                 13:0] s_nocopy_slot,
+    input logic                         s_nocopy_write,
+    input logic                         nocopy_take,
+    input logic [                 13:0] nocopy_take_slot,
+    input logic                         nocopy_take_write,
+    input logic                         m_nocopy_taken_valid,
+    input logic [                 13:0] m_nocopy_taken_slot,
+    input logic                         m_nocopy_taken_write,
     input logic                         s_replay_valid,
     input logic                         s_replay_ready,
     input logic [                  4:0] s_replay_dest,
@@ -231,7 +239,8 @@ module bru_window_chk #(
   end
 
   reset_no_read :
-  assert property (@(posedge clk) clocked && $past(rst) |-> !m_read_valid && m_release_valid == '0)
+  assert property (@(posedge clk) clocked && $past(rst) |-> !m_read_valid && m_release_valid == '0 &&
+      !m_nocopy_taken_valid)
   else $error("bru_window_chk: output valid right after reset");
 
   read_hold :
@@ -270,7 +279,7 @@ module bru_window_chk #(
   nocopy_hold :
   assert property (@(posedge clk) disable iff (rst) s_nocopy_valid && !s_nocopy_ready |=>
       s_nocopy_valid && $stable(
-      s_nocopy_pos
+      {s_nocopy_pos, s_nocopy_slot, s_nocopy_write}
   ))
   else $error("bru_window_chk: no-copy input changed before s_nocopy_ready");
 
@@ -426,6 +435,63 @@ module bru_window_chk #(
         "bru_window_chk: release of slot %0d that is not recorded and unreleased",
         release_error_slot
     );
+
+  // NO-COPY RETURNS
+  // Reports leave the intake in the order they were taken, and every report that the pipeline
+  // takes, live or not, goes back in the next cycle with its slot and kind, exactly once. The
+  // intake holds two reports and the taken output one.
+  localparam int NOCOPY_HELD_MAX = 3;
+
+  logic [14:0] nocopy_model[$];  // slot and kind of the reports taken, not yet returned
+  logic        nocopy_return_error;
+  logic [13:0] nocopy_error_slot;
+  int          nocopy_held;
+
+  always_ff @(posedge clk) begin
+    nocopy_return_error <= 1'b0;
+    if (rst) begin
+      nocopy_model.delete();
+    end else begin
+      if (m_nocopy_taken_valid) begin
+        if (nocopy_model.size() == 0 ||
+            nocopy_model[0] != {m_nocopy_taken_slot, m_nocopy_taken_write}) begin
+          nocopy_return_error <= 1'b1;
+          nocopy_error_slot   <= m_nocopy_taken_slot;
+        end
+        if (nocopy_model.size() != 0) void'(nocopy_model.pop_front());
+      end
+      if (s_nocopy_valid && s_nocopy_ready) nocopy_model.push_back({s_nocopy_slot, s_nocopy_write});
+    end
+  end
+
+  assign nocopy_held = nocopy_model.size();
+
+  nocopy_returned_in_order :
+  assert property (@(posedge clk) disable iff (rst) !nocopy_return_error)
+  else
+    $error(
+        "bru_window_chk: return of slot %0d is not the oldest report taken", nocopy_error_slot
+    );
+
+  nocopy_reports_held :
+  assert property (@(posedge clk) disable iff (rst) nocopy_held <= NOCOPY_HELD_MAX)
+  else $error("bru_window_chk: %0d no-copy reports held", nocopy_held);
+
+  nocopy_take_returned :
+  assert property (@(posedge clk) disable iff (rst)
+      nocopy_take |=> m_nocopy_taken_valid && m_nocopy_taken_slot == $past(
+      nocopy_take_slot
+  ) && m_nocopy_taken_write == $past(
+      nocopy_take_write
+  ))
+  else $error("bru_window_chk: no-copy report taken and not returned in the next cycle");
+
+  nocopy_return_needs_take :
+  assert property (@(posedge clk) disable iff (rst)
+      clocked && !$past(rst) && m_nocopy_taken_valid |-> $past(
+      nocopy_take
+  ))
+  else $error("bru_window_chk: no-copy return without a take");
 
   // FORWARDING
   // Every operation is written back, so the modify stage must see exactly what it made for the

@@ -20,6 +20,7 @@ module bru_window_intake (
     s_nocopy_dest,
     s_nocopy_pos,
     s_nocopy_slot,
+    s_nocopy_write,
     ack_order_taken,
     ack_order_take,
     ack_order_done,
@@ -56,6 +57,9 @@ module bru_window_intake (
     nocopy_op_word,
     nocopy_op_entry,
     nocopy_op_slot,
+    m_nocopy_taken_valid,
+    m_nocopy_taken_slot,
+    m_nocopy_taken_write,
     dest_intake_pending,
     m_err_record
 );
@@ -98,6 +102,7 @@ module bru_window_intake (
   input wire [BRU_DEST_W-1:0] s_nocopy_dest;
   input wire [BRU_POS_W-1:0] s_nocopy_pos;
   input wire [BRU_SLOT_W-1:0] s_nocopy_slot;
+  input wire s_nocopy_write;
   // ACK ORDER
   input wire [ORDER_W-1:0] ack_order_taken;
   input wire ack_order_take;
@@ -139,6 +144,10 @@ module bru_window_intake (
   output wire [WORD_W-1:0] nocopy_op_word;
   output wire [1:0] nocopy_op_entry;
   output wire [BRU_SLOT_W-1:0] nocopy_op_slot;
+  // TAKEN REPORTS
+  output wire m_nocopy_taken_valid;
+  output wire [BRU_SLOT_W-1:0] m_nocopy_taken_slot;
+  output wire m_nocopy_taken_write;
   output reg [NUM_DESTS-1:0] dest_intake_pending;
   output reg m_err_record;
 
@@ -352,10 +361,12 @@ module bru_window_intake (
   reg  [BRU_DEST_W-1:0] n0_dest;
   reg  [ BRU_POS_W-1:0] n0_pos;
   reg  [BRU_SLOT_W-1:0] n0_slot;
+  reg                   n0_write;
   reg                   n1_valid;
   reg  [BRU_DEST_W-1:0] n1_dest;
   reg  [ BRU_POS_W-1:0] n1_pos;
   reg  [BRU_SLOT_W-1:0] n1_slot;
+  reg                   n1_write;
   reg                   n1_live;
   reg  [     GEN_W-1:0] n1_gen;
 
@@ -382,16 +393,18 @@ module bru_window_intake (
 
   always @(posedge clk) begin
     if (n0_free) begin
-      n0_dest <= s_nocopy_dest;
-      n0_pos  <= s_nocopy_pos;
-      n0_slot <= s_nocopy_slot;
+      n0_dest  <= s_nocopy_dest;
+      n0_pos   <= s_nocopy_pos;
+      n0_slot  <= s_nocopy_slot;
+      n0_write <= s_nocopy_write;
     end
     if (!n1_valid || n1_advance) begin
-      n1_dest <= n0_dest;
-      n1_pos  <= n0_pos;
-      n1_slot <= n0_slot;
-      n1_live <= dest_enable[n0_index] && !dest_clearing[n0_index];
-      n1_gen  <= dest_gen[n0_dest*GEN_W+:GEN_W];
+      n1_dest  <= n0_dest;
+      n1_pos   <= n0_pos;
+      n1_slot  <= n0_slot;
+      n1_write <= n0_write;
+      n1_live  <= dest_enable[n0_index] && !dest_clearing[n0_index];
+      n1_gen   <= dest_gen[n0_dest*GEN_W+:GEN_W];
     end
   end
 
@@ -402,6 +415,30 @@ module bru_window_intake (
   assign nocopy_op_word  = n1_pos[BRU_POS_W-1:2];
   assign nocopy_op_entry = n1_pos[1:0];
   assign nocopy_op_slot  = n1_slot;
+
+  // TAKEN REPORTS
+  // A report holds its slot reference until the pipeline takes it. Every report taken, live or
+  // not, goes back to the memory interface in the next cycle, which then drops that reference.
+  reg                  taken_valid_reg;
+  reg [BRU_SLOT_W-1:0] taken_slot_reg;
+  reg                  taken_write_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      taken_valid_reg <= 1'b0;
+    end else begin
+      taken_valid_reg <= n1_advance;
+    end
+  end
+
+  always @(posedge clk) begin
+    taken_slot_reg  <= n1_slot;
+    taken_write_reg <= n1_write;
+  end
+
+  assign m_nocopy_taken_valid = taken_valid_reg && !rst;
+  assign m_nocopy_taken_slot  = taken_slot_reg;
+  assign m_nocopy_taken_write = taken_write_reg;
 
   // PENDING OPERATIONS
   // Destinations with a record, expiry or no-copy mark that is still on its way to the

@@ -71,6 +71,10 @@ module tb_window;
   logic [             4:0] s_nocopy_dest = '0;
   logic [            13:0] s_nocopy_pos = '0;
   logic [            13:0] s_nocopy_slot = '0;
+  logic                    s_nocopy_write = 1'b0;
+  logic                    m_nocopy_taken_valid;
+  logic [            13:0] m_nocopy_taken_slot;
+  logic                    m_nocopy_taken_write;
   logic                    s_replay_valid = 1'b0;
   logic                    s_replay_ready;
   logic [             4:0] s_replay_dest = '0;
@@ -164,6 +168,10 @@ module tb_window;
       .s_nocopy_dest        (s_nocopy_dest),
       .s_nocopy_pos         (s_nocopy_pos),
       .s_nocopy_slot        (s_nocopy_slot),
+      .s_nocopy_write       (s_nocopy_write),
+      .m_nocopy_taken_valid (m_nocopy_taken_valid),
+      .m_nocopy_taken_slot  (m_nocopy_taken_slot),
+      .m_nocopy_taken_write (m_nocopy_taken_write),
       .s_replay_valid       (s_replay_valid),
       .s_replay_ready       (s_replay_ready),
       .s_replay_dest        (s_replay_dest),
@@ -345,6 +353,16 @@ module tb_window;
   // pinned by a case that models a write, a first copy or a read still holding one.
   int slots_held[NUM_DESTS];
   bit slots_pinned[NUM_DESTS];
+  // No-copy reports taken and not yet returned, oldest first. Each keeps its slot charged to
+  // its destination until it is returned, as the memory interface and the allocator do.
+  typedef struct {
+    int          dest;
+    logic [13:0] slot;
+    logic        write;
+  } report_t;
+  report_t reports_out[$];
+  int report_held[NUM_DESTS];
+  int returns_seen = 0;
   typedef struct {
     int          dest;
     logic        ok;
@@ -509,6 +527,8 @@ module tb_window;
       end
       foreach (hold_history[i]) hold_history[i] = '0;
       foreach (slots_held[d]) slots_held[d] = 0;
+      reports_out.delete();
+      foreach (report_held[d]) report_held[d] = 0;
     endfunction
 
     // SESSION START
@@ -594,9 +614,9 @@ module tb_window;
           break;
         end
       end
-      if (slots_held[d] != 0 || slots_pinned[d])
-        fail($sformatf("dest %0d DISABLED while it holds %0d slots, pinned %0d", d, slots_held[d],
-                       slots_pinned[d]));
+      if (slots_held[d] != 0 || slots_pinned[d] || report_held[d] != 0)
+        fail($sformatf("dest %0d DISABLED while it holds %0d slots, pinned %0d, %0d reports out",
+                       d, slots_held[d], slots_pinned[d], report_held[d]));
       if (m_dest_base[d*32+:32] != dst[d].next || m_dest_next[d*32+:32] != dst[d].next)
         fail($sformatf(
              "dest %0d DISABLED with base %h next %h, expected both %h",
@@ -870,6 +890,18 @@ module tb_window;
     endfunction
 
     function automatic void check_outputs();
+      if (m_nocopy_taken_valid) begin
+        returns_seen++;
+        if (reports_out.size() == 0) begin
+          fail($sformatf("no-copy return of slot %0d with no report out", m_nocopy_taken_slot));
+        end else begin
+          report_t report = reports_out.pop_front();
+          report_held[report.dest]--;
+          if (m_nocopy_taken_slot != report.slot || m_nocopy_taken_write != report.write)
+            fail($sformatf("no-copy return of slot %0d kind %0d, expected slot %0d kind %0d",
+                           m_nocopy_taken_slot, m_nocopy_taken_write, report.slot, report.write));
+        end
+      end
       for (int lane = 0; lane < 4; lane++) begin
         if (m_release_valid[lane]) begin
           int slot = int'(m_release_slot[lane*14+:14]);
@@ -1066,6 +1098,8 @@ module tb_window;
         dst[d].last_nocopy_time = cycle;
         if (o >= 0 && o < ent[d].size()) nocopy_notes.push_back('{d, ent[d][o].seq, cycle});
         model_nocopy(d, s_nocopy_pos, s_nocopy_slot);
+        reports_out.push_back('{d, s_nocopy_slot, s_nocopy_write});
+        report_held[d]++;
       end
       hs_replay = s_replay_valid && s_replay_ready;
       if (hs_replay) model_replay(int'(s_replay_dest), s_replay_restart);
@@ -1208,11 +1242,12 @@ module tb_window;
       expire(d, pos_of(d, seq), ent[d][offset_of(d, seq)].slot, dst[d].epoch);
     endtask
 
-    task automatic nocopy(int d, logic [13:0] pos, logic [13:0] slot);
+    task automatic nocopy(int d, logic [13:0] pos, logic [13:0] slot, bit write = 1'b0);
       s_nocopy_valid = 1;
       s_nocopy_dest  = 5'(d);
       s_nocopy_pos   = pos;
       s_nocopy_slot  = slot;
+      s_nocopy_write = write;
       do step(); while (!hs_nocopy && !rst);
       s_nocopy_valid = 0;
     endtask
@@ -1266,6 +1301,8 @@ module tb_window;
     // QUIET CHECK
     // With no input pending, published state must equal the model.
     task automatic check_quiet(string where);
+      if (reports_out.size() != 0)
+        fail($sformatf("%s: %0d no-copy reports never returned", where, reports_out.size()));
       for (int d = 0; d < NUM_DESTS; d++) begin
         if (!dst[d].enabled) continue;
         if (m_dest_base[d*32+:32] != dst[d].base)
@@ -1402,7 +1439,8 @@ module tb_window;
       test.update_notes();
     end
     // the allocator's flag, one register behind the charges
-    for (int d = 0; d < NUM_DESTS; d++) s_dest_empty[d] <= slots_held[d] == 0 && !slots_pinned[d];
+    for (int d = 0; d < NUM_DESTS; d++)
+      s_dest_empty[d] <= slots_held[d] == 0 && !slots_pinned[d] && report_held[d] == 0;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("TEST window FAIL watchdog at cycle %0d", cycle);
       $finish;
@@ -1490,6 +1528,8 @@ module tb_window;
     if (selected(only, "restart_nocopy")) test.case_restart_nocopy();
     if (selected(only, "restart_meets_halt")) test.case_restart_meets_halt();
     if (selected(only, "nocopy_cause")) test.case_nocopy_cause();
+    if (selected(only, "nocopy_returned")) test.case_nocopy_returned();
+    if (selected(only, "nocopy_session_end")) test.case_nocopy_session_end();
     if (selected(only, "random_traffic")) test.random_traffic(seed);
 
     if (errors == 0) $display("TEST window PASS");

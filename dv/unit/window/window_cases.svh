@@ -1406,3 +1406,107 @@ task automatic case_nocopy_cause();
   settle("nocopy_cause", 40);
   report_case("nocopy_cause", errors_at_start);
 endtask
+
+// NO-COPY REPORTS ARE RETURNED
+// Reports of both kinds come back once each, in the order taken, with their slot and kind:
+// one that marks its in-flight entry, one that finds another slot at its position, and one for
+// a destination that is not enabled. Two reports that arrive during a replay mark of another
+// destination wait behind its walk and come back only once the walk has let them in.
+task automatic case_nocopy_returned();
+  int errors_at_start = errors;
+  int d = 21;
+  int e = 22;
+  int returned_before;
+  int waited;
+  do_reset(4);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  start_session(d, 1, 2048, 6, 64, 32'd700, 3);
+  start_session(e, 2, 8192, 10, 1024, 32'd0, 3);
+  fill(d, 8);
+  fill(e, 1024);
+  wait_cycles(RECORD_SETTLE + 10);
+
+  returned_before = returns_seen;
+  nocopy(d, pos_of(d, 32'd701), ent[d][offset_of(d, 32'd701)].slot, 1'b1);
+  nocopy(d, pos_of(d, 32'd702), ent[d][offset_of(d, 32'd703)].slot, 1'b0);
+  nocopy(23, 14'd100, 14'd55, 1'b1);
+  wait_cycles(20);
+  if (returns_seen - returned_before != 3)
+    fail($sformatf("%0d of 3 no-copy reports returned", returns_seen - returned_before));
+
+  // behind a walk of 1,024 entries
+  returned_before = returns_seen;
+  replay(e);
+  nocopy(d, pos_of(d, 32'd704), ent[d][offset_of(d, 32'd704)].slot, 1'b0);
+  nocopy(d, pos_of(d, 32'd705), ent[d][offset_of(d, 32'd705)].slot, 1'b1);
+  wait_cycles(100);
+  if (returns_seen != returned_before || reports_out.size() != 2)
+    fail($sformatf("%0d reports returned and %0d out during the walk",
+                   returns_seen - returned_before, reports_out.size()));
+  waited = 0;
+  while (reports_out.size() != 0 && waited < 4000) begin
+    step();
+    waited++;
+  end
+  if (reports_out.size() != 0) fail("reports held behind the walk never returned");
+  $display("CASE nocopy_returned: reports waited %0d cycles more behind the walk", waited);
+
+  ack(0, d, dst[d].epoch, dst[d].next, dst[d].next - 1, '1);
+  ack(1, e, dst[e].epoch, dst[e].next, dst[e].next - 1, '1);
+  settle("nocopy_returned", 400);
+  report_case("nocopy_returned", errors_at_start);
+endtask
+
+// A REPORT OF AN ENDED SESSION
+// A read of D's frame is given up, and its report waits behind a replay mark of another
+// destination. D's session ends meanwhile. The report holds its slot, so D stays DRAINING
+// after its walk until the report has been taken and returned, and only then becomes DISABLED.
+// A new session of D at the same positions is not touched by the old report: its frame expires
+// and is resent, and D stays ACTIVE.
+task automatic case_nocopy_session_end();
+  int errors_at_start = errors;
+  int d = 24;
+  int e = 25;
+  int waited;
+  bit left_early = 1'b0;
+  do_reset(4);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  start_session(d, 1, 2048, 6, 64, 32'd1000, 3);
+  start_session(e, 3, 8192, 10, 1024, 32'd0, 3);
+  fill(d, 4);
+  fill(e, 1024);
+  wait_cycles(RECORD_SETTLE + 10);
+
+  replay(e);
+  nocopy(d, pos_of(d, 32'd1001), ent[d][offset_of(d, 32'd1001)].slot, 1'b0);
+  cfg_write(d, 0, dst[d].port, dst[d].region_base, dst[d].region_log2, dst[d].limit, 0,
+            dst[d].retry_limit);
+  step();
+  waited = 0;
+  while (report_held[d] != 0 && waited < 4000) begin
+    if (state_of(d) != ST_DRAINING) left_early = 1'b1;
+    step();
+    waited++;
+  end
+  if (report_held[d] != 0) fail("report of the ended session never returned");
+  if (left_early) fail("destination left DRAINING while its report was out");
+  for (int w = 0; w < 200 && dst[d].draining; w++) step();
+  if (dst[d].draining) fail("destination still DRAINING 200 cycles after its report returned");
+  $display("CASE nocopy_session_end: DRAINING for %0d cycles while the report waited", waited);
+
+  start_session(d, 1, 2048, 6, 64, 32'd1000, 3);
+  s_pump_room = '1;
+  fill(d, 4);
+  wait_cycles(RECORD_SETTLE + 10);
+  expire_frame(d, 32'd1001);
+  wait_cycles(60);
+  if (state_of(d) != ST_ACTIVE || m_dest_nocopy[d])
+    fail($sformatf("new session state %0d no-copy %0d after the expiry", state_of(d),
+                   m_dest_nocopy[d]));
+  ack(0, d, dst[d].epoch, dst[d].next, dst[d].next - 1, '1);
+  ack(1, e, dst[e].epoch, dst[e].next, dst[e].next - 1, '1);
+  settle("nocopy_session_end", 400);
+  report_case("nocopy_session_end", errors_at_start);
+endtask

@@ -182,7 +182,7 @@ task automatic nocopy_process();
         if (e.seq == s && e.state == FS_INFLIGHT && !e.due && !ack_pending(
                 d, s
             ) && cycle > e.expire_time + PENDING_CYCLES && e.record_time + 3 < cycle) begin
-          nocopy(d, pos_of(d, s), e.slot);
+          nocopy(d, pos_of(d, s), e.slot, 1'($urandom_range(1)));
           nocopy_marked.push_back('{d, s, cycle});
           break;
         end
