@@ -117,8 +117,6 @@ module bru_mem_if_read_return_formal #(
       .nocopy_pos       (),
       .nocopy_slot      (),
       .nocopy_count     (),
-      .m_read_drop_valid(),
-      .m_read_drop_slot (),
       .m_err_read       (),
       .read_unexpected  ()
   );

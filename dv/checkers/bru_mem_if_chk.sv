@@ -56,6 +56,22 @@ module bru_mem_if_chk #(
     input logic                         m_write_done_valid,
     input logic [                 13:0] m_write_done_slot,
     input logic                         m_write_done_nocopy,
+    // no-copy reports, their return and the references they hold
+    input logic                         m_nocopy_write,
+    input logic                         s_nocopy_taken_valid,
+    input logic [                 13:0] s_nocopy_taken_slot,
+    input logic                         s_nocopy_taken_write,
+    input logic                         m_read_drop_valid,
+    input logic [                 13:0] m_read_drop_slot,
+    input logic                         m_err_read_fail,
+    input logic                         write_ended,
+    input logic                         write_frame_ok,
+    input logic                         write_give_up,
+    input logic [                 13:0] write_result_slot,
+    input logic                         read_give_up,
+    input logic [                 13:0] read_give_up_slot,
+    input logic                         return_push,
+    input logic                         return_space,
     // write buffer
     input logic [ $clog2(WBUF_WORDS):0] write_pointer,
     input logic [ $clog2(WBUF_WORDS):0] free_pointer,
@@ -106,7 +122,8 @@ module bru_mem_if_chk #(
   assert property (@(posedge clk) rst |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready &&
       !m_axi_rready && !m_axi_arvalid && !s_frame_data_ready && !s_frame_desc_ready &&
       !m_nocopy_valid && !m_write_done_valid && !s_read_ready && m_retx_room == '0 &&
-      m_retx_desc_valid == '0 && m_retx_data_valid == '0)
+      m_retx_desc_valid == '0 && m_retx_data_valid == '0 && !m_read_drop_valid &&
+      !m_err_read_fail)
   else $error("valid or ready output high during reset");
 
   // RREADY never holds off, so every read reserves its buffer space before its AR.
@@ -359,6 +376,10 @@ module bru_mem_if_chk #(
   assert property (@(posedge clk) disable iff (rst) record_push |-> record_space)
   else $error("burst record queue overflow");
 
+  return_queue_space :
+  assert property (@(posedge clk) disable iff (rst) return_push |-> return_space)
+  else $error("returned write queue overflow");
+
   read_nocopy_queue_space :
   assert property (@(posedge clk) disable iff (rst) read_nocopy_push |-> read_nocopy_space)
   else $error("read no-copy queue overflow");
@@ -421,6 +442,15 @@ module bru_mem_if_chk #(
     end
   end
 
+  // a write ends at its last response, OKAY or given up, seen a cycle later as before
+  logic        ended_seen;
+  logic [13:0] ended_slot;
+
+  always_ff @(posedge clk) begin
+    ended_seen <= !rst && write_ended;
+    ended_slot <= write_result_slot;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       writes.delete();
@@ -442,10 +472,10 @@ module bru_mem_if_chk #(
         frame_open  <= 1'b1;
         frame_start <= now;
       end
-      if (m_write_done_valid) begin
+      if (ended_seen) begin
         automatic int found = -1;
         foreach (writes[index]) begin
-          if (found < 0 && writes[index].slot == int'(m_write_done_slot)) found = index;
+          if (found < 0 && writes[index].slot == int'(ended_slot)) found = index;
         end
         if (found >= 0) writes.delete(found);
       end
@@ -531,7 +561,8 @@ module bru_mem_if_chk #(
   else $error("queue word %0d written with no beat of an outstanding burst", store_address);
 
   // SLOTS WITHOUT A COPY
-  // A slot whose latest write was given up is never read until a new frame of it is taken.
+  // A slot whose latest write was given up is never read until a new frame of it is taken. The
+  // slot is marked at the give-up, not at the later return of its report.
   logic given_up[int unsigned];
   logic ar_given_up;
 
@@ -541,7 +572,7 @@ module bru_mem_if_chk #(
     if (rst) begin
       given_up.delete();
     end else begin
-      if (m_write_done_valid && m_write_done_nocopy) given_up[int'(m_write_done_slot)] = 1'b1;
+      if (write_give_up) given_up[int'(write_result_slot)] = 1'b1;
       if (s_frame_desc_valid && s_frame_desc_ready) given_up.delete(desc_slot);
     end
   end
@@ -553,5 +584,166 @@ module bru_mem_if_chk #(
   read_before_slot_known :
   assert property (@(posedge clk) disable iff (rst) !desc_behind_read)
   else $error("AR for slot %0d issued before the earlier write of it was recorded", desc_slot);
+
+  // NO-COPY REPORTS AND THEIR RETURN
+  // Each write or read given up is reported once with its kind, and its reference is dropped
+  // once, only after the tracker has returned the report: a read on m_read_drop in the cycle
+  // after its return, a write as a completion with the no-copy flag. Counts are kept per kind
+  // and slot.
+  localparam int RETURN_DEPTH = 8;
+  // Given-up writes between the give-up and their completion: the returned-write queue and
+  // the reports ahead of it, and the completion register.
+  localparam int WRITES_OUTSTANDING_MAX = RETURN_DEPTH + 1;
+  // OKAY completions of the 32 buffered frames can come back to back, and later ones at most
+  // every second cycle, because AW issues at most every second cycle. A returned write waits
+  // far less than this bound.
+  localparam int RETURN_WAIT_BOUND = 256;
+
+  int          unreported          [int];  // keyed by kind * 16384 + slot
+  int          unreturned          [int];
+  int          undropped           [int];
+  logic        report_error;
+  logic        return_error;
+  logic        drop_error;
+  logic [13:0] error_slot;
+  int          writes_outstanding;
+  longint      return_times        [$];
+  longint      oldest_return_wait;
+
+  always_ff @(posedge clk) begin
+    report_error <= 1'b0;
+    return_error <= 1'b0;
+    drop_error   <= 1'b0;
+    if (rst) begin
+      unreported.delete();
+      unreturned.delete();
+      undropped.delete();
+      writes_outstanding <= 0;
+      return_times.delete();
+      oldest_return_wait <= 0;
+    end else begin
+      automatic int outstanding = writes_outstanding;
+      // the reference drops of this cycle, before the returns that they follow
+      if (m_read_drop_valid) begin
+        automatic int key = int'(m_read_drop_slot);
+        if (!undropped.exists(key)) begin
+          drop_error <= 1'b1;
+          error_slot <= m_read_drop_slot;
+        end else begin
+          undropped[key]--;
+          if (undropped[key] == 0) undropped.delete(key);
+        end
+      end
+      if (m_write_done_valid && m_write_done_nocopy) begin
+        automatic int key = 16384 + int'(m_write_done_slot);
+        if (!undropped.exists(key)) begin
+          drop_error <= 1'b1;
+          error_slot <= m_write_done_slot;
+        end else begin
+          undropped[key]--;
+          if (undropped[key] == 0) undropped.delete(key);
+          outstanding--;
+          if (return_times.size() != 0) void'(return_times.pop_front());
+        end
+      end
+      if (s_nocopy_taken_valid) begin
+        automatic int key = (s_nocopy_taken_write ? 16384 : 0) + int'(s_nocopy_taken_slot);
+        if (!unreturned.exists(key)) begin
+          return_error <= 1'b1;
+          error_slot   <= s_nocopy_taken_slot;
+        end else begin
+          unreturned[key]--;
+          if (unreturned[key] == 0) unreturned.delete(key);
+          undropped[key] = undropped.exists(key) ? undropped[key] + 1 : 1;
+          if (s_nocopy_taken_write) return_times.push_back(now);
+        end
+      end
+      if (m_nocopy_valid && m_nocopy_ready) begin
+        automatic int key = (m_nocopy_write ? 16384 : 0) + int'(m_nocopy_fields[13:0]);
+        if (!unreported.exists(key)) begin
+          report_error <= 1'b1;
+          error_slot   <= m_nocopy_fields[13:0];
+        end else begin
+          unreported[key]--;
+          if (unreported[key] == 0) unreported.delete(key);
+          unreturned[key] = unreturned.exists(key) ? unreturned[key] + 1 : 1;
+        end
+      end
+      if (write_give_up) begin
+        automatic int key = 16384 + int'(write_result_slot);
+        unreported[key] = unreported.exists(key) ? unreported[key] + 1 : 1;
+        outstanding++;
+      end
+      if (read_give_up) begin
+        automatic int key = int'(read_give_up_slot);
+        unreported[key] = unreported.exists(key) ? unreported[key] + 1 : 1;
+      end
+      writes_outstanding <= outstanding;
+      oldest_return_wait <= (return_times.size() != 0) ? now - return_times[0] : 0;
+    end
+  end
+
+  nocopy_report_given_up :
+  assert property (@(posedge clk) disable iff (rst) !report_error)
+  else $error("no-copy report for slot %0d of a kind not given up", error_slot);
+
+  nocopy_return_reported :
+  assert property (@(posedge clk) disable iff (rst) !return_error)
+  else $error("no-copy return for slot %0d that was not reported", error_slot);
+
+  reference_drop_after_return :
+  assert property (@(posedge clk) disable iff (rst) !drop_error)
+  else $error("reference of slot %0d dropped without a returned report", error_slot);
+
+  read_drop_follows_return :
+  assert property (@(posedge clk) disable iff (rst)
+      s_nocopy_taken_valid && !s_nocopy_taken_write |=> m_read_drop_valid &&
+      m_read_drop_slot == $past(
+      s_nocopy_taken_slot
+  ))
+  else $error("returned read not dropped in the next cycle");
+
+  read_drop_needs_return :
+  assert property (@(posedge clk) disable iff (rst)
+      clocked && !$past(rst) && m_read_drop_valid |-> $past(
+      s_nocopy_taken_valid && !s_nocopy_taken_write
+  ))
+  else $error("read reference of slot %0d dropped without a return", m_read_drop_slot);
+
+  // Every OKAY completion leaves in the next cycle, so none is lost to a returned write.
+  okay_completion_sent :
+  assert property (@(posedge clk) disable iff (rst)
+      write_frame_ok |=> m_write_done_valid && !m_write_done_nocopy &&
+      m_write_done_slot == $past(
+      write_result_slot
+  ))
+  else $error("OKAY completion of slot %0d not sent", $past(write_result_slot));
+
+  okay_completion_needs_response :
+  assert property (@(posedge clk) disable iff (rst)
+      clocked && !$past(rst) && m_write_done_valid && !m_write_done_nocopy |-> $past(
+      write_frame_ok
+  ))
+  else $error("OKAY completion of slot %0d without its response", m_write_done_slot);
+
+  writes_given_up_bound :
+  assert property (@(posedge clk) disable iff (rst) writes_outstanding <= WRITES_OUTSTANDING_MAX)
+  else $error("%0d given-up writes not yet completed", writes_outstanding);
+
+  returned_write_wait :
+  assert property (@(posedge clk) disable iff (rst) oldest_return_wait < RETURN_WAIT_BOUND)
+  else $error("returned write waited %0d cycles for its completion", oldest_return_wait);
+
+  // The read fail event still pulses at the give-up, a cycle after it.
+  read_fail_at_give_up :
+  assert property (@(posedge clk) disable iff (rst) read_give_up |=> m_err_read_fail)
+  else $error("read given up without the read fail event");
+
+  read_fail_needs_give_up :
+  assert property (@(posedge clk) disable iff (rst)
+      clocked && !$past(rst) && m_err_read_fail |-> $past(
+      read_give_up
+  ))
+  else $error("read fail event without a give-up");
 
 endmodule

@@ -29,6 +29,10 @@ module bru_mem_if #(
     m_nocopy_dest,
     m_nocopy_pos,
     m_nocopy_slot,
+    m_nocopy_write,
+    s_nocopy_taken_valid,
+    s_nocopy_taken_slot,
+    s_nocopy_taken_write,
     m_read_drop_valid,
     m_read_drop_slot,
     s_read_valid,
@@ -81,6 +85,7 @@ module bru_mem_if #(
     m_axi_rready,
     m_err_write,
     m_err_read,
+    m_err_read_fail,
     m_err_unexpected,
     m_stat_write_retry
 );
@@ -131,6 +136,10 @@ module bru_mem_if #(
   output wire [BRU_DEST_W-1:0] m_nocopy_dest;
   output wire [BRU_POS_W-1:0] m_nocopy_pos;
   output wire [BRU_SLOT_W-1:0] m_nocopy_slot;
+  output wire m_nocopy_write;  // the report is of a write, else of a read
+  input wire s_nocopy_taken_valid;  // a report taken by the tracker, one per cycle at most
+  input wire [BRU_SLOT_W-1:0] s_nocopy_taken_slot;
+  input wire s_nocopy_taken_write;
   output wire m_read_drop_valid;
   output wire [BRU_SLOT_W-1:0] m_read_drop_slot;
 
@@ -189,6 +198,7 @@ module bru_mem_if #(
   // EVENTS
   output wire m_err_write;
   output wire m_err_read;
+  output wire m_err_read_fail;  // a read was given up
   output wire m_err_unexpected;
   output wire m_stat_write_retry;
 
@@ -352,6 +362,8 @@ module bru_mem_if #(
       .retry_valid        (retry_valid),
       .retry_frame        (retry_frame),
       .retry_take         (retry_take),
+      .return_valid       (s_nocopy_taken_valid && s_nocopy_taken_write),
+      .return_slot        (s_nocopy_taken_slot),
       .m_write_done_valid (m_write_done_valid),
       .m_write_done_slot  (m_write_done_slot),
       .m_write_done_nocopy(m_write_done_nocopy),
@@ -527,62 +539,60 @@ module bru_mem_if #(
       .NOCOPY_DEPTH(NOCOPY_DEPTH),
       .AXI_ID_W    (AXI_ID_W)
   ) read_return (
-      .clk              (clk),
-      .rst              (rst),
-      .accept_valid     (accept_valid),
-      .accept_context   (accept_context),
-      .start_valid      (start_valid),
-      .start_context    (start_context),
-      .start_bursts     (start_bursts),
-      .emit_valid       (emit_valid),
-      .emit_id          (emit_id),
-      .emit_context     (emit_context),
-      .emit_last_beat   (emit_last_beat),
-      .emit_ram_start   (emit_ram_start),
-      .emit_first       (emit_first),
-      .emit_seq         (emit_seq),
-      .emit_dest        (emit_dest),
-      .emit_slot        (emit_slot),
-      .emit_epoch       (emit_epoch),
-      .emit_pos         (emit_pos),
-      .emit_retries     (emit_retries),
-      .ar_accepted      (m_axi_arvalid && m_axi_arready),
-      .ar_accepted_id   (m_axi_arid),
-      .id_free_valid    (id_free_valid),
-      .id_free          (id_free),
-      .m_axi_rid        (m_axi_rid),
-      .m_axi_rdata      (m_axi_rdata),
-      .m_axi_rresp      (m_axi_rresp),
-      .m_axi_rlast      (m_axi_rlast),
-      .m_axi_rvalid     (m_axi_rvalid),
-      .m_axi_rready     (m_axi_rready),
-      .write_valid      (store_valid),
-      .write_desc       (store_desc),
-      .write_port       (store_port),
-      .write_address    (store_address),
-      .write_index      (store_index),
-      .write_data       (store_data),
-      .done_valid       (done_valid_read),
-      .drop_valid       (drop_valid_read),
-      .event_context    (event_context),
-      .retry_valid      (retry_read_valid),
-      .retry_context    (retry_read_context),
-      .skip_valid       (skip_valid),
-      .skip_ready       (skip_ready),
-      .skip_context     (skip_context),
-      .skip_dest        (skip_dest),
-      .skip_pos         (skip_pos),
-      .skip_slot        (skip_slot),
-      .nocopy_valid     (read_nocopy_valid),
-      .nocopy_ready     (read_nocopy_ready),
-      .nocopy_dest      (read_nocopy_dest),
-      .nocopy_pos       (read_nocopy_pos),
-      .nocopy_slot      (read_nocopy_slot),
-      .nocopy_count     (read_nocopy_count),
-      .m_read_drop_valid(m_read_drop_valid),
-      .m_read_drop_slot (m_read_drop_slot),
-      .m_err_read       (m_err_read),
-      .read_unexpected  (read_unexpected)
+      .clk            (clk),
+      .rst            (rst),
+      .accept_valid   (accept_valid),
+      .accept_context (accept_context),
+      .start_valid    (start_valid),
+      .start_context  (start_context),
+      .start_bursts   (start_bursts),
+      .emit_valid     (emit_valid),
+      .emit_id        (emit_id),
+      .emit_context   (emit_context),
+      .emit_last_beat (emit_last_beat),
+      .emit_ram_start (emit_ram_start),
+      .emit_first     (emit_first),
+      .emit_seq       (emit_seq),
+      .emit_dest      (emit_dest),
+      .emit_slot      (emit_slot),
+      .emit_epoch     (emit_epoch),
+      .emit_pos       (emit_pos),
+      .emit_retries   (emit_retries),
+      .ar_accepted    (m_axi_arvalid && m_axi_arready),
+      .ar_accepted_id (m_axi_arid),
+      .id_free_valid  (id_free_valid),
+      .id_free        (id_free),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .write_valid    (store_valid),
+      .write_desc     (store_desc),
+      .write_port     (store_port),
+      .write_address  (store_address),
+      .write_index    (store_index),
+      .write_data     (store_data),
+      .done_valid     (done_valid_read),
+      .drop_valid     (drop_valid_read),
+      .event_context  (event_context),
+      .retry_valid    (retry_read_valid),
+      .retry_context  (retry_read_context),
+      .skip_valid     (skip_valid),
+      .skip_ready     (skip_ready),
+      .skip_context   (skip_context),
+      .skip_dest      (skip_dest),
+      .skip_pos       (skip_pos),
+      .skip_slot      (skip_slot),
+      .nocopy_valid   (read_nocopy_valid),
+      .nocopy_ready   (read_nocopy_ready),
+      .nocopy_dest    (read_nocopy_dest),
+      .nocopy_pos     (read_nocopy_pos),
+      .nocopy_slot    (read_nocopy_slot),
+      .nocopy_count   (read_nocopy_count),
+      .m_err_read     (m_err_read),
+      .read_unexpected(read_unexpected)
   );
 
   // RETRANSMIT QUEUES
@@ -640,7 +650,7 @@ module bru_mem_if #(
 
   // NO-COPY REPORTS
   // Write and read give-ups share the port, in turns when both wait. A report stays
-  // selected until it is taken.
+  // selected until it is taken, and it carries its kind, so the tracker can return it.
   reg nocopy_locked_reg;
   reg nocopy_read_reg;
   reg nocopy_turn_reg;  // the read queue goes first when both wait
@@ -667,7 +677,30 @@ module bru_mem_if #(
   assign m_nocopy_dest      = nocopy_read ? read_nocopy_dest : write_nocopy_dest;
   assign m_nocopy_pos       = nocopy_read ? read_nocopy_pos : write_nocopy_pos;
   assign m_nocopy_slot      = nocopy_read ? read_nocopy_slot : write_nocopy_slot;
+  assign m_nocopy_write     = !nocopy_read;
   assign read_nocopy_ready  = m_nocopy_ready && nocopy_read;
   assign write_nocopy_ready = m_nocopy_ready && !nocopy_read;
+  assign m_err_read_fail    = drop_valid_read;
+
+  // RETURNED READS
+  // A given-up read keeps its read reference until the tracker has taken its report, and the
+  // reference is dropped on allocator lane 4 in the next cycle.
+  reg                  read_return_valid_reg;
+  reg [BRU_SLOT_W-1:0] read_return_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_return_valid_reg <= 1'b0;
+    end else begin
+      read_return_valid_reg <= s_nocopy_taken_valid && !s_nocopy_taken_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_return_slot_reg <= s_nocopy_taken_slot;
+  end
+
+  assign m_read_drop_valid = read_return_valid_reg && !rst;
+  assign m_read_drop_slot  = read_return_slot_reg;
 
 endmodule

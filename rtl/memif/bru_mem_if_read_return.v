@@ -58,8 +58,6 @@ module bru_mem_if_read_return #(
     nocopy_pos,
     nocopy_slot,
     nocopy_count,
-    m_read_drop_valid,
-    m_read_drop_slot,
     m_err_read,
     read_unexpected
 );
@@ -140,8 +138,6 @@ module bru_mem_if_read_return #(
   output wire [BRU_POS_W-1:0] nocopy_pos;
   output wire [BRU_SLOT_W-1:0] nocopy_slot;
   output wire [NOCOPY_COUNT_W-1:0] nocopy_count;
-  output wire m_read_drop_valid;
-  output wire [BRU_SLOT_W-1:0] m_read_drop_slot;
   output wire m_err_read;
   output wire read_unexpected;
 
@@ -381,7 +377,6 @@ module bru_mem_if_read_return #(
   reg retry_valid_reg;
   reg err_read_reg;
   reg [CONTEXT_W-1:0] event_context_reg;
-  reg [BRU_SLOT_W-1:0] drop_slot_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -399,20 +394,18 @@ module bru_mem_if_read_return #(
 
   always @(posedge clk) begin
     event_context_reg <= drop_context;
-    drop_slot_reg     <= drop_slot;
   end
 
-  assign done_valid        = done_valid_reg && !rst;
-  assign drop_valid        = drop_valid_reg && !rst;
-  assign event_context     = event_context_reg;
-  assign retry_valid       = retry_valid_reg && !rst;
-  assign retry_context     = event_context_reg;
-  assign m_read_drop_valid = drop_valid_reg && !rst;
-  assign m_read_drop_slot  = drop_slot_reg;
-  assign m_err_read        = err_read_reg && !rst;
+  assign done_valid    = done_valid_reg && !rst;
+  assign drop_valid    = drop_valid_reg && !rst;
+  assign event_context = event_context_reg;
+  assign retry_valid   = retry_valid_reg && !rst;
+  assign retry_context = event_context_reg;
+  assign m_err_read    = err_read_reg && !rst;
 
   // NO-COPY REPORTS
-  // The intake keeps every entry that could still give up within the free entries here.
+  // The intake keeps every entry that could still give up within the free entries here. The
+  // read reference stays until the tracker has taken the report.
   wire [NOCOPY_W-1:0] nocopy_head;
   // Room is reserved at the read's intake, so the ready is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */

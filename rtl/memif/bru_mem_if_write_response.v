@@ -1,4 +1,4 @@
-// AXI4 write responses: frame completion, retry from the write buffer, and give-up as no copy.
+// AXI4 write responses: frame completion, retry from the write buffer, give-up and its return.
 module bru_mem_if_write_response #(
     parameter FRAMES   = 32,
     parameter RECORDS  = 64,
@@ -29,6 +29,8 @@ module bru_mem_if_write_response #(
     retry_valid,
     retry_frame,
     retry_take,
+    return_valid,
+    return_slot,
     m_write_done_valid,
     m_write_done_slot,
     m_write_done_nocopy,
@@ -58,6 +60,11 @@ module bru_mem_if_write_response #(
   localparam NOCOPY_DEPTH = 4;
   localparam NOCOPY_COUNT_W = $clog2(NOCOPY_DEPTH + 1);
   localparam [NOCOPY_COUNT_W-1:0] NOCOPY_FULL = NOCOPY_DEPTH;
+  // A returned write waits here for a cycle without an OKAY completion. Each give-up takes a
+  // B cycle without one, so the queue never holds more than the write reports outside it when
+  // it last ran empty: 4 in the no-copy queue, 2 in the tracker's intake, 1 on the taken output
+  // and 1 arriving then.
+  localparam RETURN_DEPTH = 8;
   // Unexpected responses beyond one a cycle wait here, up to the saturating limit.
   localparam BACKLOG_W = 8;
   localparam [BACKLOG_W-1:0] BACKLOG_ZERO = 0;
@@ -89,6 +96,8 @@ module bru_mem_if_write_response #(
   output wire retry_valid;
   output wire [FRAME_W-1:0] retry_frame;
   input wire retry_take;
+  input wire return_valid;  // a write report taken by the tracker
+  input wire [BRU_SLOT_W-1:0] return_slot;
   output wire m_write_done_valid;
   output wire [BRU_SLOT_W-1:0] m_write_done_slot;
   output wire m_write_done_nocopy;
@@ -146,7 +155,8 @@ module bru_mem_if_write_response #(
 
   // FRAME RESULT
   // Any response other than OKAY fails the frame, which is sent again whole after its last
-  // response. BREADY is low while the no-copy queue is full, so a give-up always has room.
+  // response. The no-copy queue holds 4 reports, and BREADY is low while it is full, so a
+  // give-up always has room.
   reg error_seen_reg;
   wire [NOCOPY_COUNT_W-1:0] nocopy_count;
   // BREADY covers the room, so the queue ready is read by the bound checker only.
@@ -212,6 +222,34 @@ module bru_mem_if_write_response #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // RETURNED WRITES
+  // The write reference of a given-up frame is dropped only once the tracker has taken its
+  // report, as a completion with the no-copy flag in a cycle with no OKAY completion.
+  wire [BRU_SLOT_W-1:0] return_head;
+  wire                  return_waiting;
+  // The depth covers every write report, so the ready is read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  return_space;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  return_send = return_waiting && !frame_ok;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bru_fifo #(
+      .WIDTH(BRU_SLOT_W),
+      .DEPTH(RETURN_DEPTH)
+  ) return_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(return_valid),
+      .s_ready(return_space),
+      .s_data (return_slot),
+      .m_valid(return_waiting),
+      .m_ready(return_send),
+      .m_data (return_head),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // EVENT OUTPUTS
   reg write_done_valid_reg;
   reg write_done_nocopy_reg;
@@ -237,7 +275,7 @@ module bru_mem_if_write_response #(
       stat_write_retry_reg <= 1'b0;
       backlog_reg          <= BACKLOG_ZERO;
     end else begin
-      write_done_valid_reg <= done_valid;
+      write_done_valid_reg <= frame_ok || return_send;
       err_write_reg        <= give_up;
       err_unexpected_reg   <= unexpected_pulse;
       backlog_reg          <= backlog_left[BACKLOG_W] ? BACKLOG_MAX : backlog_left[BACKLOG_W-1:0];
@@ -246,8 +284,8 @@ module bru_mem_if_write_response #(
   end
 
   always @(posedge clk) begin
-    write_done_nocopy_reg <= give_up;
-    write_done_slot_reg   <= result_slot;
+    write_done_nocopy_reg <= !frame_ok;
+    write_done_slot_reg   <= frame_ok ? result_slot : return_head;
   end
 
   assign m_axi_bready        = !rst && nocopy_count != NOCOPY_FULL;

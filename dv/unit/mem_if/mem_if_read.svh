@@ -17,6 +17,7 @@ int rd_next_offset[int];  // next expected frame beat of the current attempt
 int rd_total_beats[int];
 bit rd_waited_write[int];  // accepted while the slot's write was open
 bit rd_skipped[int];  // passed over on its port, so it must be given up
+bit rd_given_up[int];  // given up, its slot held until the report is back
 int read_of_slot[int];  // read outstanding on a slot, at most one
 int port_expect[4][$];  // reads in pop order per port
 int next_read_id = 0;
@@ -76,7 +77,8 @@ int unsigned aw_wait_longest = 0;
 function automatic bit reads_waiting();
   foreach (read_of_slot[slot]) begin
     int id = read_of_slot[slot];
-    if (id != pending_read && (rd_attempts[id] == 0 || rd_next_offset[id] < rd_total_beats[id]))
+    if (id != pending_read && !rd_given_up[id] &&
+        (rd_attempts[id] == 0 || rd_next_offset[id] < rd_total_beats[id]))
       return 1'b1;
   end
   return 1'b0;
@@ -333,6 +335,7 @@ task automatic drive_read(int slot, int port);
   rd_bursts_open[id] = 0;
   rd_next_offset[id] = 0;
   rd_skipped[id] = 1'b0;
+  rd_given_up[id] = 1'b0;
   rd_waited_write[id] = (write_open.exists(slot) && write_open[slot]) ||
       (write_entering.exists(slot) && write_entering[slot]);
   read_of_slot[slot] = id;
@@ -490,11 +493,12 @@ task automatic read_result_cycle();
     end
   end
   if (m_err_read) read_errors_seen++;
-  if (m_read_drop_valid) begin
-    int slot = int'(m_read_drop_slot);
+  if (read_giveup_seen) begin
+    int slot = read_giveup_slot;
     read_drop_seen++;
+    if (!m_err_read_fail) fail("read given up without the read fail event");
     if (!read_of_slot.exists(slot)) begin
-      fail($sformatf("read drop of slot %0d with no read outstanding", slot));
+      fail($sformatf("read give-up of slot %0d with no read outstanding", slot));
     end else begin
       int id = read_of_slot[slot];
       if (write_lost.exists(slot)) begin
@@ -508,7 +512,7 @@ task automatic read_result_cycle();
         end
         if (!m_err_read) fail("read give-up without a read error event");
       end
-      expect_nocopy(slot, rd_dest[id], rd_pos[id]);
+      expect_nocopy(slot, rd_dest[id], rd_pos[id], 1'b0);
       for (int port = 0; port < 4; port++) begin
         for (int position = 0; position < port_expect[port].size(); position++) begin
           if (port_expect[port][position] == id) begin
@@ -518,14 +522,29 @@ task automatic read_result_cycle();
         end
       end
       reads_dropped++;
-      finish_read(id);
+      rd_given_up[id] = 1'b1;
+      reading_count[rd_dest[id]]--;
+    end
+  end else if (m_err_read_fail) begin
+    fail("read fail event without a give-up");
+  end
+  // the read reference drops only after the report has come back
+  if (m_read_drop_valid) begin
+    int slot = int'(m_read_drop_slot);
+    if (!returned_read.exists(slot)) begin
+      fail($sformatf("read reference of slot %0d dropped before its report was returned", slot));
+    end else begin
+      if (--returned_read[slot] == 0) returned_read.delete(slot);
+      if (!read_of_slot.exists(slot) || !rd_given_up[read_of_slot[slot]])
+        fail($sformatf("read drop of slot %0d with no read given up", slot));
+      else read_of_slot.delete(slot);
     end
   end
   consumer_cycle();
 endtask
 
 task automatic read_model_reset();
-  foreach (read_of_slot[slot]) reads_lost_to_reset++;
+  foreach (read_of_slot[slot]) if (!rd_given_up[read_of_slot[slot]]) reads_lost_to_reset++;
   read_of_slot.delete();
   for (int port = 0; port < 4; port++) port_expect[port].delete();
   r_bursts.delete();

@@ -35,6 +35,11 @@ module tb_mem_if;
   logic [   4:0] m_nocopy_dest;
   logic [  13:0] m_nocopy_pos;
   logic [  13:0] m_nocopy_slot;
+  logic          m_nocopy_write;
+  logic          s_nocopy_taken_valid;
+  logic [  13:0] s_nocopy_taken_slot;
+  logic          s_nocopy_taken_write;
+  logic          m_err_read_fail;
   logic          m_read_drop_valid;
   logic [  13:0] m_read_drop_slot;
   logic          s_read_valid;
@@ -117,6 +122,10 @@ module tb_mem_if;
       .m_nocopy_dest      (m_nocopy_dest),
       .m_nocopy_pos       (m_nocopy_pos),
       .m_nocopy_slot      (m_nocopy_slot),
+      .m_nocopy_write     (m_nocopy_write),
+      .s_nocopy_taken_valid(s_nocopy_taken_valid),
+      .s_nocopy_taken_slot(s_nocopy_taken_slot),
+      .s_nocopy_taken_write(s_nocopy_taken_write),
       .m_read_drop_valid  (m_read_drop_valid),
       .m_read_drop_slot   (m_read_drop_slot),
       .s_read_valid       (s_read_valid),
@@ -169,11 +178,22 @@ module tb_mem_if;
       .m_axi_rready       (m_axi_rready),
       .m_err_write        (m_err_write),
       .m_err_read         (m_err_read),
+      .m_err_read_fail    (m_err_read_fail),
       .m_err_unexpected   (m_err_unexpected),
       .m_stat_write_retry (m_stat_write_retry)
   );
 
   always #5 clk = !clk;
+
+  // The give-up of a read is seen a cycle after it, when the read fail event pulses. Only its
+  // time and slot come from the design, and the read model decides whether it was due.
+  bit read_giveup_seen = 1'b0;
+  int read_giveup_slot;
+
+  always @(posedge clk) begin
+    read_giveup_seen <= !rst && dut.read_return.drop_now;
+    read_giveup_slot <= int'(dut.read_return.drop_slot);
+  end
 
 
   // FRAME MODEL
@@ -195,8 +215,27 @@ module tb_mem_if;
     int slot;
     int dest;
     int pos;
+    bit write;
   } nocopy_t;
   nocopy_t nocopy_expected[$];  // write and read give-ups not yet reported
+
+  // TRACKER MODEL
+  // Takes no-copy reports into an intake of two, like the window tracker, and returns each
+  // one after a random delay, oldest first and at most one per cycle. A given-up write or read
+  // keeps its slot until its report is back.
+  typedef struct {
+    int          slot;
+    bit          write;
+    int unsigned due;
+  } taken_t;
+  taken_t tracker_intake[$];
+  int returned_write[int];  // returned, the completion not yet seen
+  int returned_read[int];  // returned, the read drop not yet seen
+  int unsigned return_delay_low = 0;
+  int unsigned return_delay_high = 6;
+  bit write_giveup_seen = 1'b0;  // a frame was given up in the cycle before
+  int write_giveup_slot;
+  int unsigned returns = 0;
 
   // KNOBS (percent per cycle)
   int unsigned p_start = 0;
@@ -272,6 +311,7 @@ module tb_mem_if;
     int unsigned due;
     int          slot;
     bit          final_ok;  // the last burst of an attempt that succeeded
+    bit          give_up;  // the last burst of the last attempt, which failed
   } b_t;
   aw_t         aw_queue                                              [$];
   w_t          w_queue                                               [$];
@@ -316,9 +356,11 @@ module tb_mem_if;
     bursts++;
     if (offset == 0 && !final_burst) split_frames++;
     attempt_error[slot] = attempt_error[slot] || error;
+    b.give_up = 1'b0;
     if (final_burst) begin
       if (attempt_error[slot]) begin
         failed_attempts[slot]++;
+        b.give_up = failed_attempts[slot] == ATTEMPTS;
         attempt_ok[slot] = 1'b0;
         if (fail_plan.exists(slot) && fail_plan[slot] > 0) fail_plan[slot]--;
       end else begin
@@ -366,6 +408,10 @@ module tb_mem_if;
       // the slot now holds its frame and may be read
       write_open[b_current.slot] = 1'b0;
       stored_ok[b_current.slot]  = 1'b1;
+    end
+    if (m_axi_bvalid && m_axi_bready && !b_injected && b_current.give_up) begin
+      write_giveup_seen = 1'b1;
+      write_giveup_slot = b_current.slot;
     end
     while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) complete_burst();
 
@@ -512,15 +558,36 @@ module tb_mem_if;
   endtask
 
   // RESULTS
-  function automatic void expect_nocopy(int slot, int dest, int pos);
+  function automatic void expect_nocopy(int slot, int dest, int pos, bit write);
     nocopy_t entry;
-    entry.slot = slot;
-    entry.dest = dest;
-    entry.pos  = pos;
+    entry.slot  = slot;
+    entry.dest  = dest;
+    entry.pos   = pos;
+    entry.write = write;
     nocopy_expected.push_back(entry);
   endfunction
 
   task automatic result_cycle();
+    // the give-up of a frame, a cycle after its last response, with the write error event
+    if (write_giveup_seen) begin
+      int slot = write_giveup_slot;
+      write_giveup_seen = 1'b0;
+      if (failed_attempts[slot] != ATTEMPTS) begin
+        fail($sformatf(
+             "slot %0d given up after %0d failed attempts, expected %0d",
+             slot,
+             failed_attempts[slot],
+             ATTEMPTS
+             ));
+      end
+      if (!m_err_write) fail("give-up without the write error event");
+      write_open[slot] = 1'b0;
+      write_lost[slot] = 1'b1;
+      expect_nocopy(slot, frame_dest[slot], frame_pos[slot], 1'b1);
+      frames_given_up++;
+    end else if (m_err_write) begin
+      fail("write error event without a give-up");
+    end
     if (m_write_done_valid) begin
       int slot = int'(m_write_done_slot);
       if (!in_flight.exists(slot) || !in_flight[slot]) begin
@@ -541,27 +608,16 @@ module tb_mem_if;
           end
         end
         frames_done++;
-      end else begin
-        if (failed_attempts[slot] != ATTEMPTS) begin
-          fail($sformatf(
-               "slot %0d given up after %0d failed attempts, expected %0d",
-               slot,
-               failed_attempts[slot],
-               ATTEMPTS
-               ));
-        end
-        if (!m_err_write) fail("give-up without the write error event");
-        write_open[slot] = 1'b0;
-        write_lost[slot] = 1'b1;
-        expect_nocopy(slot, frame_dest[slot], frame_pos[slot]);
-        frames_given_up++;
+      end else if (!returned_write.exists(slot)) begin
+        fail($sformatf("write reference of slot %0d dropped before its report was returned",
+                       slot));
+      end else if (--returned_write[slot] == 0) begin
+        returned_write.delete(slot);
       end
       if (in_flight.exists(slot) && in_flight[slot]) begin
         in_flight[slot] = 1'b0;
         slot_pool.push_back(slot);
       end
-    end else if (m_err_write) begin
-      fail("write error event without a give-up");
     end
     if (m_err_write) err_write_seen++;
     if (m_stat_write_retry) retries_seen++;
@@ -569,10 +625,13 @@ module tb_mem_if;
     if (m_nocopy_valid && m_nocopy_ready) begin
       int found = -1;
       foreach (nocopy_expected[index]) begin
-        if (found < 0 && nocopy_expected[index].slot == int'(m_nocopy_slot)) found = index;
+        if (found < 0 && nocopy_expected[index].slot == int'(m_nocopy_slot) &&
+            nocopy_expected[index].write == m_nocopy_write)
+          found = index;
       end
       if (found < 0) begin
-        fail($sformatf("no-copy report for slot %0d without a give-up", m_nocopy_slot));
+        fail($sformatf("no-copy report for slot %0d kind %0d without a give-up", m_nocopy_slot,
+                       m_nocopy_write));
       end else begin
         nocopy_t entry = nocopy_expected[found];
         nocopy_expected.delete(found);
@@ -586,9 +645,26 @@ module tb_mem_if;
                entry.pos
                ));
         end
+        tracker_intake.push_back('{int'(m_nocopy_slot), m_nocopy_write,
+                                 cycle + $urandom_range(return_delay_high, return_delay_low)});
       end
     end
-    m_nocopy_ready <= $urandom_range(99) < p_nocopy_ready;
+    // one return a cycle, the oldest report first
+    s_nocopy_taken_valid <= 1'b0;
+    if (tracker_intake.size() > 0 && tracker_intake[0].due <= cycle) begin
+      taken_t taken = tracker_intake.pop_front();
+      s_nocopy_taken_valid <= 1'b1;
+      s_nocopy_taken_slot  <= 14'(taken.slot);
+      s_nocopy_taken_write <= taken.write;
+      if (taken.write)
+        returned_write[taken.slot] = returned_write.exists(taken.slot) ?
+            returned_write[taken.slot] + 1 : 1;
+      else
+        returned_read[taken.slot] = returned_read.exists(taken.slot) ?
+            returned_read[taken.slot] + 1 : 1;
+      returns++;
+    end
+    m_nocopy_ready <= $urandom_range(99) < p_nocopy_ready && tracker_intake.size() < 2;
   endtask
 
   // RESET
@@ -608,6 +684,10 @@ module tb_mem_if;
     w_queue.delete();
     b_queue.delete();
     nocopy_expected.delete();
+    tracker_intake.delete();
+    returned_write.delete();
+    returned_read.delete();
+    write_giveup_seen = 1'b0;
     last_due = 0;
     source_state = 0;
     directed_slot = -1;
@@ -644,6 +724,7 @@ module tb_mem_if;
       b_injected         <= 1'b0;
       r_spurious         <= 1'b0;
       m_nocopy_ready     <= 1'b0;
+      s_nocopy_taken_valid <= 1'b0;
       s_read_valid       <= 1'b0;
       m_retx_desc_ready  <= '0;
       m_retx_data_ready  <= '0;
@@ -684,7 +765,7 @@ module tb_mem_if;
     int waited = 0;
     p_start = 0;
     while ((slot_pool.size() != SLOTS_USED || source_state != 0 || b_queue.size() != 0 ||
-            nocopy_expected.size() != 0) && waited < limit) begin
+            nocopy_expected.size() != 0 || tracker_intake.size() != 0) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -695,6 +776,10 @@ module tb_mem_if;
     end
     if (nocopy_expected.size() != 0) begin
       fail($sformatf("%0d no-copy reports never sent", nocopy_expected.size()));
+    end
+    if (returned_write.size() != 0 || returned_read.size() != 0) begin
+      fail($sformatf("%0d returned writes and %0d returned reads never dropped",
+                     returned_write.size(), returned_read.size()));
     end
   endtask
 
@@ -880,6 +965,150 @@ module tb_mem_if;
 
   `include "mem_if_read_cases.svh"
 
+  // RETURNS HELD BACK
+  // Given-up writes and a given-up read keep their slots until the tracker returns their
+  // reports. With each return held back for 3,000 cycles, no completion or read drop comes for
+  // them, their slots are not written again, and the error events still come at the give-up.
+  task automatic case_nocopy_return_late();
+    int writes[$];
+    int read_slot;
+    int given_up_before;
+    int reads_before;
+    int returns_before;
+    int waited;
+    phase_name = "nocopy_return_late";
+    p_err = 0;
+    p_bad_id = 0;
+    p_read_beat = 0;
+    p_read_err = 0;
+    p_nocopy_ready = 100;
+    fill_slots(4000, 0, 40);
+    for (int index = 10; index < 13; index++) writes.push_back(all_slots[index]);
+    do read_slot = pick_readable(); while (read_slot >= 0 && read_slot inside {writes});
+    if (read_slot < 0) begin
+      fail("no frame left to read");
+      return;
+    end
+    given_up_before = frames_given_up;
+    reads_before = reads_dropped;
+    returns_before = returns;
+    return_delay_low = 3000;
+    return_delay_high = 3000;
+    read_fail_plan[read_slot] = ATTEMPTS;
+    directed_read(read_slot, 1);
+    foreach (writes[index]) begin
+      // the plan is set once the frame has started, so a frame still in flight on the slot
+      // keeps its own outcome
+      directed_slot = writes[index];
+      p_start = 100;
+      while (directed_slot >= 0) @(posedge clk);
+      fail_plan[writes[index]] = -1;
+      p_start = 0;
+    end
+    waited = 0;
+    while ((frames_given_up - given_up_before != 3 || reads_dropped - reads_before != 1) &&
+           waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (frames_given_up - given_up_before != 3 || reads_dropped - reads_before != 1)
+      fail($sformatf("%0d of 3 writes and %0d of 1 read given up",
+                     frames_given_up - given_up_before, reads_dropped - reads_before));
+    repeat (2000) begin
+      @(posedge clk);
+      foreach (writes[index]) begin
+        if (!in_flight[writes[index]])
+          fail($sformatf("slot %0d free before its report came back", writes[index]));
+      end
+      if (!read_of_slot.exists(read_slot))
+        fail($sformatf("read of slot %0d dropped before its report came back", read_slot));
+    end
+    if (returns != returns_before) fail("a report came back before its delay");
+    return_delay_low  = 0;
+    return_delay_high = 6;
+    settle(40000);
+    read_settle(40000);
+    if (returns - returns_before != 4)
+      fail($sformatf("%0d of 4 reports came back", returns - returns_before));
+    foreach (writes[index]) fail_plan.delete(writes[index]);
+    read_fail_plan.delete();
+    check_counts();
+    $display("CASE nocopy_return_late %s", (failure == "") ? "PASS" : "FAIL");
+  endtask
+
+  // COMPLETIONS BESIDE RETURNED WRITES
+  // Six frames are given up while their reports are held, four in the no-copy queue and two
+  // in the tracker's intake, so BREADY falls and the responses of many short frames queue up
+  // behind them. Once the reports are let go, those responses come back to back, so an OKAY
+  // completion leaves in every cycle while the returned writes wait beside them. Every
+  // completion and every returned write comes out once.
+  int unsigned return_queue_peak = 0;
+
+  always @(posedge clk) begin
+    if (!rst && int'(dut.write_response.return_queue.count) > return_queue_peak)
+      return_queue_peak = int'(dut.write_response.return_queue.count);
+  end
+
+  task automatic case_write_done_merge();
+    int done_before;
+    int given_up_before;
+    int returns_before;
+    int waited;
+    phase_name = "write_done_merge";
+    p_err = 0;
+    p_bad_id = 0;
+    p_read_beat = 0;
+    p_gap = 0;
+    p_awready = 100;
+    p_wready = 100;
+    p_nocopy_ready = 100;
+    latency_low = 2;
+    latency_high = 4;
+    settle(20000);
+    done_before = frames_done;
+    given_up_before = frames_given_up;
+    returns_before = returns;
+    return_queue_peak = 0;
+    payload_low = 0;
+    payload_high = 2;
+    return_delay_low = 100000;
+    return_delay_high = 100000;
+    for (int index = 20; index < 26; index++) begin
+      directed_slot = all_slots[index];
+      p_start = 100;
+      while (directed_slot >= 0) @(posedge clk);
+      fail_plan[all_slots[index]] = -1;
+      p_start = 0;
+    end
+    waited = 0;
+    while (frames_given_up - given_up_before != 6 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (frames_given_up - given_up_before != 6)
+      fail($sformatf("%0d of 6 frames given up", frames_given_up - given_up_before));
+    // short frames fill the write buffer while BREADY is low
+    p_start = 100;
+    repeat (1500) @(posedge clk);
+    p_start = 0;
+    repeat (200) @(posedge clk);
+    if (m_axi_bready) fail("BREADY high with the no-copy reports held");
+    foreach (tracker_intake[index]) tracker_intake[index].due = cycle;
+    return_delay_low  = 0;
+    return_delay_high = 0;
+    settle(40000);
+    if (returns - returns_before != 6)
+      fail($sformatf("%0d of 6 reports came back", returns - returns_before));
+    if (return_queue_peak < 2)
+      fail($sformatf("returned writes waited %0d deep beside completions", return_queue_peak));
+    $display("write done merge: %0d completions, %0d returned writes, %0d deep at most",
+             frames_done - done_before, returns - returns_before, return_queue_peak);
+    for (int index = 20; index < 26; index++) fail_plan.delete(all_slots[index]);
+    return_delay_high = 6;
+    check_counts();
+    $display("CASE write_done_merge %s", (failure == "") ? "PASS" : "FAIL");
+  endtask
+
   initial begin
     int unsigned stream_start;
     int unsigned beats_start;
@@ -908,6 +1137,9 @@ module tb_mem_if;
     m_axi_bvalid = 1'b0;
     m_axi_rvalid = 1'b0;
     m_nocopy_ready = 1'b0;
+    s_nocopy_taken_valid = 1'b0;
+    s_nocopy_taken_slot = '0;
+    s_nocopy_taken_write = 1'b0;
     b_injected = 1'b0;
     r_spurious = 1'b0;
     m_axi_arready = 1'b0;
@@ -959,6 +1191,12 @@ module tb_mem_if;
     end else if (only_case == "full_load") begin
       do_reset(2, 14);
       case_full_load();
+    end else if (only_case == "nocopy_return_late") begin
+      do_reset(2, 14);
+      case_nocopy_return_late();
+    end else if (only_case == "write_done_merge") begin
+      do_reset(2, 14);
+      case_write_done_merge();
     end else if (only_case == "retx_rate") begin
       do_reset(2, 14);
       case_retx_rate();
@@ -1069,6 +1307,8 @@ module tb_mem_if;
       case_full_load();
       case_retx_rate();
       case_write_behind_reads();
+      case_nocopy_return_late();
+      case_write_done_merge();
 
       // RESET IN MID-TRAFFIC
       for (int round = 0; round < 4; round++) begin
