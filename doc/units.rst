@@ -454,12 +454,44 @@ bru_slot_alloc
 --------------
 
 Parameters ``NUM_SLOTS`` (16,384), ``NUM_DESTS`` (32), ``WRITE_REFS`` (64,
-slots between allocation and the end of their DRAM write, or their first read
-take), ``READ_REFS`` (164, slots with a read reference) and ``FIRST_REFS``
-(132 of those, for first copies: four new-frame queues of ``QUEUE_FRAMES``
-and the frame in progress on each port). The other 32 read entries are for
-pops. The free list is striped over eight banks and is filled after reset in
-``NUM_SLOTS / 8`` cycles.
+slots between allocation and their first read take, which is the record of
+the frame), ``READ_REFS`` (249, slots with a read entry) and ``FIRST_REFS``
+(212 of those, for the entries that the record moves, with their write
+reference, into the first-copy part). The other 37 read entries are for pops
+of slots that no longer have an entry. The free list is striped over eight
+banks and is filled after reset in ``NUM_SLOTS / 8`` cycles.
+
+Each read part holds every reference that can meet in it and 8 entries more,
+for its free candidate and for entries that wait for their drain:
+
+.. list-table::
+   :header-rows: 1
+
+   * - references
+     - part
+     - bound
+   * - first copies in four new-frame queues of 32 and one in progress per port
+     - first copy (212)
+     - 132
+   * - write references whose first copy has left: 32 write-buffer frames, one
+       metadata word offered, 8 writes given up whose no-copy report is not
+       yet back and 2 completions on their way to the allocator
+     - first copy
+     - 43
+   * - pops that find the slot's entry still there
+     - first copy
+     - 29
+   * - pops of slots without an entry: 16 contexts and read no-copy reports
+       of the memory interface (pops stop while they are full), 4 reads in the
+       tracker's read queue, 4 frames being sent, and 5 read reports past the
+       read no-copy queue (two intake stages, the taken output, the memory
+       interface's drop register and the drop input of the allocator)
+     - pop (37)
+     - 29
+
+A read entry counts up to seven reads of one slot: a first copy or one pop
+of its expiries, and one pop for each replay mark that passed it while the
+earlier pops were still held.
 
 .. list-table::
    :header-rows: 1
@@ -489,7 +521,8 @@ pops. The free list is striped over eight banks and is filled after reset in
    * - ``s_write_done_valid``, ``s_write_done_slot``
      - in
      - 1, 14
-     - drop the write reference
+     - drop the write reference: an OKAY write, or a write given up whose
+       no-copy report the tracker has returned
    * - ``s_release_valid``, ``s_release_slot``, ``s_release_dest``
      - in
      - 4, 4 x 14, 4 x 5
@@ -503,7 +536,8 @@ pops. The free list is striped over eight banks and is filled after reset in
      - in
      - 5, 5 x 14
      - drop a read reference: lanes 0 to 3 the builders, lane 4 a read given
-       up by the memory interface
+       up by the memory interface, once the tracker has returned its no-copy
+       report
    * - ``m_cancel_valid``, ``m_cancel_ready``, ``m_cancel_slot``
      - out, in, out
      - 1, 1, 14
@@ -565,17 +599,30 @@ the retransmit queue), ``NUM_DESTS`` (32) and ``AXI_ID_W`` (4, so 16 read IDs).
    * - ``m_write_done_valid``, ``m_write_done_slot``, ``m_write_done_nocopy``
      - out
      - 1, 14, 1
-     - the slot's write ended, OKAY or given up
+     - drop the write reference: the slot's write ended OKAY in the cycle
+       before, or, with ``m_write_done_nocopy`` set, a write given up has had
+       its no-copy report returned
    * - ``m_nocopy_valid``, ``m_nocopy_ready``, ``m_nocopy_dest``,
-       ``m_nocopy_pos``, ``m_nocopy_slot``
-     - out, in, out, out, out
-     - 1, 1, 5, 14, 14
-     - a write or a read was given up; the tracker marks the entry as having
-       no copy
+       ``m_nocopy_pos``, ``m_nocopy_slot``, ``m_nocopy_write``
+     - out, in, out, out, out, out
+     - 1, 1, 5, 14, 14, 1
+     - a write (``m_nocopy_write`` set) or a read was given up; the tracker
+       marks the entry as having no copy
+   * - ``s_nocopy_taken_valid``, ``s_nocopy_taken_slot``,
+       ``s_nocopy_taken_write``
+     - in
+     - 1, 14, 1
+     - pulse, at most one per cycle: the tracker has taken a no-copy report of
+       this slot and kind, so its reference can drop
    * - ``m_read_drop_valid``, ``m_read_drop_slot``
      - out
      - 1, 14
-     - a read was given up; drop its read reference (allocator lane 4)
+     - drop the read reference of a read given up, in the cycle after its
+       report's return (allocator lane 4)
+   * - ``m_err_read_fail``
+     - out
+     - 1
+     - a read was given up (``ERR_STATUS.READ_FAIL``)
    * - ``s_read_valid``, ``s_read_ready``, ``s_read_port``, ``s_read_slot``,
        ``s_read_dest``, ``s_read_seq``, ``s_read_length``, ``s_read_epoch``,
        ``s_read_pos``, ``s_read_retries``
@@ -614,10 +661,22 @@ the retransmit queue), ``NUM_DESTS`` (32) and ``AXI_ID_W`` (4, so 16 read IDs).
        a read that is given up), and unexpected responses that meet in one
        cycle give one pulse each, in later cycles
 
-``m_read_drop_valid`` pulses exactly when a read is given up, after its last
-failed attempt or without an AR for a slot whose write was given up, so it
-also marks ``ERR_STATUS.READ_FAIL``, while ``m_err_read`` counts
-``DRAM_READ_ERROR``.
+``m_err_read_fail`` pulses in the cycle after a read is given up, after its
+last failed attempt or without an AR for a slot whose write was given up,
+while ``m_err_read`` counts ``DRAM_READ_ERROR``. ``m_err_write`` pulses in the
+cycle after a write is given up.
+
+A write or read that is given up returns its context, its queue space and its
+write-buffer entry at once, and the lost-slot map is set then. Its slot
+reference stays until the tracker returns the report on ``s_nocopy_taken_*``,
+so the slot cannot be freed and handed to another frame while the report
+waits. A returned read drops its reference on ``m_read_drop`` in the next
+cycle. A returned write waits in an 8-entry queue and leaves on
+``m_write_done`` with the no-copy flag in a cycle without an OKAY completion.
+Every give-up takes a B cycle without an OKAY completion, so the queue never
+holds more than the write reports that were outside it when it last ran
+empty: 4 in the write no-copy queue (BREADY is low while it is full), 2 in the
+tracker's intake, 1 on the taken output and 1 arriving.
 
 Each port's retransmit queue is also the reorder buffer of the reads issued
 for that port. A read accepted on ``s_read`` takes a queue entry and the
@@ -639,7 +698,7 @@ parked and reads of other slots pass it, and the wait lasts no longer than
 that write and its retries. A write that was given up has ended,
 but its slot holds no valid frame. A map of one bit per slot records whether
 the slot's latest write was given up, and a read that finds its bit set ends
-at once without an AR, as a read given up: ``m_read_drop_valid`` pulses,
+at once without an AR, as a read given up: ``m_err_read_fail`` pulses,
 its entry is reported on ``m_nocopy_*`` and ``m_err_read`` stays low.
 
 AW and AR issue take turns by deficit round robin with the two quanta. A grant
@@ -708,10 +767,17 @@ below are at 32 destinations.
      - 1, 1, 14, 5, 14, 8
      - timer expiry
    * - ``s_nocopy_valid``, ``s_nocopy_ready``, ``s_nocopy_dest``,
-       ``s_nocopy_pos``, ``s_nocopy_slot``
-     - in, out, in, in, in
-     - 1, 1, 5, 14, 14
-     - entry has no DRAM copy (from the memory interface)
+       ``s_nocopy_pos``, ``s_nocopy_slot``, ``s_nocopy_write``
+     - in, out, in, in, in, in
+     - 1, 1, 5, 14, 14, 1
+     - entry has no DRAM copy (from the memory interface), of a write when
+       ``s_nocopy_write`` is set, else of a read
+   * - ``m_nocopy_taken_valid``, ``m_nocopy_taken_slot``,
+       ``m_nocopy_taken_write``
+     - out
+     - 1, 14, 1
+     - pulse in the cycle after the pipeline takes a no-copy report, live or
+       not, with its slot and kind, at most one per cycle
    * - ``s_replay_valid``, ``s_replay_ready``, ``s_replay_dest``,
        ``s_replay_restart``
      - in, out, in, in
@@ -734,7 +800,8 @@ below are at 32 destinations.
      - in
      - 32
      - destination holds no slot (the allocator's ``m_dest_empty``); a
-       destination stays DRAINING after its walk until this is set
+       destination stays DRAINING after its walk until this is set, which
+       covers every no-copy report of the destination not yet returned
    * - ``m_read_valid``, ``m_read_ready``, ``m_read_port``, ``m_read_slot``,
        ``m_read_dest``, ``m_read_seq``, ``m_read_length``, ``m_read_epoch``,
        ``m_read_pos``, ``m_read_retries``
@@ -1643,8 +1710,10 @@ joins the units as follows:
   the timer wheel's ``m_ready``;
 - the allocator's read-reference lane 0 is the window tracker's pop and lane 1
   the splicer's record handshake; its drop lanes 0 to 3 are the builders and
-  lane 4 the memory interface's ``m_read_drop``, which also drives
-  ``s_err_read_fail`` of the control unit;
+  lane 4 the memory interface's ``m_read_drop``, and the memory interface's
+  ``m_err_read_fail`` drives ``s_err_read_fail`` of the control unit;
+- the window tracker's ``m_nocopy_taken_*`` goes to the memory interface's
+  ``s_nocopy_taken_*``;
 - a destination is resolved when ``bru_arp`` says so, and the builders take
   the server and standby MAC addresses, each with its IP address, from
   ``bru_arp``'s updates;

@@ -350,3 +350,81 @@ module bru_top_drain_chk #(
       cfg_dest_we && cfg_dest_enable |-> dest_state[cfg_dest_index*3+:3] != DEST_DRAINING)
   else fail($sformatf("enabling row write for DRAINING destination %0d", cfg_dest_index));
 endmodule
+
+// No-copy report and reference table checks across the memory interface, the window tracker and
+// the allocator.
+module bru_top_nocopy_chk #(
+    parameter int WRITE_REFS = 64,
+    parameter int READ_REFS  = 249,
+    parameter int FIRST_REFS = 212
+) (
+    input logic                             clk,
+    input logic                             rst,
+    input logic                             write_give_up,
+    input logic [                     13:0] write_give_up_slot,
+    input logic                             read_give_up,
+    input logic [                     13:0] read_give_up_slot,
+    input logic                             nocopy_take,
+    input logic [                     13:0] nocopy_take_slot,
+    input logic                             grant,
+    input logic [                     13:0] grant_slot,
+    input logic [                      5:0] free_valid,
+    input logic [                   6*14-1:0] free_slot,
+    input logic [WRITE_REFS+READ_REFS-1:0] entry_valid,
+    input logic [WRITE_REFS+READ_REFS-1:0] entry_pending
+);
+  import bru_chk_pkg::fail;
+
+  localparam int POP_REFS = READ_REFS - FIRST_REFS;
+  // references each read part holds at most, from the allocator's sizing
+  localparam int FIRST_HELD_MAX = FIRST_REFS - 8;
+  localparam int POP_HELD_MAX = POP_REFS - 8;
+
+  // REPORTS HOLD THEIR SLOT
+  // A no-copy report is made while its write or read holds the slot. No report may still wait
+  // in the memory interface or the tracker's intake when its slot is freed or handed out
+  // again, so a report never meets a later frame of its slot.
+  int waiting[int];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      waiting.delete();
+    end else begin
+      if (nocopy_take) begin
+        if (!waiting.exists(int'(nocopy_take_slot)))
+          fail($sformatf("no-copy report of slot %0d taken but never made", nocopy_take_slot));
+        else if (--waiting[int'(nocopy_take_slot)] == 0) waiting.delete(int'(nocopy_take_slot));
+      end
+      for (int lane = 0; lane < 6; lane++) begin
+        if (free_valid[lane] && waiting.exists(int'(free_slot[lane*14+:14])))
+          fail($sformatf("slot %0d freed while its no-copy report waits", free_slot[lane*14+:14]));
+      end
+      if (grant && waiting.exists(int'(grant_slot)))
+        fail($sformatf("slot %0d handed out while its no-copy report waits", grant_slot));
+      if (write_give_up) waiting[int'(write_give_up_slot)]++;
+      if (read_give_up) waiting[int'(read_give_up_slot)]++;
+    end
+  end
+
+  // READ PART BOUNDS
+  // Entries with a reference left, pending entries aside, stay within the bound that sizes
+  // each read part of the reference table.
+  int first_held;
+  int pop_held;
+
+  always_comb begin
+    first_held = 0;
+    pop_held   = 0;
+    for (int entry = WRITE_REFS; entry < WRITE_REFS + POP_REFS; entry++)
+      pop_held += int'(entry_valid[entry] && !entry_pending[entry]);
+    for (int entry = WRITE_REFS + POP_REFS; entry < WRITE_REFS + READ_REFS; entry++)
+      first_held += int'(entry_valid[entry] && !entry_pending[entry]);
+  end
+
+  assert property (@(posedge clk) disable iff (rst) first_held <= FIRST_HELD_MAX)
+  else fail($sformatf("%0d first-copy entries hold references, bound %0d", first_held,
+                      FIRST_HELD_MAX));
+
+  assert property (@(posedge clk) disable iff (rst) pop_held <= POP_HELD_MAX)
+  else fail($sformatf("%0d pop entries hold references, bound %0d", pop_held, POP_HELD_MAX));
+endmodule

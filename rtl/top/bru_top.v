@@ -287,6 +287,10 @@ module bru_top #(
   wire [BRU_DEST_W-1:0] nocopy_dest;
   wire [BRU_POS_W-1:0] nocopy_pos;
   wire [BRU_SLOT_W-1:0] nocopy_slot;
+  wire nocopy_write;
+  wire nocopy_taken_valid;
+  wire [BRU_SLOT_W-1:0] nocopy_taken_slot;
+  wire nocopy_taken_write;
   wire read_valid;
   wire read_ready;
   wire [BRU_PORT_W-1:0] read_port;
@@ -301,8 +305,8 @@ module bru_top #(
   wire [BRU_SLOT_W-1:0] read_ref_slot;
   wire [PORTS-1:0] read_drop_valid;
   wire [PORTS*BRU_SLOT_W-1:0] read_drop_slot;
-  wire read_giveup_valid;
-  wire [BRU_SLOT_W-1:0] read_giveup_slot;
+  wire read_return_valid;
+  wire [BRU_SLOT_W-1:0] read_return_slot;
   wire [NUM_DESTS-1:0] dest_reading;
   wire [PORTS*NUM_DESTS-1:0] dest_pop_allow;
   wire [NUM_DESTS-1:0] dest_pop_hold = ~(dest_pop_allow[0*NUM_DESTS+:NUM_DESTS] |
@@ -318,6 +322,7 @@ module bru_top #(
   wire [PORTS-1:0] retx_data_last;
   wire err_write;
   wire err_read;
+  wire err_read_fail;
   wire err_unexpected;
   wire stat_write_retry;
 
@@ -566,7 +571,7 @@ module bru_top #(
       .s_stat_read_error(err_read),
       .s_stat_expire_dropped(stat_expire_dropped),
       .s_err_write_fail(err_write),
-      .s_err_read_fail(read_giveup_valid),
+      .s_err_read_fail(err_read_fail),
       .s_err_unexpected(err_unexpected),
       .s_event_failover(event_failover),
       .s_event_halted(event_halted),
@@ -813,8 +818,8 @@ module bru_top #(
       .s_release_dest(release_dest),
       .s_read_ref_valid({record_valid && record_ready, read_ref_valid}),
       .s_read_ref_slot({record_slot, read_ref_slot}),
-      .s_read_drop_valid({read_giveup_valid, read_drop_valid}),
-      .s_read_drop_slot({read_giveup_slot, read_drop_slot}),
+      .s_read_drop_valid({read_return_valid, read_drop_valid}),
+      .s_read_drop_slot({read_return_slot, read_drop_slot}),
       .m_cancel_valid(timer_cancel_valid),
       .m_cancel_ready(timer_cancel_ready),
       .m_cancel_slot(timer_cancel_slot),
@@ -850,6 +855,10 @@ module bru_top #(
       .m_nocopy_dest(nocopy_dest),
       .m_nocopy_pos(nocopy_pos),
       .m_nocopy_slot(nocopy_slot),
+      .m_nocopy_write(nocopy_write),
+      .s_nocopy_taken_valid(nocopy_taken_valid),
+      .s_nocopy_taken_slot(nocopy_taken_slot),
+      .s_nocopy_taken_write(nocopy_taken_write),
       .s_read_valid(read_valid),
       .s_read_ready(read_ready),
       .s_read_port(read_port),
@@ -868,8 +877,8 @@ module bru_top #(
       .m_retx_data_ready(retx_data_ready),
       .m_retx_data(retx_data),
       .m_retx_data_last(retx_data_last),
-      .m_read_drop_valid(read_giveup_valid),
-      .m_read_drop_slot(read_giveup_slot),
+      .m_read_drop_valid(read_return_valid),
+      .m_read_drop_slot(read_return_slot),
       .m_dest_reading(dest_reading),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
@@ -902,6 +911,7 @@ module bru_top #(
       .m_axi_rready(m_axi_rready),
       .m_err_write(err_write),
       .m_err_read(err_read),
+      .m_err_read_fail(err_read_fail),
       .m_err_unexpected(err_unexpected),
       .m_stat_write_retry(stat_write_retry)
   );
@@ -956,6 +966,10 @@ module bru_top #(
       .s_nocopy_dest(nocopy_dest),
       .s_nocopy_pos(nocopy_pos),
       .s_nocopy_slot(nocopy_slot),
+      .s_nocopy_write(nocopy_write),
+      .m_nocopy_taken_valid(nocopy_taken_valid),
+      .m_nocopy_taken_slot(nocopy_taken_slot),
+      .m_nocopy_taken_write(nocopy_taken_write),
       .s_replay_valid(replay_valid),
       .s_replay_ready(replay_ready),
       .s_replay_dest(replay_dest),
