@@ -34,13 +34,16 @@ class bru_dram_wr;
 endclass
 
 class bru_dram_rd;
-  bit     [1:0] resp;
-  int           id;
-  longint       addr;
-  int           len;
-  int           beat;
-  longint       t_ready;
-  bit           err;
+  bit     [ 1:0] resp;
+  int            id;
+  longint        addr;
+  int            len;
+  int            beat;
+  longint        t_ready;
+  bit            err;
+  bit            held;  // no R beat until the test releases it
+  bit            chosen;  // a read of a frame of rd_fail_lat or rd_hold_from
+  bit     [39:0] frame;  // {dest, seq} of the chosen frame
 endclass
 
 class bru_dram_model;
@@ -75,6 +78,13 @@ class bru_dram_model;
   // AWREADY and WREADY are held low in cycles [wr_hold_from, wr_hold_until)
   longint wr_hold_from = -1;
   longint wr_hold_until = -1;
+  // Reads of chosen frames, named {dest, seq} by the metadata word the slot
+  // holds at the AR. Every attempt of a frame in rd_fail_lat gets an error
+  // response on every beat that many cycles after its AR, and the attempts
+  // of a frame in rd_hold_from from that count on (0 is the first) get no R
+  // beat until release_reads lets them go
+  int rd_fail_lat[bit [39:0]];
+  int rd_hold_from[bit [39:0]];
 
   // STATE
   real bw_credit = 0;
@@ -91,6 +101,7 @@ class bru_dram_model;
   int stray_r = 0;
   bit [39:0] failing_slot[int];  // slot to the frame whose payload fails
   int fail_seen[int];  // failed bursts per failing slot
+  int rd_attempts[bit [39:0]];  // read bursts of each chosen frame
 
   // COUNTERS
   longint writes = 0;
@@ -121,6 +132,7 @@ class bru_dram_model;
     r_hold = 0;
     failing_slot.delete();
     fail_seen.delete();
+    rd_attempts.delete();
   endfunction
 
   // Burst checks shared by AW and AR
@@ -233,6 +245,53 @@ class bru_dram_model;
     if (fail_b_lat.exists(failing_slot[n])) lat = fail_b_lat[failing_slot[n]];
   endfunction
 
+  function void targeted_read(bru_dram_rd rd);
+    bit [255:0] m;
+    bit [39:0] key;
+    int n;
+    if (rd.addr < cfg.dram_base || rd.addr >= cfg.slots_end()) return;
+    n = int'((rd.addr - cfg.dram_base) >> cfg.slot_log2);
+    m = read_word(cfg.slot_addr(n));
+    key = {8'(m[BRU_META_DEST_LSB+:BRU_DEST_W]), m[BRU_META_SEQ_LSB+:32]};
+    if (!rd_fail_lat.exists(key) && !rd_hold_from.exists(key)) return;
+    if (!rd_attempts.exists(key)) rd_attempts[key] = 0;
+    if (rd_fail_lat.exists(key)) begin
+      rd.err = 1;
+      rd.resp = bru_error_resp();
+      rd.t_ready = bru_cycle() + rd_fail_lat[key];
+    end
+    rd.held = rd_hold_from.exists(key) && rd_attempts[key] >= rd_hold_from[key];
+    rd.chosen = 1;
+    rd.frame = key;
+    rd_attempts[key]++;
+  endfunction
+
+  // Held reads of frame {dest, seq} answer from the next cycle on; returns
+  // how many were let go
+  function int release_reads(bit [39:0] key);
+    int n = 0;
+    foreach (rd_q[i])
+    if (rd_q[i].chosen && rd_q[i].held && rd_q[i].frame == key) begin
+      rd_q[i].held = 0;
+      if (rd_q[i].t_ready < bru_cycle() + 1) rd_q[i].t_ready = bru_cycle() + 1;
+      n++;
+    end
+    return n;
+  endfunction
+
+  function int held_reads(bit [39:0] key);
+    int n = 0;
+    foreach (rd_q[i]) if (rd_q[i].chosen && rd_q[i].held && rd_q[i].frame == key) n++;
+    return n;
+  endfunction
+
+  // Outstanding reads of frame {dest, seq}, held or not
+  function int reads_of(bit [39:0] key);
+    int n = 0;
+    foreach (rd_q[i]) if (rd_q[i].chosen && rd_q[i].frame == key) n++;
+    return n;
+  endfunction
+
   function void sample_handshakes();
     if (vif.bvalid === 1'b1 && vif.bready === 1'b1 && b_cur == null && stray_b > 0) stray_b--;
     if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && r_cur == null && stray_r > 0) stray_r--;
@@ -264,6 +323,7 @@ class bru_dram_model;
       rd.err     = bru_chance(rd_err_ppm);
       rd.resp    = rd.err ? bru_error_resp() : 2'b00;
       rd.t_ready = bru_cycle() + bru_urange(r_lat_min, r_lat_max);
+      if (rd_fail_lat.size() != 0 || rd_hold_from.size() != 0) targeted_read(rd);
       check_burst("AR", rd.addr, rd.len, vif.arsize, vif.arburst);
       foreach (rd_q[i])
       if (rd_q[i].id == rd.id)
@@ -330,7 +390,8 @@ class bru_dram_model;
     end
     if (r_cur != null && !interleave) rd = r_cur;
     else begin
-      foreach (rd_q[k]) if (rd_q[k].t_ready <= bru_cycle() && head_of_id_rd(k)) cand.push_back(k);
+      foreach (rd_q[k])
+      if (rd_q[k].t_ready <= bru_cycle() && !rd_q[k].held && head_of_id_rd(k)) cand.push_back(k);
       if (cand.size() == 0) begin
         vif.rvalid = 0;
         r_cur = null;

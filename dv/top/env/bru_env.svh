@@ -79,6 +79,10 @@ class bru_env;
     bru_server old = servers[d];
     bru_server next = standbys[d];
     int reads = 0;
+    if (dc.restart_same) begin
+      restart_in_place(d, base);
+      return;
+    end
     foreach (dram.rd_q[i]) begin
       int n = sb.slot_of(dram.rd_q[i].addr);
       if (n >= 0 && sb.slots.exists(n) && sb.slots[n].dest == d) reads++;
@@ -103,6 +107,19 @@ class bru_env;
     standbys[d] = new(d, cfg);
     standbys[d].sink = sb;
     standbys[d].ip = 0;
+  endfunction
+
+  // The block restarted halted destination d at its own server under the
+  // next epoch. The server takes the window again from base, so what it
+  // released from base on is taken back as at a failover.
+  function void restart_in_place(int d, bit [31:0] base);
+    bru_dest_cfg dc = cfg.dests[d];
+    failover_cycle[d] = bru_cycle();
+    $display("[%0t] destination %0d restarts at %s under epoch %0d at base %0h", $time, d,
+             bru_ip_str(dc.server_ip), 8'(dc.epoch + 1), base);
+    dc.restart_same = 0;
+    dc.epoch++;
+    sb.failover(d, base);
   endfunction
 
   // A new standby server at the given address, for the row's STANDBY fields

@@ -401,7 +401,8 @@ class bru_scoreboard extends bru_delivery_sink;
     end
     // the epoch changes a few cycles before the address, so the first frame
     // of the new epoch may still go to the old server
-    if ((cfg.dests[d].standby_valid || cfg.dests[d].restart_armed) && hook != null &&
+    if ((cfg.dests[d].standby_valid || cfg.dests[d].restart_armed || cfg.dests[d].restart_same) &&
+        hook != null &&
         h.epoch == 8'(cfg.dests[d].epoch + 1))
       hook.failover(d, h.base);
     stale = stale_first_ok && ended_valid[d] && h.epoch == ended_epoch[d] &&

@@ -27,6 +27,7 @@ class bru_dest_cfg;
   int        intake_mbps  = 0;  // zero is unpaced
   bit        standby_valid = 0;
   bit        restart_armed = 0;  // a halted row restarts at the standby fields' address
+  bit        restart_same  = 0;  // a halted row restarts at its own SERVER address
   // after a failover or restart the replay may overtake a queued first copy
   bit        replay_first   = 0;
   int        retry_limit  = 8;
