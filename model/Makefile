@@ -14,8 +14,9 @@ MODELS := bru_messages bru_pipeline
 # A configuration sets constants of a model and must pass like the model.
 #   name:model:NAME=value+NAME=value
 CONFIGS := \
-	bru_messages_sessions:bru_messages:SESSION_STARTS=2+FAILOVERS=0 \
-	bru_messages_session_failover:bru_messages:SESSION_STARTS=1+EPOCH_VALUES=3+FRAMES=2
+	bru_messages_nocopy:bru_messages:FAILOVERS=0+GIVE_UPS=2 \
+	bru_messages_sessions:bru_messages:SESSION_STARTS=2+FAILOVERS=0+GIVE_UPS=2 \
+	bru_messages_session_failover:bru_messages:SESSION_STARTS=1+EPOCH_VALUES=3+FRAMES=2+GIVE_UPS=2
 
 # Each variant turns fixes of a model or configuration off and must fail with
 # the text given.
@@ -30,7 +31,9 @@ VARIANTS := \
 	bru_messages:REPORT_ONCE=false:one.dead.server.fails.over.twice \
 	bru_messages_sessions:DRAIN_FOR_SLOTS=false+DISCARD_WHEN_DRAINING=false:server.takes.a.frame.of.an.ended.session \
 	bru_messages_sessions:DRAIN_FOR_SLOTS=false:server.takes.a.frame.of.an.ended.session \
-	bru_messages_session_failover:EPOCH_OUTSIDE_SESSION=false:of.an.ended.session
+	bru_messages_session_failover:EPOCH_OUTSIDE_SESSION=false:of.an.ended.session \
+	bru_messages_session_failover:REF_UNTIL_REPORT_TAKEN=false:a.frame.with.a.good.copy.is.never.marked \
+	bru_messages_nocopy:REF_UNTIL_REPORT_TAKEN=false:a.frame.with.a.good.copy.is.never.marked
 
 empty :=
 space := $(empty) $(empty)

@@ -1,11 +1,13 @@
 -- Selective repeat of one destination with an active and a standby server.
 
 -- Frames are named by their number in the run (0 to FRAMES - 1), across
--- sessions. The number doubles as the frame's slot, so no slot is ever reused
--- here, and as its payload, so a receiver can check what it delivers. Every
--- decision of the sender and the servers uses only the sequence number of a
--- number within its session (seq_in), which is what the wire and the
--- frame-state RAM hold. Ghost checks compare the two.
+-- sessions. The number also names the frame's hold on its slot and serves as
+-- its payload, so a receiver can check what it delivers. The DRAM slot itself
+-- (slot_id) is any slot free at the record, so a later frame can get the slot
+-- of an earlier one. Every decision of the sender and the servers uses only
+-- the sequence number of a number within its session (seq_in) and the slot,
+-- which is what the wire and the frame-state RAM hold. Ghost checks compare
+-- them with the number.
 
 -- Epochs are numbered in the order the run enters them. The wire carries only
 -- epoch_value[] of an epoch, and every decision compares values, except that
@@ -28,6 +30,9 @@ const
   SESSION_COUNT : 2;                   -- modulus of the old count of session starts
   REPORTS : 2;                         -- dead reports on their way to the loss monitor
   READS : 2;                           -- read references per slot and epoch
+  SLOTS : FRAMES;                      -- so a record never waits for a slot
+  GIVE_UPS : 0;                        -- resend reads given up in a run
+  NOCOPY_REPORTS : 2;                  -- no-copy reports waiting, at least GIVE_UPS
   LIFETIME : SEQ_SPACE - HALF_SPACE;   -- frames a message may lag the newest one
   SERVERS : FAILOVERS + 1;
   SESSIONS : SESSION_STARTS + 1;
@@ -55,6 +60,11 @@ const
   -- used. Without the fix the value only differs from the current epoch, and
   -- after a failover a leftover of the first epoch passes for the new session.
   EPOCH_OUTSIDE_SESSION : true;
+  -- A read given up keeps its slot reference until the tracker has taken its
+  -- no-copy report. Without the fix the reference drops at the give-up, and
+  -- the slot can go to a later frame at the same position before the report
+  -- marks it.
+  REF_UNTIL_REPORT_TAKEN : true;
 
 type
   FrameCount : 0..FRAMES;
@@ -71,17 +81,25 @@ type
   ReadCount : 0..READS;
   ReadTotal : 0..READS * EPOCHS;
   ReportIndex : 0..REPORTS - 1;
+  SlotId : scalarset(SLOTS);
+  NocopyIndex : 0..NOCOPY_REPORTS - 1;
+  GiveUpCount : 0..GIVE_UPS;
   NetworkIndex : scalarset(NETWORK);
 
   Kind : enum { DATA, ACK };
-  EntryState : enum { FREE, INFLIGHT, ACKED };
+  EntryState : enum { FREE, INFLIGHT, ACKED, NOCOPY };
   SlotState : enum { HELD, RELEASED, FREED };
 
   Entry : record
     state : EntryState;
-    slot : Frame;
+    slot : Frame;                      -- ghost number of the frame holding the slot
     retries : Retry;
     due : boolean;
+  end;
+
+  Report : record
+    frame : Frame;                     -- ghost
+    slot : SlotId;
   end;
 
   Message : record
@@ -110,6 +128,7 @@ var
   queue_head : FrameCount;             -- new-frame queue holds [queue_head, next)
   entry : array [Position] of Entry;
   slot : array [Frame] of SlotState;   -- undefined until allocated
+  slot_id : array [Frame] of SlotId;   -- undefined unless allocated
   timer : array [Frame] of Epoch;      -- undefined when no timer is linked
   reading : array [Frame] of array [Epoch] of ReadCount;
   failing : boolean;                   -- report accepted, replay not yet taken
@@ -120,6 +139,9 @@ var
   replay_pointer : FrameCount;
   replay_end : FrameCount;
   halted : boolean;
+  nocopy : array [NocopyIndex] of Report;  -- in order, undefined when empty
+  give_ups : GiveUpCount;
+  copy_lost : array [Frame] of boolean;   -- ghost, until the slot is freed
 
   -- NETWORK
   network : array [NetworkIndex] of Message;
@@ -258,11 +280,21 @@ begin
   return total;
 end;
 
+function reported(number : Frame) : boolean;
+begin
+  return exists n : NocopyIndex do
+    !isundefined(nocopy[n].frame) & nocopy[n].frame = number
+  end;
+end;
+
 procedure try_free(number : Frame);
 begin
   if slot[number] = RELEASED & reads_of(number) = 0 &
-     (!NEW_FRAME_REFERENCE | number < queue_head) then
+     (!NEW_FRAME_REFERENCE | number < queue_head) &
+     (!REF_UNTIL_REPORT_TAKEN | !reported(number)) then
     slot[number] := FREED;
+    undefine slot_id[number];
+    copy_lost[number] := false;
     undefine timer[number];            -- cancel from the allocator
   end;
 end;
@@ -272,6 +304,13 @@ begin
   assert slot[number] = HELD "release of a slot not held";
   slot[number] := RELEASED;
   try_free(number);
+end;
+
+function slot_free(s : SlotId) : boolean;
+begin
+  return forall f : Frame do
+    !isundefined(slot_id[f]) -> slot_id[f] != s
+  end;
 end;
 
 procedure arm(number : Frame);
@@ -287,7 +326,7 @@ var
   p : Position;
 begin
   p := position_of(base);
-  if entry[p].state = INFLIGHT |
+  if entry[p].state = INFLIGHT | entry[p].state = NOCOPY |
      (entry[p].state = ACKED & !SELECTIVE_RELEASE) then
     release(entry[p].slot);
   end;
@@ -362,7 +401,7 @@ begin
             p := position_of(number);
             assert number + i = message.trigger "selective bit aliased";
             assert holds(message.server, number) "selective ack of a frame the server lacks";
-            if entry[p].state = INFLIGHT then
+            if entry[p].state = INFLIGHT | entry[p].state = NOCOPY then
               assert entry[p].slot = number "entry holds another frame";
               entry[p].state := ACKED;
               entry[p].due := false;
@@ -505,6 +544,7 @@ begin
     entry[p].state := FREE;
   end;
   undefine slot;
+  undefine slot_id;
   undefine timer;
   for f : Frame do
     for e : Epoch do
@@ -519,6 +559,11 @@ begin
   undefine replay_pointer;
   undefine replay_end;
   halted := false;
+  undefine nocopy;
+  give_ups := 0;
+  for f : Frame do
+    copy_lost[f] := false;
+  end;
   undefine network;
   undefine session;
   undefine cum;
@@ -532,26 +577,29 @@ end;
 
 -- SENDER RULES
 
-rule "record new frame"
-  !halted & !draining & !disabled & next < FRAMES &
-  distance(seq_of(base), seq_of(next)) < WINDOW
-==>
-var
-  p : Position;
-begin
-  p := position_of(next);
-  assert entry[p].state = FREE "record finds its entry in use";
-  entry[p].state := INFLIGHT;
-  entry[p].slot := next;
-  entry[p].retries := 0;
-  entry[p].due := false;
-  slot[next] := HELD;
-  next := next + 1;
-  cover "a frame is recorded under an epoch value of an ended session"
-    SESSION_STARTS = 0 |
-    exists e : Epoch do
-      e < epoch & !isundefined(epoch_value[e]) & epoch_value[e] = epoch_value[epoch]
-    end;
+ruleset s : SlotId do
+  rule "record new frame"
+    !halted & !draining & !disabled & next < FRAMES &
+    distance(seq_of(base), seq_of(next)) < WINDOW & slot_free(s)
+  ==>
+  var
+    p : Position;
+  begin
+    p := position_of(next);
+    assert entry[p].state = FREE "record finds its entry in use";
+    entry[p].state := INFLIGHT;
+    entry[p].slot := next;
+    entry[p].retries := 0;
+    entry[p].due := false;
+    slot_id[next] := s;
+    slot[next] := HELD;
+    next := next + 1;
+    cover "a frame is recorded under an epoch value of an ended session"
+      SESSION_STARTS = 0 |
+      exists e : Epoch do
+        e < epoch & !isundefined(epoch_value[e]) & epoch_value[e] = epoch_value[epoch]
+      end;
+  end;
 end;
 
 rule "builder sends new frame"
@@ -589,12 +637,16 @@ ruleset f : Frame do
     p := frame_seq(f) % REGION;
     if epoch_value[stamp] != epoch_value[epoch] then
       -- expiry of an old epoch
-    elsif entry[p].state != INFLIGHT then
+    elsif entry[p].state != INFLIGHT & entry[p].state != NOCOPY then
       -- acknowledged, not yet freed
-    elsif entry[p].slot != f then
+    elsif slot_id[entry[p].slot] != slot_id[f] then
       -- entry reused
+    elsif entry[p].slot != f then
+      error "expiry matches a later frame in the same slot";
     elsif stamp != epoch then
       error "expiry of an ended session matches";
+    elsif entry[p].state = NOCOPY then
+      halted := true;                  -- needed without a copy
     elsif entry[p].retries = RETRY_LIMIT then
       if replaying then
         error "dead report of the new epoch during replay";
@@ -692,6 +744,8 @@ begin
       entry[p].state := INFLIGHT;
       entry[p].due := true;
       entry[p].retries := 0;
+    elsif entry[p].state = NOCOPY then
+      halted := true;                  -- needed without a copy
     end;
     replay_pointer := replay_pointer + 1;
   end;
@@ -747,6 +801,65 @@ ruleset f : Frame; e : Epoch do
     reading[f][e] := reading[f][e] - 1;
     try_free(f);
   end;
+
+  -- The fourth error of a read, or a read of a slot whose write was given up.
+  -- The read context is returned at once, and the report takes over the slot
+  -- reference unless REF_UNTIL_REPORT_TAKEN is off.
+  rule "memory interface gives up read"
+    reading[f][e] > 0 & !copy_lost[f] & give_ups < GIVE_UPS
+  ==>
+  var
+    placed : boolean;
+  begin
+    give_ups := give_ups + 1;
+    copy_lost[f] := true;
+    placed := false;
+    for n : NocopyIndex do
+      if !placed & isundefined(nocopy[n].frame) then
+        nocopy[n].frame := f;
+        nocopy[n].slot := slot_id[f];
+        placed := true;
+      end;
+    end;
+    assert placed "model limit on no-copy reports";
+    reading[f][e] := reading[f][e] - 1;
+    try_free(f);
+  end;
+end;
+
+-- The report carries destination, position and slot, and no epoch or
+-- session. It is live while the destination is enabled and not clearing, and
+-- it marks the entry at its position only if that entry is in flight with
+-- the report's slot. The read was a need of the frame, so the mark halts.
+rule "tracker takes no-copy report"
+  !isundefined(nocopy[0].frame)
+==>
+var
+  number : Frame;
+  report_slot : SlotId;
+  p : Position;
+  live : boolean;
+  marked : boolean;
+begin
+  number := nocopy[0].frame;
+  report_slot := nocopy[0].slot;
+  for n : NocopyIndex do
+    if n < NOCOPY_REPORTS - 1 then
+      nocopy[n] := nocopy[n + 1];
+    end;
+  end;
+  undefine nocopy[NOCOPY_REPORTS - 1];
+
+  p := frame_seq(number) % REGION;
+  live := !draining & !disabled;
+  marked := live & entry[p].state = INFLIGHT &
+            slot_id[entry[p].slot] = report_slot;
+  if marked then
+    entry[p].state := NOCOPY;
+    entry[p].due := false;
+    halted := true;
+  end;
+  try_free(number);
 end;
 
 -- SESSIONS
@@ -879,7 +992,14 @@ invariant "a disabled destination holds no slot"
 
 invariant "freed slot has no timer or reference"
   forall f : Frame do
-    f < next -> (slot[f] = FREED -> (isundefined(timer[f]) & reads_of(f) = 0))
+    f < next -> (slot[f] = FREED ->
+      (isundefined(timer[f]) & reads_of(f) = 0 &
+       (REF_UNTIL_REPORT_TAKEN -> !reported(f))))
+  end;
+
+invariant "a frame with a good copy is never marked as having no copy"
+  forall p : Position do
+    entry[p].state = NOCOPY -> copy_lost[entry[p].slot]
   end;
 
 invariant "in-flight frame has a timer, a due bit, a read or a queued copy"
@@ -887,8 +1007,24 @@ invariant "in-flight frame has a timer, a due bit, a read or a queued copy"
     entry[p].state = INFLIGHT ->
       (entry[p].due | !isundefined(timer[entry[p].slot]) |
        reads_of(entry[p].slot) > 0 | entry[p].slot >= queue_head |
+       reported(entry[p].slot) |
        failing | replaying | halted |
        exists r : ReportIndex do !isundefined(report[r]) end)
+  end;
+
+cover "an entry is marked as having no copy"
+  GIVE_UPS = 0 | exists p : Position do entry[p].state = NOCOPY end;
+
+cover "a no-copy report waits while its destination drains"
+  GIVE_UPS = 0 | SESSION_STARTS = 0 |
+  (draining & !isundefined(nocopy[0].frame));
+
+cover "a later frame takes the position of a waiting no-copy report"
+  GIVE_UPS = 0 | FRAMES <= REGION |
+  exists n : NocopyIndex do
+    !isundefined(nocopy[n].frame) &
+    entry[frame_seq(nocopy[n].frame) % REGION].state = INFLIGHT &
+    entry[frame_seq(nocopy[n].frame) % REGION].slot != nocopy[n].frame
   end;
 
 liveness "every frame is delivered and freed, or the destination halts"
