@@ -726,6 +726,7 @@ module bru_window (
   wire [     WORD_W-1:0] nocopy_op_word;
   wire [            1:0] nocopy_op_entry;
   wire [ BRU_SLOT_W-1:0] nocopy_op_slot;
+  wire                   nocopy_op_write;
 
   bru_window_intake #(
       .NUM_DESTS(NUM_DESTS)
@@ -787,6 +788,7 @@ module bru_window (
       .nocopy_op_word      (nocopy_op_word),
       .nocopy_op_entry     (nocopy_op_entry),
       .nocopy_op_slot      (nocopy_op_slot),
+      .nocopy_op_write     (nocopy_op_write),
       .m_nocopy_taken_valid(m_nocopy_taken_valid),
       .m_nocopy_taken_slot (m_nocopy_taken_slot),
       .m_nocopy_taken_write(m_nocopy_taken_write),
@@ -944,6 +946,7 @@ module bru_window (
       .nocopy_op_word       (nocopy_op_word),
       .nocopy_op_entry      (nocopy_op_entry),
       .nocopy_op_slot       (nocopy_op_slot),
+      .nocopy_op_write      (nocopy_op_write),
       .expire_op_valid      (expire_op_valid),
       .expire_op_ready      (expire_op_ready),
       .expire_op_dest       (expire_op_dest),

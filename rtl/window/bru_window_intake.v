@@ -57,6 +57,7 @@ module bru_window_intake (
     nocopy_op_word,
     nocopy_op_entry,
     nocopy_op_slot,
+    nocopy_op_write,
     m_nocopy_taken_valid,
     m_nocopy_taken_slot,
     m_nocopy_taken_write,
@@ -144,6 +145,7 @@ module bru_window_intake (
   output wire [WORD_W-1:0] nocopy_op_word;
   output wire [1:0] nocopy_op_entry;
   output wire [BRU_SLOT_W-1:0] nocopy_op_slot;
+  output wire nocopy_op_write;
   // TAKEN REPORTS
   output wire m_nocopy_taken_valid;
   output wire [BRU_SLOT_W-1:0] m_nocopy_taken_slot;
@@ -415,6 +417,7 @@ module bru_window_intake (
   assign nocopy_op_word  = n1_pos[BRU_POS_W-1:2];
   assign nocopy_op_entry = n1_pos[1:0];
   assign nocopy_op_slot  = n1_slot;
+  assign nocopy_op_write = n1_write;
 
   // TAKEN REPORTS
   // A report holds its slot reference until the pipeline takes it. Every report taken, live or

@@ -4,6 +4,7 @@ module bru_window_modify (
     op_record,
     op_expire,
     op_nocopy,
+    op_nocopy_write,
     op_pop,
     op_mark,
     op_drain,
@@ -60,6 +61,7 @@ module bru_window_modify (
   input wire op_record;
   input wire op_expire;
   input wire op_nocopy;
+  input wire op_nocopy_write;  // the report is of a write, else of a read
   input wire op_pop;
   input wire op_mark;
   input wire op_drain;
@@ -114,6 +116,7 @@ module bru_window_modify (
   reg     [               3:0] entry_select;
   reg                          run_open;
   reg                          expire_match;
+  reg                          nocopy_match;
   integer                      j;
 
   always @* begin
@@ -182,15 +185,22 @@ module bru_window_modify (
     end
 
     // NO COPY
-    // A frame that has expired is needed, so the destination halts. A pop clears the due bit
-    // before the read is given up, so the retry count also marks an expired frame.
-    if (op_nocopy && op_live && (state[op_entry] == BRU_FS_INFLIGHT) &&
-        (slot[op_entry] == op_slot)) begin
+    // A read is only made to send the frame again, so a read report halts the destination,
+    // also when a write report of the same frame has marked the entry first. A write report
+    // halts only for a frame that has expired. A pop clears the due bit before the read is
+    // given up, so the retry count also marks an expired frame.
+    nocopy_match = op_nocopy && op_live && holding[op_entry] && (slot[op_entry] == op_slot);
+    if (nocopy_match && (state[op_entry] == BRU_FS_INFLIGHT)) begin
       state_new[op_entry] = BRU_FS_NOCOPY;
-      if (due_old[op_entry] || (retries[op_entry] != {BRU_RETRY_W{1'b0}})) begin
-        due_new = due_old & ~entry_select;
-        halt = 1'b1;
-      end
+    end
+    if (nocopy_match && !op_nocopy_write) begin
+      due_new = due_old & ~entry_select;
+      halt = 1'b1;
+    end
+    if (nocopy_match && op_nocopy_write && (state[op_entry] == BRU_FS_INFLIGHT) &&
+        (due_old[op_entry] || (retries[op_entry] != {BRU_RETRY_W{1'b0}}))) begin
+      due_new = due_old & ~entry_select;
+      halt = 1'b1;
     end
 
     // POP

@@ -40,6 +40,7 @@ module bru_window_pipe (
     nocopy_op_word,
     nocopy_op_entry,
     nocopy_op_slot,
+    nocopy_op_write,
     expire_op_valid,
     expire_op_ready,
     expire_op_dest,
@@ -170,6 +171,8 @@ module bru_window_pipe (
   localparam OP_OFFSET_LSB = OP_BASE_GROUP_LSB + 1;
   localparam OP_OTHERS_LSB = OP_OFFSET_LSB + BIT_W;
   localparam OP_W = OP_OTHERS_LSB + 1;
+  // A no-copy operation carries the kind of its report in the last bit, which it has no use for.
+  localparam OP_NOCOPY_WRITE_LSB = OP_LAST_LSB;
 
   // READ DESCRIPTOR LAYOUT
   localparam READ_RETRIES_LSB = 0;
@@ -235,6 +238,7 @@ module bru_window_pipe (
   input wire [WORD_W-1:0] nocopy_op_word;
   input wire [1:0] nocopy_op_entry;
   input wire [BRU_SLOT_W-1:0] nocopy_op_slot;
+  input wire nocopy_op_write;  // the report is of a write, else of a read
   // EXPIRE OPERATIONS
   input wire expire_op_valid;
   output wire expire_op_ready;
@@ -499,6 +503,7 @@ module bru_window_pipe (
       issue_op[OP_WORD_LSB+:WORD_W] = nocopy_op_word;
       issue_op[OP_ENTRY_LSB+:2] = nocopy_op_entry;
       issue_op[OP_SLOT_LSB+:BRU_SLOT_W] = nocopy_op_slot;
+      issue_op[OP_NOCOPY_WRITE_LSB] = nocopy_op_write;
     end else if (take_expire) begin
       issue_op[OP_KIND_LSB+KIND_EXPIRE] = 1'b1;
       issue_op[OP_DEST_LSB+:BRU_DEST_W] = expire_op_dest;
@@ -698,6 +703,7 @@ module bru_window_pipe (
       .op_record        (r4_kind[KIND_RECORD]),
       .op_expire        (r4_kind[KIND_EXPIRE]),
       .op_nocopy        (r4_kind[KIND_NOCOPY]),
+      .op_nocopy_write  (r4_op[OP_NOCOPY_WRITE_LSB]),
       .op_pop           (r4_kind[KIND_POP]),
       .op_mark          (r4_kind[KIND_MARK]),
       .op_drain         (r4_kind[KIND_DRAIN]),

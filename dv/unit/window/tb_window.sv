@@ -734,18 +734,25 @@ module tb_window;
     endfunction
 
     // NO COPY
-    function automatic void model_nocopy(int d, logic [13:0] pos, logic [13:0] slot);
+    // A read is made only to send the frame again, so a read that is given up means the frame
+    // is needed, whether the entry is still in flight or a write report marked it first. A
+    // write report needs the frame only once it has expired, also after its pop cleared the
+    // due bit. An acknowledged frame is never needed.
+    function automatic void model_nocopy(int d, logic [13:0] pos, logic [13:0] slot, bit write);
       int o = int'(pos) - dst[d].region_base;
-      if (dst[d].enabled && dst[d].cleared && o >= 0 && o < ent[d].size() &&
-          ent[d][o].state == FS_INFLIGHT && ent[d][o].slot == slot) begin
-        ent[d][o].state = FS_NOCOPY;
-        // an expired frame is needed, also once its pop has cleared the due bit
-        if (ent[d][o].due || ent[d][o].retries != 0) begin
-          ent[d][o].due = 0;
-          dst[d].halted = 1;
-          dst[d].nocopy = 1;
-          dst[d].halt_time = cycle;
-        end
+      bit in_flight;
+      bit needed;
+      if (!(dst[d].enabled && dst[d].cleared && o >= 0 && o < ent[d].size())) return;
+      if (ent[d][o].slot != slot) return;
+      in_flight = ent[d][o].state == FS_INFLIGHT;
+      if (write) needed = in_flight && (ent[d][o].due || ent[d][o].retries != 0);
+      else needed = in_flight || ent[d][o].state == FS_NOCOPY;
+      if (in_flight) ent[d][o].state = FS_NOCOPY;
+      if (needed) begin
+        ent[d][o].due = 0;
+        dst[d].halted = 1;
+        dst[d].nocopy = 1;
+        dst[d].halt_time = cycle;
       end
     endfunction
 
@@ -1097,7 +1104,7 @@ module tb_window;
         int o = int'(s_nocopy_pos) - dst[int'(s_nocopy_dest)].region_base;
         dst[d].last_nocopy_time = cycle;
         if (o >= 0 && o < ent[d].size()) nocopy_notes.push_back('{d, ent[d][o].seq, cycle});
-        model_nocopy(d, s_nocopy_pos, s_nocopy_slot);
+        model_nocopy(d, s_nocopy_pos, s_nocopy_slot, s_nocopy_write);
         reports_out.push_back('{d, s_nocopy_slot, s_nocopy_write});
         report_held[d]++;
       end
@@ -1530,6 +1537,11 @@ module tb_window;
     if (selected(only, "nocopy_cause")) test.case_nocopy_cause();
     if (selected(only, "nocopy_returned")) test.case_nocopy_returned();
     if (selected(only, "nocopy_session_end")) test.case_nocopy_session_end();
+    if (selected(only, "nocopy_read_after_mark")) test.case_nocopy_read_after_mark();
+    if (selected(only, "nocopy_write_then_read")) test.case_nocopy_write_then_read();
+    if (selected(only, "nocopy_read_then_write")) test.case_nocopy_read_then_write();
+    if (selected(only, "nocopy_read_acked")) test.case_nocopy_read_acked();
+    if (selected(only, "nocopy_not_enabled")) test.case_nocopy_not_enabled();
     if (selected(only, "random_traffic")) test.random_traffic(seed);
 
     if (errors == 0) $display("TEST window PASS");

@@ -520,7 +520,7 @@ task automatic case_disable_drains_window();
   wait_cycles(RECORD_SETTLE + 10);
   epoch = dst[d].epoch;
   ack(0, d, epoch, 32'd7010, 32'd7100, 64'h5555_0000_ffff_0f0f);
-  nocopy(d, pos_of(d, 32'd7200), ent[d][offset_of(d, 32'd7200)].slot);
+  nocopy(d, pos_of(d, 32'd7200), ent[d][offset_of(d, 32'd7200)].slot, 1'b1);
   expire_frame(d, 32'd7150);
   expire_frame(d, 32'd7151);
   wait_cycles(20);
@@ -875,7 +875,7 @@ task automatic case_state_and_statistics();
     fail("matching expiry not counted for its destination");
 
   // HALTED: an expiry of a frame without a copy
-  nocopy(c, pos_of(c, 32'd35), ent[c][offset_of(c, 32'd35)].slot);
+  nocopy(c, pos_of(c, 32'd35), ent[c][offset_of(c, 32'd35)].slot, 1'b1);
   wait_cycles(20);
   expire_frame(c, 32'd35);
   wait_cycles(30);
@@ -1279,7 +1279,7 @@ task automatic case_restart_nocopy();
   fill(d, 20);
   wait_cycles(RECORD_SETTLE + 10);
   old_epoch = dst[d].epoch;
-  nocopy(d, pos_of(d, 32'd310), ent[d][offset_of(d, 32'd310)].slot);
+  nocopy(d, pos_of(d, 32'd310), ent[d][offset_of(d, 32'd310)].slot, 1'b1);
   wait_cycles(20);
   expire_frame(d, 32'd310);
   wait_cycles(30);
@@ -1366,7 +1366,7 @@ task automatic case_nocopy_cause();
   check_quiet("nocopy_cause dead report halt");
 
   // a frame without a copy, needed once it expires
-  nocopy(d, pos_of(d, 32'd1203), ent[d][offset_of(d, 32'd1203)].slot);
+  nocopy(d, pos_of(d, 32'd1203), ent[d][offset_of(d, 32'd1203)].slot, 1'b1);
   wait_cycles(20);
   if (m_dest_nocopy[d]) fail("no-copy set before the frame was needed");
   expire_frame(d, 32'd1203);
@@ -1396,7 +1396,7 @@ task automatic case_nocopy_cause();
   start_session(d, 1, 4096, 6, 64, 32'd50, 1);
   fill(d, 4);
   wait_cycles(RECORD_SETTLE + 10);
-  nocopy(d, pos_of(d, 32'd51), ent[d][offset_of(d, 32'd51)].slot);
+  nocopy(d, pos_of(d, 32'd51), ent[d][offset_of(d, 32'd51)].slot, 1'b1);
   wait_cycles(20);
   expire_frame(d, 32'd51);
   wait_cycles(30);
@@ -1509,4 +1509,198 @@ task automatic case_nocopy_session_end();
   ack(1, e, dst[e].epoch, dst[e].next, dst[e].next - 1, '1);
   settle("nocopy_session_end", 400);
   report_case("nocopy_session_end", errors_at_start);
+endtask
+
+// Replays the window to the standby and waits until every one of its frames has been popped,
+// so each entry is in flight with its retry count cleared and its due bit clear again.
+task automatic replay_and_pop(int d, int port, int frames);
+  int from = read_log.size();
+  s_pump_room[port] = 1;
+  replay(d);
+  for (int w = 0; w < 1000 && reads_of(d, from) < frames; w++) step();
+  wait_cycles(20);
+  s_pump_room[port] = 0;
+  if (reads_of(d, from) != frames)
+    fail($sformatf("%0d of %0d frames popped after the replay", reads_of(d, from), frames));
+endtask
+
+function automatic void expect_popped(int d, logic [31:0] seq, string where);
+  entry_t e = ent[d][offset_of(d, seq)];
+  if (e.seq != seq || e.state != FS_INFLIGHT || e.due || e.retries != 0)
+    fail($sformatf("%s: seq %0d state %0d due %0d retries %0d before the report", where, seq,
+                   e.state, e.due, e.retries));
+endfunction
+
+// READ GIVEN UP AFTER A REPLAY
+// The mark clears the retry count and sets the due bit, and the pop clears the due bit. The
+// resend read is given up, and its report must halt the destination even though the entry
+// shows no retry and no due bit, because nothing else would ever need the frame again.
+task automatic case_nocopy_read_after_mark();
+  int errors_at_start = errors;
+  int d = 26;
+  do_reset(4);
+  start_session(d, 1, 2048, 6, 64, 32'd400, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 6);
+  wait_cycles(RECORD_SETTLE + 10);
+  replay_and_pop(d, 1, 6);
+  expect_popped(d, 32'd402, "nocopy_read_after_mark");
+  if (m_dest_halted[d] || state_of(d) != ST_STANDBY)
+    fail($sformatf("state %0d halted %0d before the report", state_of(d), m_dest_halted[d]));
+  nocopy(d, pos_of(d, 32'd402), ent[d][offset_of(d, 32'd402)].slot, 1'b0);
+  wait_cycles(20);
+  if (state_of(d) != ST_HALTED || !m_dest_nocopy[d])
+    fail($sformatf("state %0d no-copy %0d after a read given up following the mark",
+                   state_of(d), m_dest_nocopy[d]));
+  check_quiet("nocopy_read_after_mark");
+  stop_session(d);
+  settle("nocopy_read_after_mark", 100);
+  report_case("nocopy_read_after_mark", errors_at_start);
+endtask
+
+// WRITE REPORT, THEN READ REPORT
+// The write of a popped frame is given up, and the read that waited behind it ends as given up
+// too, so the write report comes first. The write report finds no retry and no due bit and only
+// marks the entry, and the read report then finds it without a copy and halts.
+task automatic case_nocopy_write_then_read();
+  int errors_at_start = errors;
+  int d = 27;
+  logic [13:0] slot;
+  do_reset(4);
+  start_session(d, 2, 2048, 6, 64, 32'd800, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 6);
+  wait_cycles(RECORD_SETTLE + 10);
+  replay_and_pop(d, 2, 6);
+  expect_popped(d, 32'd803, "nocopy_write_then_read");
+  slot = ent[d][offset_of(d, 32'd803)].slot;
+  nocopy(d, pos_of(d, 32'd803), slot, 1'b1);
+  wait_cycles(20);
+  if (m_dest_halted[d] || m_dest_nocopy[d] || ent[d][offset_of(d, 32'd803)].state != FS_NOCOPY)
+    fail($sformatf("halted %0d no-copy %0d entry %0d after the write report", m_dest_halted[d],
+                   m_dest_nocopy[d], ent[d][offset_of(d, 32'd803)].state));
+  check_quiet("nocopy_write_then_read write report");
+  nocopy(d, pos_of(d, 32'd803), slot, 1'b0);
+  wait_cycles(20);
+  if (state_of(d) != ST_HALTED || !m_dest_nocopy[d])
+    fail($sformatf("state %0d no-copy %0d after the read report of a frame without a copy",
+                   state_of(d), m_dest_nocopy[d]));
+  check_quiet("nocopy_write_then_read");
+  stop_session(d);
+  settle("nocopy_write_then_read", 100);
+  report_case("nocopy_write_then_read", errors_at_start);
+endtask
+
+// READ REPORT, THEN WRITE REPORT
+// The read report halts at once and marks the entry. The write report of the same frame then
+// finds it without a copy and changes nothing, and a write report of another popped frame only
+// marks its entry.
+task automatic case_nocopy_read_then_write();
+  int errors_at_start = errors;
+  int d = 28;
+  logic [13:0] slot;
+  do_reset(4);
+  start_session(d, 3, 2048, 6, 64, 32'd900, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 6);
+  wait_cycles(RECORD_SETTLE + 10);
+  replay_and_pop(d, 3, 6);
+  expect_popped(d, 32'd901, "nocopy_read_then_write");
+  expect_popped(d, 32'd904, "nocopy_read_then_write");
+  slot = ent[d][offset_of(d, 32'd901)].slot;
+  nocopy(d, pos_of(d, 32'd901), slot, 1'b0);
+  wait_cycles(20);
+  if (state_of(d) != ST_HALTED || !m_dest_nocopy[d])
+    fail($sformatf("state %0d no-copy %0d after the read report", state_of(d), m_dest_nocopy[d]));
+  nocopy(d, pos_of(d, 32'd901), slot, 1'b1);
+  nocopy(d, pos_of(d, 32'd904), ent[d][offset_of(d, 32'd904)].slot, 1'b1);
+  wait_cycles(20);
+  if (state_of(d) != ST_HALTED || !m_dest_nocopy[d])
+    fail($sformatf("state %0d no-copy %0d after the write reports", state_of(d),
+                   m_dest_nocopy[d]));
+  if (ent[d][offset_of(d, 32'd904)].state != FS_NOCOPY)
+    fail("write report of a popped frame did not mark its entry");
+  check_quiet("nocopy_read_then_write");
+  stop_session(d);
+  settle("nocopy_read_then_write", 100);
+  report_case("nocopy_read_then_write", errors_at_start);
+endtask
+
+// READ REPORT OF AN ACKNOWLEDGED FRAME
+// A frame that is acknowledged is never needed again. Read reports of a selectively
+// acknowledged frame that keeps its slot, of one that a write report had marked before its
+// ack, and of one that base has passed, leave the destination ACTIVE.
+task automatic case_nocopy_read_acked();
+  int errors_at_start = errors;
+  int d = 29;
+  logic [7:0] epoch;
+  logic [13:0] slot_passed;
+  do_reset(4);
+  start_session(d, 1, 2048, 6, 64, 32'd500, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 8);
+  wait_cycles(RECORD_SETTLE + 10);
+  epoch = dst[d].epoch;
+  slot_passed = ent[d][offset_of(d, 32'd500)].slot;
+  nocopy(d, pos_of(d, 32'd503), ent[d][offset_of(d, 32'd503)].slot, 1'b1);
+  wait_cycles(20);
+  ack(0, d, epoch, 32'd501, 32'd503, 64'h3);
+  wait_cycles(20);
+  if (ent[d][offset_of(d, 32'd502)].state != FS_ACKED ||
+      ent[d][offset_of(d, 32'd503)].state != FS_ACKED)
+    fail("selective ack did not reach both frames");
+  nocopy(d, pos_of(d, 32'd502), ent[d][offset_of(d, 32'd502)].slot, 1'b0);
+  nocopy(d, pos_of(d, 32'd503), ent[d][offset_of(d, 32'd503)].slot, 1'b0);
+  nocopy(d, pos_of(d, 32'd500), slot_passed, 1'b0);
+  wait_cycles(20);
+  if (state_of(d) != ST_ACTIVE || m_dest_halted[d] || m_dest_nocopy[d])
+    fail($sformatf("state %0d halted %0d no-copy %0d after reads of acknowledged frames",
+                   state_of(d), m_dest_halted[d], m_dest_nocopy[d]));
+  check_quiet("nocopy_read_acked");
+  ack(1, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("nocopy_read_acked", 100);
+  report_case("nocopy_read_acked", errors_at_start);
+endtask
+
+// REPORT OF A DESTINATION NOT ENABLED
+// Reports of both kinds for a destination whose session has ended and for one that was never
+// enabled change nothing, and a new session at the same positions starts ACTIVE.
+task automatic case_nocopy_not_enabled();
+  int errors_at_start = errors;
+  int d = 30;
+  int never = 31;
+  logic [13:0] slot;
+  do_reset(4);
+  start_session(d, 0, 2048, 6, 64, 32'd600, 3);
+  s_pump_room  = '0;
+  m_read_ready = 1;
+  fill(d, 4);
+  wait_cycles(RECORD_SETTLE + 10);
+  replay_and_pop(d, 0, 4);
+  slot = ent[d][offset_of(d, 32'd601)].slot;
+  stop_session(d);
+  nocopy(d, pos_of(d, 32'd601), slot, 1'b0);
+  nocopy(d, pos_of(d, 32'd601), slot, 1'b1);
+  nocopy(never, 14'd300, 14'd77, 1'b0);
+  wait_cycles(20);
+  if (state_of(d) != ST_DISABLED || m_dest_halted[d] || m_dest_nocopy[d])
+    fail($sformatf("ended dest state %0d halted %0d no-copy %0d after the reports", state_of(d),
+                   m_dest_halted[d], m_dest_nocopy[d]));
+  if (state_of(never) != ST_DISABLED || m_dest_halted[never] || m_dest_nocopy[never])
+    fail($sformatf("dest never enabled state %0d halted %0d no-copy %0d after a read report",
+                   state_of(never), m_dest_halted[never], m_dest_nocopy[never]));
+  check_quiet("nocopy_not_enabled reports");
+  start_session(d, 0, 2048, 6, 64, 32'd600, 3);
+  fill(d, 4);
+  wait_cycles(RECORD_SETTLE + 10);
+  if (state_of(d) != ST_ACTIVE || m_dest_halted[d] || m_dest_nocopy[d])
+    fail($sformatf("new session state %0d halted %0d no-copy %0d", state_of(d), m_dest_halted[d],
+                   m_dest_nocopy[d]));
+  ack(0, d, dst[d].epoch, dst[d].next, dst[d].next - 1, 64'h1);
+  settle("nocopy_not_enabled", 100);
+  report_case("nocopy_not_enabled", errors_at_start);
 endtask
