@@ -50,6 +50,8 @@ package bru_top_tests_pkg;
         "session_churn": return 800000;
         "port_disabled_drain", "epoch_reuse_after_failover": return 200000;
         "session_end_read_giveup": return 400000;
+        "replay_read_giveup_halts", "restart_read_giveup_halts": return 200000;
+        "write_then_read_giveup_halts": return 100000;
         default: return 300000;
       endcase
     endfunction
@@ -132,6 +134,9 @@ package bru_top_tests_pkg;
         "port_disabled_drain": t_port_disabled_drain();
         "epoch_reuse_after_failover": t_epoch_reuse_after_failover();
         "session_end_read_giveup": t_session_end_read_giveup();
+        "replay_read_giveup_halts": t_replay_read_giveup_halts();
+        "restart_read_giveup_halts": t_restart_read_giveup_halts();
+        "write_then_read_giveup_halts": t_write_then_read_giveup_halts();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
@@ -852,5 +857,6 @@ package bru_top_tests_pkg;
 `include "bru_top_session_tests.svh"
 `include "bru_top_session_edge_tests.svh"
 `include "bru_top_nocopy_tests.svh"
+`include "bru_top_halt_tests.svh"
   endclass
 endpackage
