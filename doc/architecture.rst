@@ -221,7 +221,8 @@ and to the shared pool. A slot holds references while it is in use.
      - dropped
    * - write
      - at allocation
-     - when the DRAM write ends, OKAY or given up
+     - when the DRAM write ends OKAY, or, for a write given up, when the
+       tracker has taken its no-copy report
    * - first copy
      - when the splicer records the new frame
      - when the builder has sent the first copy and the wheel has accepted
@@ -229,7 +230,8 @@ and to the shared pool. A slot holds references while it is in use.
    * - read
      - at each retransmission pop
      - when the builder has sent or discarded the frame and the wheel has
-       accepted its arm, or when the memory interface gives the read up
+       accepted its arm, or, for a read given up, when the tracker has taken
+       its no-copy report
    * - window
      - at the record
      - when the cumulative point passes the frame (release), when the drain
@@ -247,18 +249,29 @@ small tables beside the free list.
 The reference table has one entry per referenced slot, in three parts, each
 filled by its own source so that no part can be filled by another's traffic:
 
-- 64 write entries, taken at allocation (the write buffer's 32 frames and the
-  splicer's few), and a request is refused while none is free;
-- 132 first-copy entries, one for every descriptor the four new-frame queues
-  can hold (32 each) and the frame in progress on each port;
-- 32 pop entries, for the 16 reads in flight, the retransmit queues and the
-  four frames being sent.
+- 64 write entries, taken at allocation and held until the frame's record
+  moves them, and a request is refused while none is free;
+- 212 first-copy entries, for 204 references: a descriptor in each place of
+  the four new-frame queues (32 each) and the frame in progress on each port
+  (132), the write references whose first copy has left (the write buffer's
+  32 frames, one metadata word on offer, 8 writes given up whose no-copy report
+  is not yet back and 2 completions on their way, 43 in all), and 29 pops
+  that find the slot's entry still there;
+- 37 pop entries, for 29 references: the 16 read contexts and read no-copy
+  reports of the memory interface, the 4 reads in the tracker's read queue,
+  the 4 frames being sent, and 5 read reports past the read no-copy queue
+  (the tracker's two intake stages, its taken output, the memory interface's
+  drop register and the allocator's drop input).
 
-A take on a slot that already has a read entry counts there. A take on a slot
-with a write entry moves the entry, with its write reference and release
-flag, into the taking lane's part, so write entries never wait for a builder.
+Each read part keeps 8 entries beyond its references for the free candidate
+and for entries that wait for their drain. A take on a slot that already has
+a read entry counts there. A take on a slot with a write entry moves the
+entry, with its write reference and release flag, into the taking lane's
+part, so write entries never wait for a builder. The record's first-copy take
+is such a move, so a write that is retried or given up after its first copy
+has left keeps its entry in the first-copy part.
 Each part offers one registered free entry per cycle, so no search runs in the
-cycle of a take, and the read entries hold up to three reads of one slot.
+cycle of a take, and the read entries hold up to seven reads of one slot.
 
 The memory interface writes every new frame with one AWID, so two writes to a
 reused slot complete in order. A frame stays in the write buffer until its
@@ -313,9 +326,9 @@ pop is made once 48 words of the frame being sent have left, and its other
 232 words (7,424 bytes, 2.4 µs) cover the refill of about 1.3 µs (281 beats
 of data take 0.53 µs). Frames shorter than about 700 bytes are refilled more
 slowly than they are sent, which the 1% retransmission load of the targets
-does not need. Four entries per port keep every pop within the allocator's 32
-pop references, together with the tracker's four pops in flight and the four
-frames being sent.
+does not need. Four entries per port keep every pop within the allocator's 29
+pop references, together with the tracker's four pops in flight, the four
+frames being sent and the read reports on their way back.
 
 The memory interface unit test (``make test-mem_if``, seeds 1 to 3) measures
 both the sizing and the arbitration. In the rate case port 0 takes frames at
@@ -734,9 +747,43 @@ The splicer asks the tracker for a frame's sequence number only after the
 grant has come back, one cycle later at the earliest, so a frame never holds a
 sequence number without a charge that the drain can see. A slot granted after
 the stop, for a cut already past the scheduler, gets its reservation refused
-and is returned. If the drain ends first and a new session starts, the
-reservation is made in the new session and the frame belongs to it, with its
-epoch and sequence number.
+and is returned. The slot is charged to the destination until then, so the
+drain cannot end before the refusal.
+
+No-copy reports
+~~~~~~~~~~~~~~~
+
+A write or read that is given up sends a no-copy report (destination,
+position, slot and its kind, write or read) to the tracker. The write reports
+wait in a queue of 4 in the write response path, and ``m_axi_bready`` is low
+while it is full. The read reports wait in a queue of 16, and the read issue
+keeps the reads in flight and the queued reports within its 16 contexts. The
+two queues share the tracker's no-copy port in turns. In the tracker a report
+passes two intake stages, where it is found live (its destination enabled and
+not clearing), and then waits for the issue slot of the pipeline, below
+records, expiries, acks and walks.
+
+The give-up keeps the slot reference. When the issue stage takes the report,
+live or not, the tracker returns its slot and kind to the memory interface in
+the next cycle (``m_nocopy_taken_*``), and the memory interface drops the
+reference: a read's on lane 4 of the allocator's drop lanes a cycle later,
+and a write's as a completion with the no-copy flag. A returned write waits
+in a queue of 8 for a cycle in which the response path has no OKAY
+completion. Each give-up takes a B cycle without one, so the queue never
+holds more than the write reports outside it when it last ran empty (4
+queued, 2 in the intake, 1 on the taken output and 1 arriving).
+
+Holding the reference until the take is what keeps a report on its own
+frame. The pipeline keeps order, and the slot cannot be freed before the
+take, so no frame can be recorded with that slot before the report has passed
+its modify stage. At the take, an entry that is in flight with the report's
+slot is the frame whose write or read failed, and an entry in any other state
+or with another slot is not. A report of an ended session keeps its slot
+charged to the destination, so the drain's slot wait covers it, and the
+report is found not live and marks nothing. A report of a frame that was
+acknowledged meanwhile finds the entry free, acknowledged or holding another
+slot. The lost-slot map of the memory interface is still set at the give-up,
+so no read is issued to the slot between the give-up and the return.
 
 Timers and RTT
 --------------

@@ -845,10 +845,16 @@ with session ends and starts at the same time (model/README.rst).
        late report then marks the new frame as having no copy. A read given
        up drops its reference the same way.
      - high, rare
-     - Not built: the reference would have to drop when the tracker takes
-       the report, which needs a second write-done lane in the allocator.
-       Listed in the README known issues.
-     - none
+     - A write or read given up keeps its slot reference until the tracker
+       has taken its no-copy report. The tracker returns each report it
+       takes with its slot and kind, and the memory interface then drops the
+       reference (see No-copy reports in the architecture), so the slot wait
+       of the drain covers the report.
+     - ``session_end_read_giveup`` (the read case, which fails before the
+       change); message model ``REF_UNTIL_REPORT_TAKEN`` in
+       ``bru_messages_session_failover`` and ``bru_messages_nocopy``;
+       window, memory interface and allocator unit cases; top checker that no
+       slot is freed while a report of it waits.
    * - 66
      - A record that reaches the tracker after its destination's stop is
        dropped, and nothing releases its slot, so the slot leaks and the
@@ -868,4 +874,41 @@ with session ends and starts at the same time (model/README.rst).
        ``tready``.
      - low, text
      - Text in the interface, the architecture and the README.
+     - none
+   * - 68
+     - The record's first-copy take moves the slot's entry, with its write
+       reference, into the first-copy part. A write given up after its first
+       copy has left then keeps that entry while its report waits behind a
+       4,096-entry replay mark, and with ``tready`` low on every port the
+       queued first copies fill the 132 entries, so a take finds no entry.
+       The same shortage exists while a write is retried after its first
+       copy left.
+     - high, corruption
+     - The first-copy part holds 212 entries for 204 references (queued
+       first copies, write references whose first copy has left, writes
+       given up and pops that find the entry), and the pop part 37 for 29.
+       The write part stays at 64, because it holds slots only from
+       allocation to the record.
+     - Allocator unit cases with the parts filled to their bounds; top
+       checker of the held references against the bounds.
+   * - 69
+     - A frame expires and is popped while its DRAM write is retried. The
+       write is given up and its report goes before the read's. The write
+       report marks the entry without a copy and does not halt, because
+       nothing needs the frame yet, and the read report then finds the entry
+       without a copy and does nothing. No timer is left and ``base`` stays
+       at the frame without a halt. A read given up after a replay pop, with
+       its retry count cleared, ends the same way.
+     - high, hang
+     - See the known issues of the README (halt rule of a read report).
+     - none
+   * - 70
+     - An expiry that left the wheel before its slot's cancel waits in the
+       tracker's intake while the window wraps, and it matches a later frame
+       with the same slot, position and epoch. Besides the spare resend, it
+       halts the destination if that frame has no copy, or reports the
+       server dead if the frame is at ``RETRY_LIMIT``.
+     - medium
+     - Not built. The outcome is stated in the requests that meet of the
+       interface and listed in the README known issues.
      - none

@@ -854,6 +854,15 @@ frame that has no copy. It needs it when the frame's timer expires, when a
 read for it fails for the last time, or when a replay mark reaches it. A frame
 that is acknowledged is never needed again.
 
+A write or read that is given up keeps its slot, charged to the destination,
+until the window tracker has taken its no-copy mark. The mark then changes
+only the entry of the frame whose write or read failed, and only while that
+frame is in flight and its session goes on. A mark whose frame has been
+acknowledged or released, or whose destination's session has ended, changes
+nothing. Because the slot is held until then, no later frame can take the
+same slot at the same position before the mark, in the same session, in a
+later session or of another destination.
+
 A response the block did not ask for is dropped. This is a B response while
 no write burst is outstanding or with a BID other than 0, or an R beat for an
 ID that has no outstanding burst. It is counted in ``DRAM_UNEXPECTED`` and
@@ -927,7 +936,10 @@ window tracker releases every entry in ``[base, next)``, four entries per
 cycle, and ``base`` becomes ``next``. The destination then stays DRAINING
 until it holds no DRAM slot, and only then becomes DISABLED. A slot is held
 until its DRAM write has ended, its first copy and every retransmission read
-of it have been sent or discarded, and it has been released. Events bound to a
+of it have been sent or discarded, and it has been released. A write or read
+that is given up holds the slot until the window tracker has taken its
+no-copy mark (see DRAM errors), so a mark of the ended session finds the
+session ended and changes nothing. Events bound to a
 disabled destination wait in staging until it is enabled again, and their
 streams keep their charges in the staging rule meanwhile.
 
@@ -1125,8 +1137,9 @@ server.
 
 A slot is freed when it is released by an acknowledgment and no DRAM write or
 read reference holds it. The read references are the retransmission pops and
-the first copy of each new frame, taken when the frame is recorded. A read
-that the memory interface gives up drops its reference as well.
+the first copy of each new frame, taken when the frame is recorded. A write or
+read that the memory interface gives up keeps its reference until the window
+tracker has taken its no-copy mark (see DRAM errors).
 
 Loss monitor
 ~~~~~~~~~~~~
@@ -2444,12 +2457,18 @@ free, the tests accept every listed outcome.
        finish, it is not resent.
    * - a late expiry of a freed slot that was reused at the same position in
        the same epoch
-     - It matches the new frame and counts as its expiry, so the new frame is
-       sent once more than needed.
+     - It matches the new frame and counts as its expiry. The new frame is
+       sent once more than needed and its retry count steps. If the new frame
+       has no copy, the destination halts, and if its retry count is at
+       ``RETRY_LIMIT``, the server is reported dead.
    * - a no-copy mark and an ack of one frame
-     - The order is free. If the ack comes first, the mark is dropped. If the
-       mark comes first, the ack still acknowledges the frame and nothing
-       halts.
+     - The order is free. If the ack comes first, the mark is dropped, and
+       the slot stays held until then. If the mark comes first, the ack still
+       acknowledges the frame and nothing halts.
+   * - a commit that ends a session and a write or read of it given up
+     - The destination stays DRAINING until the tracker has taken the
+       no-copy mark. The mark finds the session ended and changes nothing,
+       and the slot is then freed.
    * - two dead reports for one destination
      - The second carries the old epoch, or finds the destination no longer
        ACTIVE or STANDBY, and is dropped.
@@ -2485,8 +2504,8 @@ free, the tests accept every listed outcome.
        the ended session. Its frame is recorded after the end, its slot is
        released at once, and the builder discards it. A cut whose slot was
        granted but whose sequence number was not yet reserved is refused
-       and its slot returned, or, if a new session has started meanwhile,
-       it becomes a frame of the new session.
+       and its slot returned. The destination stays DRAINING while that slot
+       is charged to it, so no new session can start before the refusal.
    * - a commit that ends a session and a retransmission read of it
      - The read completes or is given up, the builder discards the frame, and
        the destination stays DRAINING until then.
