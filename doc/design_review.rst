@@ -875,6 +875,23 @@ with session ends and starts at the same time (model/README.rst).
      - low, text
      - Text in the interface, the architecture and the README.
      - none
+
+The change that keeps the slot reference of a write or read given up until
+the tracker takes its no-copy report (row 65) went to one reviewer who had
+no part in it before its RTL was written. The reviewer read the change, the
+interface and architecture documents and the requirements, and no RTL or
+testbench. Nothing was simulated for the review. Rows 69 and 70 exist on the
+tree before the change as well.
+
+.. list-table:: Faults found in the review of the no-copy reference
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
    * - 68
      - The record's first-copy take moves the slot's entry, with its write
        reference, into the first-copy part. A write given up after its first
