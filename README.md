@@ -33,6 +33,8 @@ AXI4-Lite --> control (registers, shadow rows, counters, interrupt) --> every un
 - 16,384 DRAM slots at a run-time slot size with per-destination quotas. A
   slot is freed only when it is acknowledged and no DRAM write, read or
   queued first copy still references it, and after its timer is cancelled.
+  A write or read given up keeps its slot until the window tracker has taken
+  its no-copy report, so the report acts only on its own frame.
 - Memory interface: write path with retries of error responses, read path
   with 16 outstanding reads, out-of-order and interleaved R data, reorder
   space reserved at issue, metadata check and read retries, a map of slots
@@ -149,7 +151,7 @@ before that change (syn/README.rst names the tree).
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
 | unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps, the scheduler with 276.3 ps (its weight sums now a pipelined adder tree, 262.9 ps short before), the RTT estimator with 384.8 ps and the loss monitor with 870.3 ps; see syn/README.rst | `make synth-units` |
 | whole block, slow corner, before placement | 1,876 ps period | 152.4 ps of setup slack, no failing end point, 5.9 ps hold, all 22 unit runs linked (2,137,061 cells, 1,275 macros) | `make synth` |
-| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC) and `bru_loss_monitor` at full size (270.6 ps setup at WC, 7.5 ps hold at BC), each with 0 unrouted nets and 0 router DRC violations; `bru_arp` stopped in clock tree synthesis and `bru_timer_wheel` (2,048 slots) in global routing congestion, each at its first attempt; the other 9 have never been laid out | `make pnr` (`syn/pnr_unit.sh <unit>`) |
+| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC), `bru_loss_monitor` at full size (270.6 ps setup at WC, 7.5 ps hold at BC), both with the earlier 20 ps minimum input delay, and `bru_arp` at full size at its second attempt (52.9 ps setup at WC, 14.7 ps hold at BC), each with 0 unrouted nets and 0 router DRC violations; `bru_timer_wheel` (2,048 slots) stopped in global routing congestion at its first attempt; the other 9 have never been laid out | `make pnr` (`syn/pnr_unit.sh <unit>`) |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
 | line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,118 lines, 99.6% of 7,332 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
@@ -194,13 +196,29 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   frame of the new session that no server has received
   (`epoch_reuse_after_failover`, the message model's
   `EPOCH_OUTSIDE_SESSION` case). The interface leaves the choice of a safe
-  epoch to software.
-- A DRAM write or read of a destination that is given up drops its slot
-  reference at once, while its no-copy report may still wait in the memory
-  interface. If the destination ends its session meanwhile, the slot can be
-  freed, the next session can start and reuse the slot at the same position,
-  and the late report then marks the new frame as having no copy (design
-  review row 65). This was found by review and has no test.
+  epoch to software. A replay that the loss monitor offers before a stop and
+  the tracker takes after it steps the epoch once more, to a value that no
+  frame carried, so `EPOCH_REUSED` then guards that value and not the epoch
+  that the session's last frames and acks carry (found by reading the RTL,
+  no test).
+- An ack is checked for its epoch when the tracker's ack engine takes it,
+  and it can wait there behind a long cumulative ack of another destination.
+  A failover's replay take does not wait for it, so an ack of the dead
+  server taken before the epoch changed is applied after the change, and its
+  RTT sample becomes the first estimate of the new epoch. The interface
+  judges an ack when it enters the frame-state pipeline (found by reading the
+  RTL, no test).
+- An expiry that leaves the timer wheel before its slot's cancel and waits in
+  the tracker's intake while the window wraps can match a later frame with
+  the same slot, position and epoch (design review row 70). Besides the spare
+  resend stated in the interface, it halts the destination when that frame
+  has no copy, and reports the server dead when the frame is at
+  `RETRY_LIMIT`. It needs the wait of a whole window wrap and has no test.
+- A slot's entry in the allocator's reference table counts up to seven reads.
+  A read given up keeps its reference until its report is taken, so replay
+  marks that pass the frame meanwhile add reads, and no bound below seven is
+  shown for a run of restarts while reports wait. The range assertion of the
+  allocator's checker would stop such a run.
 - Reads beside a write address that has waited 256 cycles for `AWREADY` are
   charged to the read deficit and stop at one read turn, after which AW
   stands alone for 256 cycles (design review row 55). A DRAM controller that
@@ -310,11 +328,13 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   which are left to the buffering of the placement step and were not
   examined one by one.
 - The layout check is missed. `make pnr` holds all 13 units (sizes in
-  syn/README.rst), and `bru_rtt` and `bru_loss_monitor` have passed it.
-  The first attempt of `bru_arp` stopped in clock tree synthesis, where the
-  hold repair of 2,021 input-fed registers (worst -167 ps) ran out of
-  buffers, because the 20 ps minimum input delay leaves out the clock tree
-  latency of the driving unit. The first attempt of `bru_timer_wheel` at
+  syn/README.rst), and `bru_rtt`, `bru_loss_monitor` and `bru_arp` have
+  passed it. The first two were run with a minimum input delay of 20 ps,
+  which left out the clock tree latency of the driving unit, and have not
+  been run again with the present 170 ps. The first attempt of `bru_arp`
+  stopped with 20 ps in clock tree synthesis, where the hold repair of 2,021
+  input-fed registers ran out of buffers, and the second, with 170 ps,
+  passed. The first attempt of `bru_timer_wheel` at
   2,048 slots stopped in global routing with 1,151 overflowing edges around
   its 75 macros. `bru_slot_alloc`, `bru_rx_parser`,
   `bru_pkt_builder`, `bru_window`, `bru_egress_sched`, `bru_ctrl`,
