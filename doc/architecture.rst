@@ -785,6 +785,14 @@ acknowledged meanwhile finds the entry free, acknowledged or holding another
 slot. The lost-slot map of the memory interface is still set at the give-up,
 so no read is issued to the slot between the give-up and the return.
 
+The kind also sets the halt. A read report halts the destination when the
+entry holds the report's slot, in flight or already without a copy, because
+a read that fails for the last time is a need of the frame, also after a
+replay mark has cleared its retry count. A write report halts only when the
+entry is due or has counted retries, because the first copy of a frame
+whose write failed has still been sent. The kind travels in the operation's
+last-word bit, which no-copy operations do not otherwise use.
+
 Timers and RTT
 --------------
 

@@ -881,7 +881,8 @@ the tracker takes its no-copy report (row 65) went to one reviewer who had
 no part in it before its RTL was written. The reviewer read the change, the
 interface and architecture documents and the requirements, and no RTL or
 testbench. Nothing was simulated for the review. Rows 69 and 70 exist on the
-tree before the change as well.
+tree before the change as well, and row 69 was also found by the message
+model.
 
 .. list-table:: Faults found in the review of the no-copy reference
    :header-rows: 1
@@ -909,16 +910,23 @@ tree before the change as well.
      - Allocator unit cases with the parts filled to their bounds; top
        checker of the held references against the bounds.
    * - 69
-     - A frame expires and is popped while its DRAM write is retried. The
-       write is given up and its report goes before the read's. The write
-       report marks the entry without a copy and does not halt, because
-       nothing needs the frame yet, and the read report then finds the entry
-       without a copy and does nothing. No timer is left and ``base`` stays
-       at the frame without a halt. A read given up after a replay pop, with
-       its retry count cleared, ends the same way.
+     - A failover's replay mark clears a frame's retry count and the pop
+       clears its due bit, and the resend read is then given up. The report
+       marks the entry without a copy, but the tracker halted only for a due
+       frame or one with counted retries, so it does not halt. No timer is
+       left, nothing needs the frame again, and ``base`` stays at it without
+       a halt. A read report that came after a write report of the same frame
+       found the entry already without a copy and did nothing.
      - high, hang
-     - See the known issues of the README (halt rule of a read report).
-     - none
+     - A read report whose entry holds its slot, in flight or already
+       without a copy, halts the destination, because a read that fails for
+       the last time is a need of the frame. A write report keeps the rule
+       of a due frame or counted retries.
+     - ``replay_read_giveup_halts`` and ``restart_read_giveup_halts``, which
+       fail before the change; ``write_then_read_giveup_halts``; window unit
+       cases ``nocopy_read_after_mark``, ``nocopy_write_then_read`` and
+       ``nocopy_read_then_write``. The message model halts at every read
+       report, and with the earlier rule its liveness check fails.
    * - 70
      - An expiry that left the wheel before its slot's cancel waits in the
        tracker's intake while the window wraps, and it matches a later frame

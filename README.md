@@ -183,8 +183,7 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   and then for a frame started meanwhile, so two resends due within a
   microsecond miss 2 µs (`retx_10g_pair`), one resend of seed 10 of
   `retx_target_10g` misses it, and `ack_during_readahead` cannot reach its
-  case. A read given up during a failover replay also still leaves its
-  destination without a halt (below), which the read-ahead's design fixes.
+  case.
 - A resend whose destination's session ends while the resend waits for
   launch behind the frame on the wire is discarded at launch. Its drain then
   cannot run beside that frame, so a resend issued next waits for it, and
@@ -271,12 +270,8 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   coverage counters. `stalled_retx_isolation_limited` seed 2 of that build
   needed a longer drain: the stalled destination leaves its loss backoff at
   the intake floor of 48 bytes per µs, which takes about 340,000 cycles.
-- A read given up after its pop halts the destination only when the frame
-  has expired before (retry count above zero). A replay pop carries a
-  cleared retry count, so a read given up during a replay still leaves the
-  destination without a halt and `base` held. `INT_STATUS.HALTED` is raised
-  again when a destination already halted by a dead report needs a frame
-  without a copy and its `STATUS.NOCOPY` rises.
+- `INT_STATUS.HALTED` is raised again when a destination already halted by a
+  dead report needs a frame without a copy and its `STATUS.NOCOPY` rises.
 - The fairness bound holds for the frame sizes of the target. At 64-byte
   payloads a grant can be made while another destination's cut is in flight,
   and the unit test measures 227 bytes against a frame of 162 (it checks two
