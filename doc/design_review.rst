@@ -845,10 +845,16 @@ with session ends and starts at the same time (model/README.rst).
        late report then marks the new frame as having no copy. A read given
        up drops its reference the same way.
      - high, rare
-     - Not built: the reference would have to drop when the tracker takes
-       the report, which needs a second write-done lane in the allocator.
-       Listed in the README known issues.
-     - none
+     - A write or read given up keeps its slot reference until the tracker
+       has taken its no-copy report. The tracker returns each report it
+       takes with its slot and kind, and the memory interface then drops the
+       reference (see No-copy reports in the architecture), so the slot wait
+       of the drain covers the report.
+     - ``session_end_read_giveup`` (the read case, which fails before the
+       change); message model ``REF_UNTIL_REPORT_TAKEN`` in
+       ``bru_messages_session_failover`` and ``bru_messages_nocopy``;
+       window, memory interface and allocator unit cases; top checker that no
+       slot is freed while a report of it waits.
    * - 66
      - A record that reaches the tracker after its destination's stop is
        dropped, and nothing releases its slot, so the slot leaks and the
@@ -868,4 +874,66 @@ with session ends and starts at the same time (model/README.rst).
        ``tready``.
      - low, text
      - Text in the interface, the architecture and the README.
+     - none
+
+The change that keeps the slot reference of a write or read given up until
+the tracker takes its no-copy report (row 65) went to one reviewer who had
+no part in it before its RTL was written. The reviewer read the change, the
+interface and architecture documents and the requirements, and no RTL or
+testbench. Nothing was simulated for the review. Rows 69 and 70 exist on the
+tree before the change as well, and row 69 was also found by the message
+model.
+
+.. list-table:: Faults found in the review of the no-copy reference
+   :header-rows: 1
+   :widths: 4 30 10 26 30
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 68
+     - The record's first-copy take moves the slot's entry, with its write
+       reference, into the first-copy part. A write given up after its first
+       copy has left then keeps that entry while its report waits behind a
+       4,096-entry replay mark, and with ``tready`` low on every port the
+       queued first copies fill the 132 entries, so a take finds no entry.
+       The same shortage exists while a write is retried after its first
+       copy left.
+     - high, corruption
+     - The first-copy part holds 212 entries for 204 references (queued
+       first copies, write references whose first copy has left, writes
+       given up and pops that find the entry), and the pop part 37 for 29.
+       The write part stays at 64, because it holds slots only from
+       allocation to the record.
+     - Allocator unit cases with the parts filled to their bounds; top
+       checker of the held references against the bounds.
+   * - 69
+     - A failover's replay mark clears a frame's retry count and the pop
+       clears its due bit, and the resend read is then given up. The report
+       marks the entry without a copy, but the tracker halted only for a due
+       frame or one with counted retries, so it does not halt. No timer is
+       left, nothing needs the frame again, and ``base`` stays at it without
+       a halt. A read report that came after a write report of the same frame
+       found the entry already without a copy and did nothing.
+     - high, hang
+     - A read report whose entry holds its slot, in flight or already
+       without a copy, halts the destination, because a read that fails for
+       the last time is a need of the frame. A write report keeps the rule
+       of a due frame or counted retries.
+     - ``replay_read_giveup_halts`` and ``restart_read_giveup_halts``, which
+       fail before the change; ``write_then_read_giveup_halts``; window unit
+       cases ``nocopy_read_after_mark``, ``nocopy_write_then_read`` and
+       ``nocopy_read_then_write``. The message model halts at every read
+       report, and with the earlier rule its liveness check fails.
+   * - 70
+     - An expiry that left the wheel before its slot's cancel waits in the
+       tracker's intake while the window wraps, and it matches a later frame
+       with the same slot, position and epoch. Besides the spare resend, it
+       halts the destination if that frame has no copy, or reports the
+       server dead if the frame is at ``RETRY_LIMIT``.
+     - medium
+     - Not built. The outcome is stated in the requests that meet of the
+       interface and listed in the README known issues.
      - none
