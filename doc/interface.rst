@@ -2630,7 +2630,12 @@ once the count wraps, and a drain that ends with the window empty lets a
 queued first copy leave in the next session. The drain rule of Sessions and
 epochs avoids both. A late ack of an earlier epoch of the last session passes
 in a new session that takes that epoch, which ``EPOCH_REUSED`` does not
-prevent (Sessions and epochs). Each counterexample is a directed case in
+prevent (Sessions and epochs). With resend reads that are given up, it found
+that a no-copy report whose slot is freed before the report acts marks a
+later frame that took the same slot at the same position, in a later session
+or in the same one, and that a tracker that halts only for a due frame or one
+with counted retries leaves a destination stopped without a halt when a
+replayed frame's read is given up. Each counterexample is a directed case in
 ``dv/tests/cases/``.
 
 We took the following rules from the models:
@@ -2680,6 +2685,9 @@ We took the following rules from the models:
   frame less than half the sequence space ahead of its cumulative point as
   new. No frame or ack may stay in the network for 2^31 frames, which is the
   usual limit of selective repeat.
+- A write or read given up keeps its slot until the tracker has taken its
+  no-copy report, and a read report halts the destination whenever its entry
+  holds its slot (see DRAM errors).
 - A destination whose session has ended stays DRAINING until it holds no
   slot, and its queued frames are discarded, so no frame of an ended session
   leaves in a later one however many sessions start. A session start clears
