@@ -29,6 +29,7 @@ class bru_dram_wr;
   longint         t_aw;
   longint         t_ready;
   bit             err;
+  bit             held;  // B response waits for release_held_b()
   bit     [255:0] data    [$];
   bit     [ 31:0] strb    [$];
 endclass
@@ -41,6 +42,17 @@ class bru_dram_rd;
   int           beat;
   longint       t_ready;
   bit           err;
+endclass
+
+// Metadata word of a burst that starts a slot, as the DRAM model saw it
+class bru_dram_meta;
+  longint    t;
+  int        slot;
+  int        dest;
+  bit [31:0] seq;
+  bit [7:0]  epoch;
+  int        pos;
+  int        attempt;  // attempt of a frame of fail_writes_of, else 0
 endclass
 
 class bru_dram_model;
@@ -75,6 +87,14 @@ class bru_dram_model;
   // AWREADY and WREADY are held low in cycles [wr_hold_from, wr_hold_until)
   longint wr_hold_from = -1;
   longint wr_hold_until = -1;
+  // Frames {dest, seq} whose first n write attempts fail: every burst of such
+  // an attempt, metadata included, gets an error response. An attempt starts
+  // with the burst at the start of the slot.
+  int fail_writes_of[bit [39:0]];
+  // Attempt of such a frame whose B responses wait until release_held_b().
+  // AWID is always 0, so every later B response waits behind them.
+  int hold_b_attempt[bit [39:0]];
+  bit log_meta = 0;  // keep meta_log
 
   // STATE
   real bw_credit = 0;
@@ -91,6 +111,9 @@ class bru_dram_model;
   int stray_r = 0;
   bit [39:0] failing_slot[int];  // slot to the frame whose payload fails
   int fail_seen[int];  // failed bursts per failing slot
+  bit [39:0] attempt_frame[int];  // slot to the frame of fail_writes_of written there
+  int attempt_no[int];  // its attempt in progress, from 1
+  bru_dram_meta meta_log[$];  // bursts that start a slot, with log_meta
 
   // COUNTERS
   longint writes = 0;
@@ -121,6 +144,8 @@ class bru_dram_model;
     r_hold = 0;
     failing_slot.delete();
     fail_seen.delete();
+    attempt_frame.delete();
+    attempt_no.delete();
   endfunction
 
   // Burst checks shared by AW and AR
@@ -188,6 +213,7 @@ class bru_dram_model;
         void'(aw_q.pop_front());
         wr.err     = bru_chance(wr_err_ppm);
         if (fail_payload_of.size() != 0) targeted_failure(wr, lat, keep_old);
+        if (fail_writes_of.size() != 0 || log_meta) failing_attempt(wr);
         wr.resp    = wr.err ? bru_error_resp() : 2'b00;
         wr.t_ready = bru_cycle() + lat;
         if (wr.err) wr_errors++;
@@ -231,6 +257,60 @@ class bru_dram_model;
     wr.err = 1;
     keep_old = 1;
     if (fail_b_lat.exists(failing_slot[n])) lat = fail_b_lat[failing_slot[n]];
+  endfunction
+
+  // Error responses for the failing attempts of fail_writes_of, the held
+  // attempt of hold_b_attempt, and the metadata log
+  function void failing_attempt(bru_dram_wr wr);
+    longint offset;
+    int n;
+    if (wr.addr < cfg.dram_base || wr.addr >= cfg.slots_end()) return;
+    n = int'((wr.addr - cfg.dram_base) >> cfg.slot_log2);
+    offset = wr.addr - cfg.slot_addr(n);
+    if (offset == 0) begin
+      bit [255:0] m = wr.data[0];
+      bit [39:0] key = {8'(m[BRU_META_DEST_LSB+:BRU_DEST_W]), m[BRU_META_SEQ_LSB+:32]};
+      if (attempt_frame.exists(n) && attempt_frame[n] != key) begin
+        attempt_frame.delete(n);
+        attempt_no.delete(n);
+      end
+      if (fail_writes_of.exists(key)) begin
+        attempt_frame[n] = key;
+        attempt_no[n] = attempt_no.exists(n) ? attempt_no[n] + 1 : 1;
+      end
+      if (log_meta) begin
+        bru_dram_meta r = new();
+        r.t = bru_cycle();
+        r.slot = n;
+        r.dest = int'(m[BRU_META_DEST_LSB+:BRU_DEST_W]);
+        r.seq = m[BRU_META_SEQ_LSB+:32];
+        r.epoch = m[BRU_META_EPOCH_LSB+:8];
+        r.pos = int'(m[BRU_META_POS_LSB+:BRU_POS_W]);
+        r.attempt = attempt_no.exists(n) ? attempt_no[n] : 0;
+        meta_log.push_back(r);
+      end
+    end
+    if (!attempt_frame.exists(n)) return;
+    begin
+      bit [39:0] key = attempt_frame[n];
+      if (attempt_no[n] <= fail_writes_of[key]) wr.err = 1;
+      if (hold_b_attempt.exists(key) && hold_b_attempt[key] == attempt_no[n]) wr.held = 1;
+    end
+  endfunction
+
+  // B responses held so far and not yet released
+  function int held_b();
+    int k = 0;
+    foreach (b_q[i]) if (b_q[i].held) k++;
+    return k;
+  endfunction
+
+  function void release_held_b();
+    foreach (b_q[i])
+    if (b_q[i].held) begin
+      b_q[i].held = 0;
+      if (b_q[i].t_ready < bru_cycle()) b_q[i].t_ready = bru_cycle();
+    end
   endfunction
 
   function void sample_handshakes();
@@ -305,7 +385,8 @@ class bru_dram_model;
   function void drive_b();
     int cand[$];
     if (b_cur != null) return;
-    foreach (b_q[k]) if (b_q[k].t_ready <= bru_cycle() && head_of_id_b(k)) cand.push_back(k);
+    foreach (b_q[k])
+    if (b_q[k].t_ready <= bru_cycle() && !b_q[k].held && head_of_id_b(k)) cand.push_back(k);
     if (cand.size() == 0) begin
       vif.bvalid = 0;
       return;
