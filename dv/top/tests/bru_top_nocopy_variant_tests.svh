@@ -1,0 +1,450 @@
+    // NO-COPY REPORTS LATE BEHIND A REPLAY MARK
+    // Destination 0 has a region of 64 entries at 16,320 and fillers 1 to 9
+    // take the other 16,320 entries, each with a window as large as its
+    // region and a server that never acknowledges. Once the fillers are
+    // full, only the 64 slots of destination 0's region are free. The first
+    // fillers have RETRY_LIMIT 0 and no standby, so each halts at its first
+    // expiry with a full window, and a restart of one of them runs a replay
+    // mark over its 4,096 entries (1,024 cycles at four entries per cycle).
+    localparam int NV_DEST = 0;
+    localparam int NV_FILLERS = 9;
+    localparam int NV_REGION_BASE = 16320;
+
+    bru_epoch_tap nv_tap;
+
+    function int nv_filler_log2(int i);
+      int sizes[NV_FILLERS] = '{12, 12, 12, 11, 10, 9, 8, 7, 6};
+      return sizes[i];
+    endfunction
+
+    // Fillers 1 to 9: the first three on ports 1 to 3, the rest on port 0.
+    // The first `restarted` halt at their first expiry, after halt_us.
+    function void nv_fillers(int restarted, int halt_us);
+      int base = 0;
+      for (int i = 0; i < NV_FILLERS; i++) begin
+        int d = i + 1;
+        int s = spread_stream(d);
+        bru_dest_cfg dc = env.cfg.dests[d];
+        dc.enable = 1;
+        dc.port = i < 3 ? i + 1 : 0;
+        dc.region_fixed = 1;
+        dc.region_base = base;
+        dc.region_log2 = nv_filler_log2(i);
+        dc.window = 1 << nv_filler_log2(i);
+        dc.quota = dc.window;
+        dc.loss_backoff = 0;
+        dc.loss_dead = 0;
+        dc.standby_valid = 0;
+        if (i < restarted) begin
+          dc.retry_limit = 0;
+          set_rto(d, halt_us, halt_us);
+        end else begin
+          dc.retry_limit = 15;
+          set_rto(d, 60000, 60000);
+        end
+        base += dc.window;
+        env.cfg.streams[s].enable = 1;
+        env.cfg.streams[s].dest = d;
+        env.servers[d].silent = 1;
+      end
+    endfunction
+
+    // Destination 0 on port 0 with stream 0, its region at the top of the
+    // frame-state entries
+    function void nv_dest(int rto_us);
+      bru_dest_cfg dc = env.cfg.dests[NV_DEST];
+      dc.enable = 1;
+      dc.port = 0;
+      dc.region_fixed = 1;
+      dc.region_base = NV_REGION_BASE;
+      dc.region_log2 = 6;
+      dc.window = 64;
+      dc.quota = 64;
+      dc.loss_backoff = 0;
+      dc.loss_dead = 0;
+      dc.standby_valid = 0;
+      set_rto(NV_DEST, rto_us, rto_us);
+      env.cfg.streams[0].enable = 1;
+      env.cfg.streams[0].dest = NV_DEST;
+      env.net[0].delay_min = 20;
+      env.net[0].delay_max = 100;
+      env.net[0].ack_delay_min = 20;
+      env.net[0].ack_delay_max = 100;
+    endfunction
+
+    // Latest metadata burst of {d, seq} in the DRAM model's log
+    function int nv_meta(int d, bit [31:0] seq, output bru_dram_meta m);
+      for (int i = env.dram.meta_log.size() - 1; i >= 0; i--)
+        if (env.dram.meta_log[i].dest == d && env.dram.meta_log[i].seq == seq) begin
+          m = env.dram.meta_log[i];
+          return 1;
+        end
+      m = null;
+      return 0;
+    endfunction
+
+    task nv_wait_meta(int d, bit [31:0] seq, longint cycles, output bru_dram_meta m);
+      longint t0 = bru_cycle();
+      while (!nv_meta(d, seq, m) && bru_cycle() - t0 < cycles) @(posedge env.ctl.clk);
+    endtask
+
+    // Fills every filler's window; 0 when one is short after the given cycles
+    task nv_fill(longint cycles, output bit ok);
+      longint t0 = bru_cycle();
+      for (int i = 0; i < NV_FILLERS; i++) begin
+        int d = i + 1;
+        stream_events(spread_stream(d), 8192, 8192, env.cfg.dests[d].window / 128 + 2);
+      end
+      ok = 0;
+      while (!ok && bru_cycle() - t0 < cycles) begin
+        repeat (500) @(posedge env.ctl.clk);
+        ok = 1;
+        for (int i = 0; i < NV_FILLERS; i++)
+          if (env.sb.unacked[i+1].size() < env.cfg.dests[i+1].window) ok = 0;
+      end
+    endtask
+
+    // Restart of halted filler d, on its own server or, with new_server,
+    // on a new one; neither acknowledges
+    task nv_restart(int d, bit new_server, output int reason);
+      bru_dest_cfg dc = env.cfg.dests[d];
+      int unsigned a = BRU_DEST_BASE + d * BRU_DEST_STRIDE;
+      bit [31:0] ip = new_server ? {8'd10, 8'(dc.port), 8'd3, 8'(10 + d)} : dc.server_ip;
+      bit [47:0] mac = new_server ? {40'h02_53_5c_00_00, 8'(d)} : dc.wire_mac();
+      env.new_standby(d, mac, ip);
+      env.standbys[d].silent = 1;
+      dc.restart_armed = 1;
+      env.failover_cycle[d] = -1;
+      if (new_server) begin
+        env.regs.wr(a + BRU_DEST_SERVER_IP_OFFSET, ip);
+        env.regs.wr(a + BRU_DEST_SERVER_MAC_LO_OFFSET, mac[31:0]);
+        env.regs.wr(a + BRU_DEST_SERVER_MAC_HI_OFFSET,
+                    32'(mac[47:32]) | (32'(dc.server_udp) << BRU_DEST_SERVER_MAC_HI_UDP_PORT_LSB));
+      end
+      env.regs.wr(a + BRU_DEST_CTRL_OFFSET, env.regs.dest_ctrl(dc));
+      env.regs.commit(BRU_COMMIT_KIND_DEST, d, reason);
+    endtask
+
+    // Cycles at which each of fillers 1 to n first read a new epoch and a
+    // state other than HALTED, over the given cycles
+    longint nv_epoch_at[int];
+    longint nv_active_at[int];
+
+    task nv_watch_restarts(int n, bit [7:0] old_epoch[int], longint cycles);
+      longint t0 = bru_cycle();
+      nv_epoch_at.delete();
+      nv_active_at.delete();
+      while (bru_cycle() - t0 < cycles && nv_active_at.size() < n) begin
+        for (int d = 1; d <= n; d++) begin
+          int st;
+          int ep;
+          bit [31:0] raw;
+          if (nv_active_at.exists(d)) continue;
+          env.regs.dest_status(d, st, ep, raw);
+          if (!nv_epoch_at.exists(d) && 8'(ep) != old_epoch[d]) nv_epoch_at[d] = bru_cycle();
+          if (st != BRU_DEST_STATE_HALTED) nv_active_at[d] = bru_cycle();
+        end
+      end
+    endtask
+
+    // Transmissions of {d, seq} under the given epoch on port 0
+    function int nv_sent(int d, bit [31:0] seq, bit [7:0] epoch, output int resends);
+      int n = 0;
+      resends = 0;
+      foreach (nv_tap.notes[i])
+        if (nv_tap.notes[i].dest == d && nv_tap.notes[i].seq == seq && nv_tap.notes[i].epoch == epoch) begin
+          n++;
+          if (nv_tap.notes[i].retx) resends++;
+        end
+      return n;
+    endfunction
+
+    // SESSION END WITH A WRITE GIVEN UP
+    // Frame F of destination 0 has its four write attempts answered with
+    // errors, and the B response of the last attempt is held. Frames G cut
+    // behind F take the other free slots of the pool, and their write
+    // responses wait behind F's. The session ends while these writes are
+    // out, halted fillers are restarted so that their replay marks run, and
+    // the held responses are released, F's first. Once the destination reads
+    // DISABLED a new session starts under the next epoch, with START_SEQ
+    // such that the frame that takes F's slot lands at F's position: the
+    // slots of the free list ahead of F's are those left free by G (FIFO) or
+    // those of G (stack). Which order the free list keeps is learnt from two
+    // frames of the first session, each acknowledged before the next is cut.
+    // The first copy of that frame F' is lost. Only F was written without
+    // success (Sessions and epochs, DRAM errors), so F' has its copy and must
+    // be resent once from DRAM, and the destination must stay ACTIVE.
+    task t_session_end_write_giveup();
+      string tag = "session_end_write_giveup";
+      int restarted = 3;
+      int halt_us = 2400;
+      int release_after = 1;
+      int new_server = 0;
+      int watch = 1;
+      int release_delay = 0;
+      int reason;
+      int st;
+      int ep;
+      int attempts = 0;
+      int sent;
+      int resends;
+      int halted_fillers = 0;
+      bit ok;
+      bit lifo;
+      bit [31:0] raw;
+      bit [31:0] v;
+      bit [31:0] seq_f;
+      bit [31:0] start2;
+      bit [31:0] seq_f2;
+      bit [39:0] key;
+      bit [63:0] c;
+      bit [7:0] ep_old;
+      bru_dram_meta m;
+      bru_dram_meta m_f;
+      int slot_a;
+      int slot_b;
+      int n_g;
+      int k_f;
+      longint t0;
+      longint t_fill;
+      longint t_release;
+      longint t_disabled;
+      longint t_enable;
+      longint t_cut;
+      longint commit_at[$];
+      void'($value$plusargs("nv_restarts=%d", restarted));
+      void'($value$plusargs("nv_halt_us=%d", halt_us));
+      void'($value$plusargs("nv_release_after=%d", release_after));
+      void'($value$plusargs("nv_new_server=%d", new_server));
+      void'($value$plusargs("nv_watch=%d", watch));
+      void'($value$plusargs("nv_release_delay=%d", release_delay));
+      nv_fillers(restarted, halt_us);
+      nv_dest(20);
+      env.attach_servers();
+      env.dram.log_meta = 1;
+      // the writes of G are all taken while F's response is held
+      env.dram.max_writes = 128;
+      env.sb.log_cuts = 1;
+      // G's event goes on in the next session from its first fragment not cut
+      env.sb.resume_ok = 1;
+      nv_tap = new(env.mac[0]);
+      env.mac[0].sinks.push_back(nv_tap);
+      env.reset(20);
+      fast_tick(63);
+      env.bring_up();
+      env.regs.set_payload(64);
+      for (int i = 0; i < NV_FILLERS; i++) env.sb.excused[i+1] = 1;
+      ep_old = env.cfg.dests[NV_DEST].epoch;
+
+      // FILLERS
+      t0 = bru_cycle();
+      nv_fill(400000, ok);
+      t_fill = bru_cycle();
+      need(ok, $sformatf("%s: the fillers did not fill their windows within 400,000 cycles", tag));
+      if (fail_reason != "") return;
+      $display("%s: fillers hold 16,320 slots after %0d cycles", tag, t_fill - t0);
+      for (int i = 0; i < restarted; i++) begin
+        wait_state(i + 1, BRU_DEST_STATE_HALTED, longint'(halt_us) * 64 + 40000, ok);
+        need(ok, $sformatf("%s: filler %0d did not halt at its first expiry", tag, i + 1));
+        if (fail_reason != "") return;
+      end
+      $display("%s: %0d fillers halted at cycle %0d", tag, restarted, bru_cycle());
+
+      // ORDER OF THE FREE LIST
+      stream_events(0, 64, 64, 1);
+      nv_wait_meta(NV_DEST, env.cfg.dests[NV_DEST].init_seq, 5000, m);
+      need(m != null, $sformatf("%s: the first frame of destination 0 was not written", tag));
+      if (fail_reason != "") return;
+      slot_a = m.slot;
+      t0 = bru_cycle();
+      while (env.servers[NV_DEST].cum != env.cfg.dests[NV_DEST].init_seq + 1 && bru_cycle() - t0 < 5000)
+        @(posedge env.ctl.clk);
+      repeat (1000) @(posedge env.ctl.clk);
+      stream_events(0, 64, 64, 1);
+      nv_wait_meta(NV_DEST, env.cfg.dests[NV_DEST].init_seq + 1, 5000, m);
+      need(m != null, $sformatf("%s: the second frame of destination 0 was not written", tag));
+      if (fail_reason != "") return;
+      slot_b = m.slot;
+      lifo = slot_b == slot_a;
+      t0 = bru_cycle();
+      while (env.servers[NV_DEST].cum != env.cfg.dests[NV_DEST].init_seq + 2 && bru_cycle() - t0 < 5000)
+        @(posedge env.ctl.clk);
+      repeat (1000) @(posedge env.ctl.clk);
+      $display("%s: frames 0 and 1 took slots %0d and %0d, so the free list hands out %s", tag, slot_a,
+               slot_b, lifo ? "the slot freed last" : "slots in the order they were freed");
+
+      // FRAME F, ITS WRITE GIVEN UP
+      seq_f = env.cfg.dests[NV_DEST].init_seq + 2;
+      key = {8'(NV_DEST), seq_f};
+      env.dram.fail_writes_of[key] = 4;
+      env.dram.hold_b_attempt[key] = 4;
+      stream_events(0, 64, 64, 1);
+      t0 = bru_cycle();
+      while (env.dram.held_b() == 0 && bru_cycle() - t0 < 20000) @(posedge env.ctl.clk);
+      need(env.dram.held_b() != 0, $sformatf("%s: the fourth write attempt of frame %0h never came", tag,
+                                             seq_f));
+      if (fail_reason != "") return;
+      foreach (env.dram.meta_log[i])
+        if (env.dram.meta_log[i].dest == NV_DEST && env.dram.meta_log[i].seq == seq_f) attempts++;
+      void'(nv_meta(NV_DEST, seq_f, m_f));
+      expect_eq($sformatf("%s: write attempts of frame %0h", tag, seq_f), attempts, 4);
+      $display("%s: frame %0h in slot %0d at position %0d, the B response of its fourth attempt held at cycle %0d",
+               tag, seq_f, m_f.slot, m_f.pos, bru_cycle());
+      // frames G behind F, whose write responses wait behind F's
+      stream_events(0, 63 * 64, 63 * 64, 1);
+      t0 = bru_cycle();
+      n_g = 0;
+      while (bru_cycle() - t0 < 6000) begin
+        bit [31:0] next;
+        env.regs.rd(BRU_DEST_SEQ_NEXT, next);
+        n_g = int'(next - seq_f - 1);
+        if (n_g >= 63) break;
+      end
+      // first copies still waiting at the end are discarded with the session
+      t0 = bru_cycle();
+      while (env.servers[NV_DEST].cum != seq_f + 1 + n_g && bru_cycle() - t0 < 3000) @(posedge env.ctl.clk);
+      $display("%s: %0d frames cut behind frame %0h, %0d B responses held, the server at %0h", tag, n_g,
+               seq_f, env.dram.held_b(), env.servers[NV_DEST].cum);
+
+      // END OF THE SESSION, WRITE STILL OUT
+      env.try_disable_dest(NV_DEST, reason);
+      need(reason == 0, $sformatf("%s: the commit that clears ENABLE was refused with reason %0d", tag, reason));
+      if (fail_reason != "") return;
+      repeat (300) @(posedge env.ctl.clk);
+      begin
+        bit [31:0] next;
+        env.regs.rd(BRU_DEST_SEQ_NEXT, next);
+        n_g = int'(next - seq_f - 1);
+      end
+      env.regs.dest_status(NV_DEST, st, ep, raw);
+      expect_eq($sformatf("%s: state with the write of frame %0h out", tag, seq_f), st,
+                BRU_DEST_STATE_DRAINING);
+      // the next session's event waits in staging
+      stream_events(0, 4096, 4096, 1);
+      repeat (500) @(posedge env.ctl.clk);
+
+      // RESTARTS, THEN THE LAST ERROR RESPONSE
+      if (watch) begin
+        bit [7:0] old_epochs[int];
+        for (int i = 1; i <= restarted; i++) old_epochs[i] = env.cfg.dests[i].epoch;
+        fork
+          nv_watch_restarts(restarted, old_epochs, 8000);
+        join_none
+      end
+      for (int i = 0; i < restarted; i++) begin
+        nv_restart(i + 1, new_server != 0, reason);
+        commit_at.push_back(bru_cycle());
+        need(reason == 0, $sformatf("%s: restart of filler %0d refused with reason %0d", tag, i + 1, reason));
+        if (fail_reason != "") return;
+        if (i + 1 == release_after) begin
+          env.dram.release_held_b();
+          t_release = bru_cycle();
+        end
+      end
+      if (release_after > restarted || release_after < 1) begin
+        repeat (release_delay) @(posedge env.ctl.clk);
+        env.dram.release_held_b();
+        t_release = bru_cycle();
+      end
+      for (int i = 0; i < restarted; i++)
+        $display("%s: restart of filler %0d committed at cycle %0d (%0d cycles from the release)", tag,
+                 i + 1, commit_at[i], commit_at[i] - t_release);
+
+      // DISABLED, NEW SESSION
+      t0 = bru_cycle();
+      do env.regs.dest_status(NV_DEST, st, ep, raw);
+      while (st != BRU_DEST_STATE_DISABLED && bru_cycle() - t0 < 4000);
+      t_disabled = bru_cycle();
+      need(st == BRU_DEST_STATE_DISABLED, $sformatf(
+           "%s: destination 0 still reads state %0d 4,000 cycles after the last write response of frame %0h",
+           tag, st, seq_f));
+      if (fail_reason != "") return;
+      void'(env.sb.lose_ended_session(NV_DEST));
+      // free slots ahead of F's: those G left free, or those of G
+      k_f = lifo ? n_g : 63 - n_g;
+      seq_f2 = seq_f + 1024;
+      start2 = seq_f2 - k_f;
+      env.cfg.dests[NV_DEST].init_seq = start2;
+      env.net[0].drop_first[{8'(NV_DEST), seq_f2}] = 1;
+      env.mac[0].tx_ready_ppm = 0;
+      env.try_enable_dest(NV_DEST, 8'(ep_old + 1), reason);
+      t_enable = bru_cycle();
+      env.mac[0].tx_ready_ppm = 1000000;
+      need(reason == 0, $sformatf("%s: the enable of the DISABLED destination was refused with reason %0d", tag,
+                                  reason));
+      if (fail_reason != "") return;
+      for (int i = 0; i < restarted; i++) begin
+        env.regs.dest_status(i + 1, st, ep, raw);
+        if (st == BRU_DEST_STATE_HALTED) halted_fillers++;
+      end
+      $display("%s: release at cycle %0d, DISABLED read %0d cycles later, new session committed %0d cycles after the release; %0d restarted fillers still HALTED (mark not done) then",
+               tag, t_release, t_disabled - t_release, t_enable - t_release, halted_fillers);
+
+      if (watch) begin
+        repeat (8000) @(posedge env.ctl.clk);
+        foreach (nv_active_at[d])
+          $display("%s: filler %0d read a new epoch %0d and left HALTED %0d cycles after the release", tag, d,
+                   nv_epoch_at.exists(d) ? nv_epoch_at[d] - t_release : -1, nv_active_at[d] - t_release);
+      end
+
+      // F' TAKES F'S SLOT AT F'S POSITION
+      nv_wait_meta(NV_DEST, seq_f2, 20000, m);
+      need(m != null, $sformatf("%s: frame %0h of the new session was not written", tag, seq_f2));
+      if (fail_reason != "") return;
+      t_cut = m.t;
+      $display("%s: frame %0h of the new session written to slot %0d at position %0d, %0d cycles after the release",
+               tag, seq_f2, m.slot, m.pos, t_cut - t_release);
+      if (watch && nv_epoch_at.exists(restarted))
+        need(t_cut < nv_epoch_at[restarted], $sformatf(
+             "%s: frame %0h of the new session was written after the last replay was taken, so no mark was left for the report of frame %0h to wait behind, the test did not reach its case",
+             tag, seq_f2, seq_f));
+      need(m.slot == m_f.slot && m.pos == m_f.pos, $sformatf(
+           "%s: frame %0h of the new session took slot %0d at position %0d, not slot %0d at position %0d of frame %0h, the test did not reach its case",
+           tag, seq_f2, m.slot, m.pos, m_f.slot, m_f.pos, seq_f));
+      if (fail_reason != "") return;
+
+      // DELIVERY
+      t0 = bru_cycle();
+      ok = 0;
+      while (!ok && bru_cycle() - t0 < 60000) begin
+        repeat (250) @(posedge env.ctl.clk);
+        env.regs.dest_status(NV_DEST, st, ep, raw);
+        if (st != BRU_DEST_STATE_ACTIVE) break;
+        begin
+          bit [31:0] next;
+          env.regs.rd(BRU_DEST_SEQ_NEXT, next);
+          ok = env.src[0].cur[0] == null && env.src[0].gen[0].count == 0 && bru_seq_lt(seq_f2, next) && env.servers[NV_DEST].cum == next &&
+              env.sb.unacked[NV_DEST].size() == 0;
+        end
+      end
+      if (st != BRU_DEST_STATE_ACTIVE)
+        bru_log::error($sformatf(
+            "%s: destination 0 reads state %0d with NOCOPY %0d at cycle %0d; only frame %0h of the ended session was written without success, so frame %0h of the new session in the same slot and position has its copy and must be resent",
+            tag, st, raw[BRU_DEST_STATUS_NOCOPY_LSB], bru_cycle(), seq_f, seq_f2));
+      else
+        need(ok, $sformatf("%s: the new session did not complete within 60,000 cycles (server at %0h)",
+                           tag, env.servers[NV_DEST].cum));
+      sent = nv_sent(NV_DEST, seq_f2, 8'(ep_old + 1), resends);
+      $display("%s: frame %0h sent %0d times (%0d resends), state %0d, STATUS %08h", tag, seq_f2, sent,
+               resends, st, raw);
+      expect_eq($sformatf("%s: resends of frame %0h", tag, seq_f2), resends, 1);
+      expect_eq($sformatf("%s: NOCOPY", tag), raw[BRU_DEST_STATUS_NOCOPY_LSB], 0);
+      expect_eq($sformatf("%s: epoch", tag), ep, 8'(ep_old + 1));
+      env.regs.rd64(BRU_STAT_GLOBAL_DRAM_WRITE_FAIL_LO, c);
+      expect_eq($sformatf("%s: DRAM_WRITE_FAIL", tag), c, 1);
+      env.regs.rd64(BRU_STAT_GLOBAL_DRAM_WRITE_RETRY_LO, c);
+      expect_eq($sformatf("%s: DRAM_WRITE_RETRY", tag), c, 3);
+      env.regs.rd(BRU_GLOBAL_ERR_STATUS, v);
+      expect_eq($sformatf("%s: ERR_STATUS.WRITE_FAIL", tag), v[BRU_GLOBAL_ERR_STATUS_WRITE_FAIL_LSB], 1);
+      expect_eq($sformatf("%s: ERR_STATUS.READ_FAIL", tag), v[BRU_GLOBAL_ERR_STATUS_READ_FAIL_LSB], 0);
+      env.regs.rd64(BRU_STAT_GLOBAL_HALTS_LO, c);
+      expect_eq($sformatf("%s: HALTS (the fillers' own)", tag), c, restarted);
+      if (ok) begin
+        bit [31:0] base;
+        bit [31:0] next;
+        env.regs.rd(BRU_DEST_SEQ_BASE, base);
+        env.regs.rd(BRU_DEST_SEQ_NEXT, next);
+        expect_eq($sformatf("%s: SEQ_NEXT against the server", tag), next, env.servers[NV_DEST].cum);
+        expect_eq($sformatf("%s: SEQ_BASE", tag), base, next);
+      end
+    endtask
