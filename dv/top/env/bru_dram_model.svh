@@ -30,6 +30,7 @@ class bru_dram_wr;
   longint         t_ready;
   bit             err;
   bit             held;  // B response waits for release_held_b()
+  bit     [ 39:0] held_frame;  // {dest, seq} of the held attempt
   bit     [255:0] data    [$];
   bit     [ 31:0] strb    [$];
 endclass
@@ -294,7 +295,10 @@ class bru_dram_model;
     begin
       bit [39:0] key = attempt_frame[n];
       if (attempt_no[n] <= fail_writes_of[key]) wr.err = 1;
-      if (hold_b_attempt.exists(key) && hold_b_attempt[key] == attempt_no[n]) wr.held = 1;
+      if (hold_b_attempt.exists(key) && hold_b_attempt[key] == attempt_no[n]) begin
+        wr.held = 1;
+        wr.held_frame = key;
+      end
     end
   endfunction
 
@@ -311,6 +315,24 @@ class bru_dram_model;
       b_q[i].held = 0;
       if (b_q[i].t_ready < bru_cycle()) b_q[i].t_ready = bru_cycle();
     end
+  endfunction
+
+  // Releases the held B responses of one frame; returns how many
+  function int release_held_b_of(bit [39:0] key);
+    int k = 0;
+    foreach (b_q[i])
+    if (b_q[i].held && b_q[i].held_frame == key) begin
+      b_q[i].held = 0;
+      if (b_q[i].t_ready < bru_cycle()) b_q[i].t_ready = bru_cycle();
+      k++;
+    end
+    return k;
+  endfunction
+
+  function int held_b_of(bit [39:0] key);
+    int k = 0;
+    foreach (b_q[i]) if (b_q[i].held && b_q[i].held_frame == key) k++;
+    return k;
   endfunction
 
   function void sample_handshakes();
