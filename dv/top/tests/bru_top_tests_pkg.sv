@@ -52,6 +52,7 @@ package bru_top_tests_pkg;
         "session_end_read_giveup": return 400000;
         "replay_read_giveup_halts", "restart_read_giveup_halts": return 200000;
         "write_then_read_giveup_halts": return 100000;
+        "session_end_write_giveup": return 600000;
         default: return 300000;
       endcase
     endfunction
@@ -137,6 +138,7 @@ package bru_top_tests_pkg;
         "replay_read_giveup_halts": t_replay_read_giveup_halts();
         "restart_read_giveup_halts": t_restart_read_giveup_halts();
         "write_then_read_giveup_halts": t_write_then_read_giveup_halts();
+        "session_end_write_giveup": t_session_end_write_giveup();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
@@ -858,5 +860,6 @@ package bru_top_tests_pkg;
 `include "bru_top_session_edge_tests.svh"
 `include "bru_top_nocopy_tests.svh"
 `include "bru_top_halt_tests.svh"
+`include "bru_top_nocopy_variant_tests.svh"
   endclass
 endpackage
