@@ -855,11 +855,12 @@ read for it fails for the last time, or when a replay mark reaches it. A frame
 that is acknowledged is never needed again.
 
 A write or read that is given up keeps its slot, charged to the destination,
-until the window tracker has taken its no-copy mark. The mark then changes
-only the entry of the frame whose write or read failed, and only while that
-frame is in flight and its session goes on. A mark whose frame has been
-acknowledged or released, or whose destination's session has ended, changes
-nothing. Because the slot is held until then, no later frame can take the
+until the window tracker has taken its no-copy mark. The mark then acts only
+on the frame whose write or read failed, and only while that frame is in
+flight or already without a copy and its session goes on. A mark of a read
+halts the destination, and a mark of a write halts it when the frame has
+expired or is due. A mark whose frame has been acknowledged or released, or
+whose destination's session has ended, changes nothing. Because the slot is held until then, no later frame can take the
 same slot at the same position before the mark, in the same session, in a
 later session or of another destination.
 
