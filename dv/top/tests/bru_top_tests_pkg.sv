@@ -49,6 +49,7 @@ package bru_top_tests_pkg;
         "small_session_starts_held": return 400000;
         "session_churn": return 800000;
         "port_disabled_drain", "epoch_reuse_after_failover": return 200000;
+        "session_start_mac": return 900000;
         default: return 300000;
       endcase
     endfunction
@@ -130,6 +131,7 @@ package bru_top_tests_pkg;
         "staging_quota_disabled": t_staging_quota_disabled();
         "port_disabled_drain": t_port_disabled_drain();
         "epoch_reuse_after_failover": t_epoch_reuse_after_failover();
+        "session_start_mac": t_session_start_mac();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
@@ -849,5 +851,6 @@ package bru_top_tests_pkg;
 `include "bru_top_churn_tests.svh"
 `include "bru_top_session_tests.svh"
 `include "bru_top_session_edge_tests.svh"
+`include "bru_top_mac_tests.svh"
   endclass
 endpackage
