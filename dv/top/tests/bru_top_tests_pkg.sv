@@ -53,6 +53,7 @@ package bru_top_tests_pkg;
         "replay_read_giveup_halts", "restart_read_giveup_halts": return 200000;
         "write_then_read_giveup_halts": return 100000;
         "session_end_write_giveup": return 600000;
+        "session_start_mac": return 900000;
         default: return 300000;
       endcase
     endfunction
@@ -139,6 +140,7 @@ package bru_top_tests_pkg;
         "restart_read_giveup_halts": t_restart_read_giveup_halts();
         "write_then_read_giveup_halts": t_write_then_read_giveup_halts();
         "session_end_write_giveup": t_session_end_write_giveup();
+        "session_start_mac": t_session_start_mac();
         default: fail_reason = $sformatf("unknown test %s", name);
       endcase
     endtask
@@ -861,5 +863,6 @@ package bru_top_tests_pkg;
 `include "bru_top_nocopy_tests.svh"
 `include "bru_top_halt_tests.svh"
 `include "bru_top_nocopy_variant_tests.svh"
+`include "bru_top_mac_tests.svh"
   endclass
 endpackage
