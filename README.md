@@ -213,6 +213,20 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   resend stated in the interface, it halts the destination when that frame
   has no copy, and reports the server dead when the frame is at
   `RETRY_LIMIT`. It needs the wait of a whole window wrap and has no test.
+- The first data frame of a new session, or of a restart at a known server,
+  can leave with a destination MAC that is neither the server's nor any
+  configured one, with the right IP address and UDP port. The commit loads
+  the server IP into the builder's address entry of the new epoch and leaves
+  its MAC to the ARP unit's next pass over its table, up to about 70 cycles
+  after the commit, while the destination stays resolved, so a frame issued
+  before that takes the entry's old MAC, which after reset is never
+  written. It was seen in a run with three halted destinations restarted
+  just before the enabling commit and the session's first frame issued 61 to
+  63 cycles after it (an investigation of a top-level test, which found it
+  in 6 of 28 runs over commit phases). It is not mended. `session_start_mac`
+  checks the MAC of every frame of 128 session starts at 64 commit phases,
+  but its first frames leave 320 to 353 cycles after their commits, so it
+  does not reach the case and fails on that check (known).
 - A slot's entry in the allocator's reference table counts up to seven reads.
   A read given up keeps its reference until its report is taken, so replay
   marks that pass the frame meanwhile add reads, and no bound below seven is
