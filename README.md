@@ -223,7 +223,7 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   written. It was seen in a run with three halted destinations restarted
   just before the enabling commit and the session's first frame issued 61 to
   63 cycles after it (an investigation of a top-level test, which found it
-  in 6 of 28 runs over commit phases). It is not mended. `session_start_mac`
+  in 6 of 30 runs over commit phases). It is not mended. `session_start_mac`
   checks the MAC of every frame of 128 session starts at 64 commit phases,
   but its first frames leave 320 to 353 cycles after their commits, so it
   does not reach the case and fails on that check (known).
