@@ -98,7 +98,7 @@ have ended, and the mutants at a lower priority once every test run has
 started. Each testbench is built once with coverage counters, its seeds start
 as soon as it is built (`JOBS`, the core count in CI), and the mutant copies
 share a compiler cache. `make ci` needs GNU make 4.4 or later. The last `.ci/run`
-took 23 minutes on 8 cores, with a warm compiler cache, and the further seeds of the retransmit target runs, about two
+took 24 minutes on 8 cores beside a layout run, with a warm compiler cache, and the further seeds of the retransmit target runs, about two
 hours of CPU time, run outside it (`make test-figures`). `make model`
 runs the two Murphi protocol models with rumur (Debian package `rumur`),
 `make synth` and `make synth-units` run synthesis on ASAP7, `make pnr` places
@@ -125,11 +125,14 @@ none of these five is part of CI.
 The simulation figures come from runs with coverage counters, seed 1 unless
 seeds are named: the last `.ci/run`, and for the further seeds of the
 retransmit target runs (`make test-figures`, outside CI) a run of the same
-tests on the RTL before the session-end change, which was not repeated. That
-change touches only the paths of a session end, and every figure of the
-table that the last `.ci/run` measured came out the same as before it. The
-synthesis figures (`make synth-units`, `make synth`) are also of the RTL
-before that change (syn/README.rst names the tree).
+tests on the RTL before the session-end change and the change that holds the
+slot of a write or read given up, which was not repeated. Those changes touch
+only the paths of a session end and of a DRAM write or read given up, and
+every figure of the table that the last `.ci/run` measured came out the same
+as before them. The synthesis figures (`make synth-units`, `make synth`) are
+also of the RTL before them, except `bru_slot_alloc` and `bru_mem_if`, which
+were synthesized again after the second change (syn/README.rst names the
+trees).
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -153,7 +156,7 @@ before that change (syn/README.rst names the tree).
 | whole block, slow corner, before placement | 1,876 ps period | 152.4 ps of setup slack, no failing end point, 5.9 ps hold, all 22 unit runs linked (2,137,061 cells, 1,275 macros) | `make synth` |
 | unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC), `bru_loss_monitor` at full size (270.6 ps setup at WC, 7.5 ps hold at BC), both with the earlier 20 ps minimum input delay, `bru_arp` at full size at its second attempt (52.9 ps setup at WC, 14.7 ps hold at BC) and `bru_rx_parser` at full size (296.1 ps setup at WC, 21.5 ps hold at BC), each with 0 unrouted nets and 0 router DRC violations; `bru_timer_wheel` (2,048 slots) stopped in global routing congestion at its first attempt; the other 8 have never been laid out | `make pnr` (`syn/pnr_unit.sh <unit>`) |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
-| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,118 lines, 99.6% of 7,332 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
+| line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,139 lines, 99.6% of 7,358 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
 | planted faults, deliberate test bugs (`dv/mutants/table.tsv`) | each killed, at most two waived with a reason | 28 killed, 2 waived (m12, m31) | `make mutants` |
 
