@@ -154,7 +154,7 @@ trees).
 | timer wheel, arm or cancel accepted k cycles before the old deadline's tick | old timer never fires for k of 24 or more | never fired for any k from 40 down to 0 | `make test-timer_wheel` (race window phase) |
 | unit timing, slow corner, before placement | 1,876 ps period | every unit run meets, the timer wheel with 212.8 ps, the scheduler with 276.3 ps (its weight sums now a pipelined adder tree, 262.9 ps short before), the RTT estimator with 384.8 ps and the loss monitor with 870.3 ps; see syn/README.rst | `make synth-units` |
 | whole block, slow corner, before placement | 1,876 ps period | 152.4 ps of setup slack, no failing end point, 5.9 ps hold, all 22 unit runs linked (2,137,061 cells, 1,275 macros) | `make synth` |
-| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC), `bru_loss_monitor` at full size (270.6 ps setup at WC, 7.5 ps hold at BC), both with the earlier 20 ps minimum input delay, `bru_arp` at full size at its second attempt (52.9 ps setup at WC, 14.7 ps hold at BC) and `bru_rx_parser` at full size (296.1 ps setup at WC, 21.5 ps hold at BC), each with 0 unrouted nets and 0 router DRC violations; `bru_timer_wheel` (2,048 slots) stopped in global routing congestion at its first attempt; the other 8 have never been laid out | `make pnr` (`syn/pnr_unit.sh <unit>`) |
+| unit layout, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack at 1,876 ps | missed: the plan of `make pnr` holds all 13 units; `bru_rtt` passes at full size (12.1 ps setup at WC, 35.7 ps hold at BC), `bru_loss_monitor` at full size (270.6 ps setup at WC, 7.5 ps hold at BC), both with the earlier 20 ps minimum input delay, `bru_arp` at full size at its second attempt (52.9 ps setup at WC, 14.7 ps hold at BC) and `bru_rx_parser` at full size (296.1 ps setup at WC, 21.5 ps hold at BC), each with 0 unrouted nets and 0 router DRC violations; `bru_timer_wheel` (2,048 slots) stopped in global routing congestion and `bru_window` (2 destinations) in detailed placement, each at its first attempt; the other 7 have never been laid out | `make pnr` (`syn/pnr_unit.sh <unit>`) |
 | gate-level netlist of a reduced `bru_top` | one top-level test passes, outputs known after reset from X | missed: the netlist at 4 destinations and 1,024 slots is synthesized (1,369,859 cells, 329.5 ps setup and 5.9 ps hold slack before placement); from X in Icarus every control output is known for 1,046 cycles after reset, then `m_axi_arvalid` is unknown until the run was stopped at cycle 1,081 of 4,016; `basic` on the netlist was not run | `make gate` |
 | line and branch coverage of `rtl/`, all tests | 90% | 99.9% of 6,139 lines, 99.6% of 7,358 branches (Verilator's counters), every cover point of the test plan hit | `make coverage` |
 | formal proofs | pass | 9 of 9 (4 full, 5 bounded at 11 to 24 cycles) | `make formal` |
@@ -348,8 +348,10 @@ that passes as PASS. KNOWN counts as neither passed nor failed in the tally of
   input-fed registers ran out of buffers, and the second, with 170 ps,
   passed. The first attempt of `bru_timer_wheel` at
   2,048 slots stopped in global routing with 1,151 overflowing edges around
-  its 75 macros. `bru_slot_alloc`,
-  `bru_pkt_builder`, `bru_window`, `bru_egress_sched`, `bru_ctrl`,
+  its 75 macros, and that of `bru_window` at 2 destinations stopped in
+  detailed placement, where 149 cells found no legal site beside its 98
+  macros. `bru_slot_alloc`,
+  `bru_pkt_builder`, `bru_egress_sched`, `bru_ctrl`,
   `bru_splicer`, `bru_ingress` and `bru_mem_if` have never been placed or
   routed, among them the units with most RAM macros and those with the least
   slack before placement.
