@@ -117,6 +117,7 @@ module bru_window_modify (
   reg                          run_open;
   reg                          expire_match;
   reg                          nocopy_match;
+  reg                          nocopy_needed;
   integer                      j;
 
   always @* begin
@@ -193,12 +194,9 @@ module bru_window_modify (
     if (nocopy_match && (state[op_entry] == BRU_FS_INFLIGHT)) begin
       state_new[op_entry] = BRU_FS_NOCOPY;
     end
-    if (nocopy_match && !op_nocopy_write) begin
-      due_new = due_old & ~entry_select;
-      halt = 1'b1;
-    end
-    if (nocopy_match && op_nocopy_write && (state[op_entry] == BRU_FS_INFLIGHT) &&
-        (due_old[op_entry] || (retries[op_entry] != {BRU_RETRY_W{1'b0}}))) begin
+    nocopy_needed = !op_nocopy_write || ((state[op_entry] == BRU_FS_INFLIGHT) &&
+        (due_old[op_entry] || (retries[op_entry] != {BRU_RETRY_W{1'b0}})));
+    if (nocopy_match && nocopy_needed) begin
       due_new = due_old & ~entry_select;
       halt = 1'b1;
     end
